@@ -1,0 +1,964 @@
+Gorontalo-DPD interface specification
+=====================================
+
+Gorontalo-DPD linearizes the transmit path of a 64T64R radio. Each of the
+``NUM_CHAINS`` chains passes through two-stage peak-cancellation crest factor
+reduction (CFR), a hard clipper and a LUT predistorter built on a generalized
+memory polynomial with neighbor-crosstalk terms. One observation receiver per
+observation input is switched across the chains, and the captured PA output
+drives a least-squares solver whose result is evaluated into LUTs and swapped
+in at a slot boundary.
+
+This document states what is seen at the ports and registers. It is the
+reference for the reference models and the tests. Where the RTL and this
+document disagree, this document decides.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Values
+     - Meaning
+   * - ``NUM_CHAINS``
+     - 64 shipped, 4 and 8 for tests, proofs and layout
+     - transmit chains
+   * - ``NUM_OBS``
+     - 1 or 2
+     - observation inputs; with 2, input 0 serves chains 0 to N/2-1 and
+       input 1 serves chains N/2 to N-1
+
+Both variants are the same module ``gd_top``. The file list
+``rtl/gd_top_obs1.f`` builds ``NUM_OBS = 1`` and ``rtl/gd_top_obs2.f`` builds
+``NUM_OBS = 2``. The defaults come from the macros ``GD_NUM_CHAINS`` and
+``GD_NUM_OBS``.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` at 368.64 MHz. ``rst_n`` is the only reset. It is
+synchronous and active low, and every port belongs to this one domain. While
+``rst_n`` is low:
+
+* ``PREADY`` is low and no APB transfer completes,
+* no AXI valid or ready output is high,
+* input samples are dropped, ``m_tx_valid`` is low and ``m_tx_data`` is zero,
+* ``m_obs_en`` is low and ``irq`` is low.
+
+After the first rising edge at which ``rst_n`` is high, every register holds
+its reset value, no commit is pending, every chain is in DPD bypass with CFR
+bypassed, and the first APB access in the first cycle after reset completes
+normally. The transmit path behaves as if every sample before reset ended had
+been zero.
+
+Ports
+-----
+
+Vectors over chains are flattened. Chain ``c`` occupies bits
+``[32*c+31:32*c]`` of a sample bus, with I in the low half and Q in the high
+half, both signed two's complement with full scale at 1.0 (Q1.15).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - sample clock, 368.64 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``s_tx_valid``
+     - in
+     - 1
+     - input samples valid, common to all chains
+   * - ``s_tx_data``
+     - in
+     - 32*NUM_CHAINS
+     - input samples from the upconverter
+   * - ``m_tx_valid``
+     - out
+     - 1
+     - ``s_tx_valid`` delayed by the pipeline latency
+   * - ``m_tx_data``
+     - out
+     - 32*NUM_CHAINS
+     - output samples to the DAC link
+   * - ``s_obs_data``
+     - in
+     - 32*NUM_OBS
+     - observation receiver samples, one per cycle
+   * - ``m_obs_sel``
+     - out
+     - 6*NUM_OBS
+     - chain select of each observation switch
+   * - ``m_obs_en``
+     - out
+     - NUM_OBS
+     - switch enable of each observation switch
+   * - ``slot_strobe``
+     - in
+     - 1
+     - one-cycle pulse at each slot start
+   * - ``dl_gate``
+     - in
+     - 1
+     - high during downlink periods
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - byte address; bits 1:0 are ignored
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - write byte strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - protection type; accepted and not used
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - transfer done
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - transfer refused
+   * - ``m_axi_aw*``
+     - out/in
+     - AXI4
+     - ``awid[3:0]``, ``awaddr[31:0]``, ``awlen[7:0]``, ``awsize[2:0]``,
+       ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``,
+       ``awqos[3:0]``, ``awvalid``, ``awready``
+   * - ``m_axi_w*``
+     - out/in
+     - AXI4
+     - ``wdata[127:0]``, ``wstrb[15:0]``, ``wlast``, ``wvalid``, ``wready``
+   * - ``m_axi_b*``
+     - in/out
+     - AXI4
+     - ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``, ``bready``
+   * - ``m_axi_ar*``
+     - out/in
+     - AXI4
+     - same fields as the write address channel
+   * - ``m_axi_r*``
+     - in/out
+     - AXI4
+     - ``rid[3:0]``, ``rdata[127:0]``, ``rresp[1:0]``, ``rlast``,
+       ``rvalid``, ``rready``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of enabled status bits
+
+All outputs are driven from flops. The AXI identifiers are always zero,
+``awsize`` and ``arsize`` are 4 (16 bytes), ``awburst`` and ``arburst`` are
+INCR, and cache, lock, prot and qos are zero.
+
+Transmit path
+-------------
+
+A sample entering ``s_tx_data`` in cycle ``k`` leaves ``m_tx_data`` in cycle
+``k + 96``, on every chain, in every setting and in both variants. The path
+never stalls. A cycle with ``s_tx_valid`` low carries a zero sample on every
+chain, and ``m_tx_valid`` repeats ``s_tx_valid`` 96 cycles later.
+
+.. list-table:: Latency segments
+   :header-rows: 1
+
+   * - Segment
+     - Cycles
+   * - input register
+     - 1
+   * - CFR stage 1
+     - 40
+   * - CFR stage 2
+     - 40
+   * - hard clipper (clamped envelope after 3)
+     - 6
+   * - neighbor transport
+     - 1
+   * - actuator, from clipped sample to predistorted sample
+     - 7
+   * - output gating register
+     - 1
+   * - total
+     - 96
+
+The actuator reads its LUTs from the clipper's envelope, which is ready three
+cycles before the clipped sample, so the two overlap.
+
+Slot boundary and commit
+------------------------
+
+Every pulse on ``slot_strobe`` defines a boundary sample B. If the strobe is
+high in cycle ``t``, B is the sample on ``s_tx_data`` in cycle ``t + 32``.
+Swaps and rollbacks of LUT banks take effect at every boundary. A boundary at
+which a commit is applied is a commit boundary.
+
+Every live setting has a shadow copy, written over APB, and an active copy
+used by the logic. Writing ``COMMIT`` requests a commit with the written
+generation count. At the next strobe the active copies load from the shadow
+copies and ``ACTIVE_GEN`` takes the written count. A strobe in the same cycle
+as the completing ``COMMIT`` write does not apply it, and the commit waits for
+the following strobe. Every sample before B is computed with the old active
+copy of every setting and every sample from B on with the new one, in every
+unit.
+
+The commit stays pending from the write until 136 cycles after the strobe
+that applied it, by which time B has passed the last point of use at the
+output. While a commit is pending:
+
+* a write to any shadow register or pulse table is refused with ``PSLVERR``
+  and leaves the register unchanged,
+* a second write to ``COMMIT`` is refused with ``PSLVERR`` and changes
+  nothing,
+* other registers and commands are served as usual.
+
+When pending clears, ``IRQ_STATUS.COMMIT`` is set.
+
+Shadow registers are the CFR settings (``CFR_THR1``, ``CFR_THR2``,
+``CFR_WIN``, ``CLIP_LEVEL``), both pulse tables, and ``CH_CTRL`` and
+``CH_ENV`` of every chain.
+
+CFR arithmetic
+--------------
+
+The CFR is bit-exact to the following description. All shifts of signed
+values are arithmetic and round toward minus infinity unless a rounding term
+is shown. ``p(x) = xi^2 + xq^2`` is a 32-bit unsigned value.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+For ``p > 0`` let ``e = floor(clz32(p) / 2)``, ``m = p << 2e`` and
+``idx = m[31:25]`` (32 to 127). Then ``R = round(2^16 / sqrt((idx + 0.5) /
+128))``, an 18-bit value, and ``1/sqrt(p)`` is approximately ``R * 2^(e -
+32)``. The generated table is ``gd_rsqrt_table``.
+
+Peak detection
+~~~~~~~~~~~~~~
+
+Each stage ``s`` has a threshold ``T`` (``CFR_THRs``) and a window length
+``W`` of 1, 3 or 5 (``CFR_WIN``). With ``p(n)`` the power of the stage input
+sample ``x(n)``, sample ``n`` is a peak when ``p(n) > T*T`` and
+
+* for W = 3: ``p(n) > p(n-1)`` and ``p(n) >= p(n+1)``,
+* for W = 5: additionally ``p(n) > p(n-2)`` and ``p(n) >= p(n+2)``.
+
+Ties therefore go to the earlier sample. Threshold and window follow the
+commit boundary by the index of the peak sample ``n``.
+
+Cancellation amplitude
+~~~~~~~~~~~~~~~~~~~~~~
+
+For a peak with ``(R, e)`` from ``p(n)``::
+
+   k   = (T * R) >> (17 - e)
+   g   = 2^15 - min(k, 2^15)
+   c_i = (x_i(n) * g) >> 15
+   c_q = (x_q(n) * g) >> 15
+
+Allocators and pulse
+~~~~~~~~~~~~~~~~~~~~
+
+Each stage of each chain has 8 allocators. A peak at ``n`` claims the free
+allocator of lowest index. An allocator claimed by a peak at ``n`` is free
+again for a peak at ``n + 64`` or later. The claimed pulse contributes to the
+samples ``n - 32`` to ``n + 31``. Its tap for sample ``m`` is ``h(m - n)``
+with ``h(j) = H[|j|]``, where ``H[0..32]`` is the stage's pulse table (signed
+16-bit, ``H[0]`` is the peak tap). When every allocator is busy the peak is
+not cancelled and the chain's overflow count (``CH_OVF``) increments.
+
+At a commit boundary B, a peak at ``n`` with ``B - 31 <= n <= B + 31`` claims
+no allocator and is not counted as an overflow, because its pulse would span
+samples on both sides of B. The pulse table follows the commit boundary by the
+peak index, so a pulse is generated entirely from one table.
+
+The stage output is::
+
+   acc_i(m) = sum over live pulses a of c_i(a) * h_a(m)
+   y_i(m)   = sat16(x_i(m) - ((acc_i(m) + 2^14) >> 15))
+
+and the same for Q.
+
+Hard clipper
+~~~~~~~~~~~~
+
+With ``C`` the clip level (``CLIP_LEVEL``) and ``p = p(y)`` of the stage 2
+output, if ``p > C*C``::
+
+   k    = (C * R) >> (17 - e)
+   s    = min(k, 2^15 - 1)
+   z_i  = (y_i * s) >> 15
+   z_q  = (y_q * s) >> 15
+
+and the chain's clip count (``CH_CLIP``) increments. Otherwise ``z = y``. The
+clipper also produces the envelope ``u = min(p, C*C)`` for the actuator.
+
+CFR bypass
+~~~~~~~~~~
+
+With ``CH_CTRL.CFR_EN`` low, ``z = x`` (the CFR input) and
+``u = min(p(x), 2^31 - 1)``. No peak, overflow or clip is counted.
+
+Actuator arithmetic
+-------------------
+
+The actuator input of chain ``c`` is ``x(n) = z(n)``, the clipper output. Its
+output is::
+
+   y(n) = sum over branches b of d_b(n) * G_b(n)
+
+LUT address
+~~~~~~~~~~~
+
+From the envelope ``u(n)`` and the chain's shift ``ENV_SHIFT``::
+
+   v    = min(u << ENV_SHIFT, 2^31 - 1)
+   idx  = v[30:25]
+   frac = v[24:15]
+
+Branches
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Branch b
+     - Data d_b(n)
+     - Address from
+   * - ``3q + m`` for q = 0..3, m = 0..2
+     - ``x(n - q)``
+     - ``u(n - q - m)``
+   * - 12
+     - ``xA(n)``
+     - ``u(n)``
+   * - 13
+     - ``xA(n - 1)``
+     - ``u(n - 1)``
+   * - 14
+     - ``xB(n)``
+     - ``u(n)``
+   * - 15
+     - ``xB(n - 1)``
+     - ``u(n - 1)``
+
+``xA`` and ``xB`` are the actuator inputs of the neighbor chains A and B at the
+same sample index. A neighbor sample is zero when that neighbor is disabled or
+muted for that sample.
+
+Interpolation and sum
+~~~~~~~~~~~~~~~~~~~~~
+
+A LUT word is 64 bits: ``[15:0]`` value I, ``[31:16]`` value Q, ``[47:32]``
+slope I and ``[63:48]`` slope Q, each signed Q2.14. For branch ``b``::
+
+   G_i = L_i[idx] + ((S_i[idx] * frac) >> 10)
+   G_q = L_q[idx] + ((S_q[idx] * frac) >> 10)
+   P_i = d_i * G_i - d_q * G_q
+   P_q = d_i * G_q + d_q * G_i
+   y_i = sat16((sum_b P_i + 2^13) >> 14)
+   y_q = sat16((sum_b P_q + 2^13) >> 14)
+
+Every product is exact and the sum is exact before the rounding shift. When
+either component saturates the chain's saturation count (``CH_SAT``)
+increments.
+
+All 16 words for one output sample are read from one physical bank, the
+chain's active bank for that sample. When DPD is off for a sample (the
+working ``CH_CTRL.DPD_EN`` is low or the active bank is not valid) the output
+is ``y(n) = x(n)`` and nothing is counted.
+
+Output gating
+~~~~~~~~~~~~~
+
+``m_tx_data`` of a chain is zero when the chain is disabled
+(``CH_CTRL.ENABLE`` low, following the commit boundary) or muted. A mute takes
+effect on the sample that leaves in the cycle after the mute is raised.
+
+LUT banks
+---------
+
+Each chain has three physical LUT banks of 16 branches by 64 words. A role
+triple names the active, shadow and last-good bank, always a permutation of
+0, 1 and 2, with a valid bit per role. The active bank also has a judged bit,
+set when an observation of that bank has passed the guard. The shadow has a
+state: empty, building or ready. After reset the roles are (0, 1, 2), all
+valid and judged bits are clear and the shadow is empty.
+
+.. list-table:: Events at a boundary, in the actuator read of sample B
+   :header-rows: 1
+
+   * - Event
+     - Condition
+     - New roles (active, shadow, last-good) and bits
+   * - rollback
+     - a rollback is pending
+     - (L, S, A); active valid, shadow and last-good invalid, judged set
+   * - swap
+     - no rollback pending, shadow ready, active valid and judged
+     - (S, L, A); active valid, last-good valid, judged clear
+   * - swap
+     - no rollback pending, shadow ready, active invalid or not judged
+     - (S, A, L); active valid, last-good keeps its valid bit, judged clear
+   * - none
+     - otherwise
+     - unchanged
+
+A swap, a rollback or an invalidation increments the chain's 8-bit bank
+generation (``CH_STATUS.BANK_GEN``), and a swap or rollback empties the
+shadow. A rollback restores a bank
+that passed an observation, so it comes back judged.
+
+A rollback request is accepted only when last-good is valid and no rollback is
+pending. Otherwise it is refused and counted in ``CH_STATUS.RB_REFUSED``.
+Acceptance cancels a ready shadow and aborts a build in progress for that
+chain in the cycle of acceptance, and the builder writes no further word of
+it. A swap and a rollback never happen at one boundary for one chain, because
+the rollback cancels the swap. A second rollback is refused until a swap has
+made last-good valid again.
+
+The builder writes only the shadow bank. A write to the active bank, or to the
+shadow while it is ready, is never made. A build that starts while the shadow
+is ready replaces the waiting result, and the replaced update counts as
+superseded. A build that would start in the cycle of the chain's boundary read
+waits one cycle.
+
+A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
+three valid bits of that chain, empties the shadow and drops a pending
+rollback, so the chain stays in DPD bypass until an init or image load builds
+and swaps a new active bank.
+
+Coefficients and LUT build
+--------------------------
+
+A coefficient set holds 40 complex coefficients, each 32-bit signed Q8.24 for
+I and Q. Every physical bank of every chain has its own set, kept with the
+bank. Column ``j`` of the basis belongs to branch ``b(j)`` and order
+``k(j)``.
+
+.. list-table:: Basis columns
+   :header-rows: 1
+
+   * - Columns
+     - Branch
+     - Orders
+   * - 0..6
+     - 0 (q 0, m 0)
+     - 1, 2, 3, 4, 5, 6, 7
+   * - 7..11
+     - 3 (q 1, m 0)
+     - 1, 2, 3, 4, 5
+   * - 12..16
+     - 6 (q 2, m 0)
+     - 1, 2, 3, 4, 5
+   * - 17..21
+     - 9 (q 3, m 0)
+     - 1, 2, 3, 4, 5
+   * - 22, 23
+     - 1 (q 0, m 1)
+     - 3, 5
+   * - 24, 25
+     - 4 (q 1, m 1)
+     - 3, 5
+   * - 26, 27
+     - 7 (q 2, m 1)
+     - 3, 5
+   * - 28, 29
+     - 10 (q 3, m 1)
+     - 3, 5
+   * - 30
+     - 2 (q 0, m 2)
+     - 3
+   * - 31
+     - 5 (q 1, m 2)
+     - 3
+   * - 32
+     - 8 (q 2, m 2)
+     - 3
+   * - 33
+     - 11 (q 3, m 2)
+     - 3
+   * - 34, 35
+     - 12 (A, q 0)
+     - 1, 3
+   * - 36
+     - 13 (A, q 1)
+     - 1
+   * - 37, 38
+     - 14 (B, q 0)
+     - 1, 3
+   * - 39
+     - 15 (B, q 1)
+     - 1
+
+No two columns are equal, because order 1 appears only on unlagged envelopes.
+
+The power table holds ``P_k[j] = round(2^17 * (j/64)^((k-1)/2))`` for
+``k = 1..7`` and ``j = 0..64`` (unsigned Q1.17) and
+``D_k[j] = P_k[j+1] - P_k[j]`` for ``j = 0..63``. It is the generated module
+``gd_power_table``. The builder evaluates every branch ``b`` and entry ``j``::
+
+   L[j] = sat16((sum over columns of b of w * P_k[j] + 2^26) >> 27)
+   S[j] = sat16((sum over columns of b of w * D_k[j] + 2^26) >> 27)
+
+separately for I and Q, and writes word ``{S_q, S_i, L_q, L_i}``. A branch with
+no column is written as zero.
+
+The identity set has column 0 equal to 1.0 (``0x01000000``) and every other
+coefficient zero, so branch 0 holds the value 1.0 with zero slope and the
+actuator passes its input unchanged.
+
+The solver's basis value for column ``j`` at sample ``n`` is
+``d_b(n) * (P_k[idx] + ((D_k[idx] * frac) >> 10))`` with ``idx`` and
+``frac`` of the branch's address, so the actuator is linear in the
+coefficients up to the LUT rounding. The solver takes the envelope of a
+captured sample as ``min(p(x), C*C)`` with the clip level of the capture (or
+``min(p(x), 2^31 - 1)`` with the CFR bypassed).
+
+Observation loop
+----------------
+
+Scheduling
+~~~~~~~~~~
+
+A chain is eligible when it is enabled, its DPD and adaptation are enabled
+(``CH_CTRL``), it is neither muted nor faulted, the scheduler is enabled
+(``OBS_CTRL.ENABLE``), and it is not in flight. A chain is in flight from its
+pick until its observation ends without an update (abort, stale capture,
+withheld update, failed verdict after its rollback takes effect) or its update
+is swapped in. An observation input picks among the eligible chains it
+serves:
+
+1. a flagged chain (a rollback took effect, or the guard asked for a recheck),
+2. then a software-forced chain (``CH_CMD.FORCE``),
+3. then the chain with the oldest last observation.
+
+Within a class the lowest chain index wins ties. At most one flagged or forced
+pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16), so every
+eligible chain is picked within ``N + ceil(N / SHARE)`` picks of becoming
+eligible, with N the eligible count. An aborted chain keeps its age.
+
+Switch protocol
+~~~~~~~~~~~~~~~
+
+``m_obs_sel`` changes only in a cycle in which ``m_obs_en`` is low. After a
+pick, the select changes and ``m_obs_en`` rises in the next cycle. The settle
+time of ``OBS_SETTLE`` cycles is counted from the rise. A capture starts in
+the first cycle in which settle has elapsed, ``dl_gate`` is high and the
+capture buffer is free. Select and enable hold until the capture ends or
+aborts, and ``m_obs_en`` then falls for at least one cycle before the select
+moves again. The receiver is never sampled while the switch settles or while
+``dl_gate`` is low.
+
+Capture
+~~~~~~~
+
+A capture records 4,096 samples of four reference streams at one sample index
+(the chain's actuator input and output and the actuator inputs of neighbors A
+and B), starting at the capture start, and 4,096 observation samples starting
+``OBS_CDELAY`` cycles later. Each capture carries its chain, the chain's bank
+generation at the start, and whether each neighbor was live.
+
+A capture aborts, and its chain keeps its age and is picked again, when during
+the capture:
+
+* ``dl_gate`` falls,
+* an observation sample has an I or Q component at full scale
+  (``0x7fff`` or ``0x8000``),
+* the chain or one of its neighbors is disabled or muted,
+* a commit boundary B enters the actuator,
+* the chain's bank roles change.
+
+A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row is
+faulted (``CH_STATUS.FAULTED``), reported in ``IRQ_STATUS.FAULT`` and left out
+until ``CH_CMD.CLEAR_FAULT``. If that chain is on probation, the fault counts
+as a failed verdict and its rollback is requested.
+
+Alignment
+~~~~~~~~~
+
+The aligner correlates the observation with the actuator output over 128 lags
+(-64..+63) and takes the largest ``|R|^2``, refines a fractional delay from the
+peak and its two neighbors, interpolates the observation with an 8-tap Farrow
+filter, and over a window of 3,840 samples starting at capture index 128
+accumulates ``Syy = sum |y~|^2``, ``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``.
+From these come the complex gain ``G = Syx / Sxx`` and the error metric
+``E = 1 - |Syx|^2 / (Syy * Sxx)``, reported as unsigned Q0.16 in ``CH_ERR``.
+The solver receives ``x``, ``xA``, ``xB`` and ``e = x - y~ / G`` over the same
+window.
+
+Guard verdict
+~~~~~~~~~~~~~
+
+After an update is swapped in, the chain is on probation. At its next
+completed observation, if ``E > E_stored * GUARD_MARGIN`` a rollback is
+requested for the next boundary, the solver skips the capture and the chain is
+flagged for a recheck. Otherwise ``E`` becomes ``E_stored``, the active bank is
+judged and the solve goes ahead. A chain that is not on probation always
+stores ``E`` and goes ahead. A capture whose bank generation is no longer the
+chain's generation when the verdict or the solve is made is discarded.
+
+Solver
+~~~~~~
+
+The solver accumulates the 820 distinct Gram entries and 40 cross-correlation
+entries of the 40 basis columns against ``e`` over the window, factors the
+Gram matrix twice (without regularization for the rank test, then with the
+Tikhonov term ``maxdiag * 2^-SOLVE_CTRL.TIKH``) and solves for ``dw``. Columns
+of a neighbor that was not live for the capture are left out: unit pivot, zero
+right-hand side, coefficient unchanged, not part of the rank test. The new set
+is ``w = w_active + mu * dw`` with ``mu`` from ``SOLVE_CTRL.MU``; the first
+update after an init uses ``mu = 1`` when ``SOLVE_CTRL.FULL_FIRST`` is set.
+The update is withheld, with the reason in ``CH_STATUS.RESULT``, when:
+
+* the mean ``|x|^2`` over the window is below ``SOLVE_MIN_DRIVE`` (low drive),
+* a pivot of the unregularized factorization is below
+  ``maxdiag * 2^-SOLVE_CTRL.PIVOT`` (rank),
+* a coefficient of the new set has ``|I|`` or ``|Q|`` above
+  ``SOLVE_COEF_BOUND`` (bound).
+
+The solver's ``dw`` agrees with a double-precision solution of the same
+regularized system to within ``2^-8`` of ``max |dw|``.
+
+Outcome where requests meet
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``COMMIT`` write completing in the strobe cycle
+     - applied at the following strobe
+   * - second ``COMMIT`` write while pending
+     - refused with ``PSLVERR``, the pending commit is unchanged
+   * - shadow or pulse-table write while pending
+     - refused with ``PSLVERR``, the register is unchanged
+   * - swap and rollback due at one boundary for one chain
+     - the rollback is applied and the ready shadow is dropped
+   * - rollback accepted while the builder writes that chain's shadow
+     - the build stops in that cycle, the shadow is empty, the update is
+       counted as superseded
+   * - image load and adaptive update for one chain
+     - the builder serves both in arrival order and the later build replaces
+       the earlier if both finish before the same boundary
+   * - capture export and the scheduler wanting the buffer
+     - the export holds the buffer, the next capture of that input starts
+       after the export ends
+   * - software rollback and guard rollback for one chain in one cycle
+     - one rollback is requested
+   * - ``CH_CMD.INIT`` while the chain's shadow is building
+     - the init is queued and replaces the result when it runs
+   * - two chain commands in one ``CH_CMD`` write
+     - served in the order init, rollback, force, clear fault
+
+Guard
+-----
+
+For every chain the guard keeps per slot the output power
+``sum ((y_i^2 + y_q^2) >> 16)``, the clip count, the saturation count and the
+allocator overflow count, and compares them at each strobe with
+``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and ``GUARD_SAT_LIMIT``. A count
+above its limit mutes the chain at once, sets ``CH_STATUS.MUTED`` and
+``IRQ_STATUS.FAULT``. If the chain was on probation its rollback is requested,
+and ``CH_CMD.CLEAR_FAULT`` does not unmute it until the rollback has taken
+effect. ``CH_CMD.ROLLBACK`` requests a rollback through the same path.
+
+Registers
+---------
+
+Registers are 32 bits wide. Reads of unmapped addresses return zero with
+``PSLVERR``, writes to unmapped or read-only addresses are refused with
+``PSLVERR``. Writes honor ``PSTRB`` per byte. Global registers answer with no
+wait state. Chain status registers answer within 8 cycles. Counters saturate
+at their maximum and are cleared by a write of any value.
+
+Access types: RW read/write, RO read-only, WO write-only (reads return zero),
+SH shadow read/write (reads return the shadow copy), W1C write one to clear.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x47440001
+     - identification
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [7:0] NUM_CHAINS, [9:8] NUM_OBS
+   * - 0x008
+     - ``COMMIT``
+     - RW
+     - 0
+     - [15:0] GEN requested; a write requests a commit
+   * - 0x00C
+     - ``COMMIT_STATUS``
+     - RO
+     - 0
+     - [15:0] ACTIVE_GEN, [16] PENDING
+   * - 0x010
+     - ``CFR_THR1``
+     - SH
+     - 0x7fff
+     - [15:0] stage 1 threshold T, Q1.15
+   * - 0x014
+     - ``CFR_THR2``
+     - SH
+     - 0x7fff
+     - [15:0] stage 2 threshold T
+   * - 0x018
+     - ``CFR_WIN``
+     - SH
+     - 0x5
+     - [1:0] stage 1 window, [3:2] stage 2 window; 0 for 1, 1 for 3, 2 for
+       5; a write of 3 to either field is refused
+   * - 0x01C
+     - ``CLIP_LEVEL``
+     - SH
+     - 0x7fff
+     - [15:0] clip level C
+   * - 0x020
+     - ``OBS_CTRL``
+     - RW
+     - 0x00041000
+     - [0] ENABLE, [12:8] SHARE (0 is taken as 1), [19:16] OVR_LIMIT
+   * - 0x024
+     - ``OBS_SETTLE``
+     - RW
+     - 1024
+     - [15:0] settle cycles
+   * - 0x028
+     - ``OBS_CDELAY``
+     - RW
+     - 0
+     - [7:0] observation capture delay in cycles
+   * - 0x030
+     - ``SOLVE_CTRL``
+     - RW
+     - 0x01141001
+     - [1:0] MU (1 for 1/2, 2 for 1/4, 3 for 1/8; 0 refused), [12:8] TIKH,
+       [20:16] PIVOT, [24] FULL_FIRST
+   * - 0x034
+     - ``SOLVE_MIN_DRIVE``
+     - RW
+     - 0x00100000
+     - minimum mean ``|x|^2``
+   * - 0x038
+     - ``SOLVE_COEF_BOUND``
+     - RW
+     - 0x08000000
+     - coefficient bound, Q8.24
+   * - 0x040
+     - ``GUARD_MARGIN``
+     - RW
+     - 0x60
+     - [7:0] margin, unsigned Q2.6
+   * - 0x044
+     - ``GUARD_PWR_LIMIT``
+     - RW
+     - 0xffffffff
+     - per-slot power limit
+   * - 0x048
+     - ``GUARD_SAT_LIMIT``
+     - RW
+     - 0xffff
+     - [15:0] per-slot saturation limit
+   * - 0x04C
+     - ``GUARD_CLIP_LIMIT``
+     - RW
+     - 0xffff
+     - [15:0] per-slot clip limit
+   * - 0x060
+     - ``DMA_ADDR``
+     - RW
+     - 0
+     - [31:4] byte address of the next command; [3:0] read as zero
+   * - 0x064
+     - ``DMA_LEN``
+     - RW
+     - 0
+     - [23:4] length in bytes of the next command
+   * - 0x068
+     - ``DMA_CMD``
+     - WO
+     - 
+     - [1:0] KIND (1 image load, 2 capture export, 3 metrics export),
+       [13:8] CHAIN for an image, [8] input for a capture; a write queues the
+       command with ``DMA_ADDR`` and ``DMA_LEN``, refused when the 4-entry
+       queue is full or KIND is 0
+   * - 0x06C
+     - ``DMA_STATUS``
+     - RO
+     - 0
+     - [2:0] queue level, [8] BUSY, [16] ERROR of the last command,
+       [31:24] completed commands
+   * - 0x070
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] FAULT, [1] DMA_DONE, [2] DMA_ERROR, [3] ROLLBACK, [4] COMMIT,
+       [5] SWAP, [6] WITHHELD
+   * - 0x074
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits
+   * - 0x078
+     - ``IRQ_RAW``
+     - RO
+     - 0
+     - the events of the current cycle, same bits
+   * - 0x080
+     - ``FAULT_LO``
+     - RO
+     - 0
+     - muted or faulted chains 0..31
+   * - 0x084
+     - ``FAULT_HI``
+     - RO
+     - 0
+     - muted or faulted chains 32..63
+   * - 0x400 + 4k
+     - ``PULSE1[k]``
+     - SH
+     - 0
+     - [15:0] stage 1 pulse ``H[k]``, k = 0..32, signed Q1.15
+   * - 0x500 + 4k
+     - ``PULSE2[k]``
+     - SH
+     - 0
+     - [15:0] stage 2 pulse ``H[k]``
+
+Chain registers
+~~~~~~~~~~~~~~~
+
+Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CH_CTRL``
+     - SH
+     - 0x1
+     - [0] ENABLE, [1] CFR_EN, [2] DPD_EN, [3] ADAPT_EN
+   * - 0x04
+     - ``CH_ENV``
+     - SH
+     - 0x001f0100
+     - [2:0] ENV_SHIFT, [12:8] NBR_A, [20:16] NBR_B (signed offsets -8..+8)
+   * - 0x08
+     - ``CH_CMD``
+     - WO
+     - 
+     - [0] INIT, [1] ROLLBACK, [2] FORCE, [3] CLEAR_FAULT
+   * - 0x0C
+     - ``CH_STATUS``
+     - RO
+     - 0
+     - [0] DPD_LIVE, [1] MUTED, [2] FAULTED, [3] PROBATION, [4] IN_FLIGHT,
+       [5] RB_PENDING, [7:6] SHADOW (0 empty, 1 building, 2 ready),
+       [8] ACTIVE_VALID, [9] SHADOW_VALID, [10] LG_VALID, [11] JUDGED,
+       [13:12] ACTIVE, [15:14] SHADOW_BANK, [17:16] LG_BANK,
+       [18] RB_REFUSED (sticky, cleared by ``CH_CMD.CLEAR_FAULT``),
+       [22:20] RESULT, [31:24] BANK_GEN
+   * - 0x10
+     - ``CH_ERR``
+     - RO
+     - 0
+     - [15:0] stored E, [31:16] last E
+   * - 0x14
+     - ``CH_CLIP``
+     - RO/clear
+     - 0
+     - clip hits
+   * - 0x18
+     - ``CH_SAT``
+     - RO/clear
+     - 0
+     - actuator saturations
+   * - 0x1C
+     - ``CH_OVF``
+     - RO/clear
+     - 0
+     - allocator overflows of both stages
+   * - 0x20
+     - ``CH_POWER``
+     - RO
+     - 0
+     - output power of the last slot
+   * - 0x24
+     - ``CH_UPDATES``
+     - RO/clear
+     - 0
+     - [15:0] swaps, [31:16] rollbacks
+   * - 0x28
+     - ``CH_OBS``
+     - RO/clear
+     - 0
+     - [15:0] completed observations, [31:16] aborts
+
+``CH_ENV`` writes are refused unless the chain's ``DPD_EN`` is low in both the
+shadow and the active copy, every offset is in -8..+8 and not 0, and the two
+offsets resolve (modulo NUM_CHAINS) to two distinct chains other than the
+chain itself. The reset offsets are +1 and -1.
+
+``CH_CMD.INIT`` queues the identity set for the chain's shadow bank and is
+refused with ``PSLVERR`` when the builder's command queue is full.
+
+Result codes (``CH_STATUS.RESULT``): 0 none, 1 updated, 2 low drive, 3 rank,
+4 bound, 5 stale capture, 6 skipped by the guard, 7 superseded.
+
+DMA
+---
+
+Commands are served in order. An image load reads 320 bytes from
+``DMA_ADDR`` (40 coefficients, each a 64-bit word with I in the low half,
+column 0 first) in INCR bursts of at most 16 beats that never cross a 4 KiB
+boundary, with up to 4 bursts outstanding. When every beat has arrived with
+OKAY the set is handed to the builder like an update. An error response
+aborts the command after the outstanding beats drain, leaves every bank and
+coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
+``IRQ_STATUS.DMA_ERROR``. A capture export writes the held capture of the
+chosen input, one beat per sample index with ``{xB, xA, y, x}`` and then the
+observation samples four per beat, up to ``DMA_LEN`` bytes. A metrics export
+writes one beat per chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``.
+Write responses other than OKAY abort the command in the same way.
