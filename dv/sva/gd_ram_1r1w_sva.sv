@@ -1,0 +1,24 @@
+module gd_ram_1r1w_sva #(
+    parameter int DEPTH  = 192,
+    parameter int ADDR_W = 8
+) (
+    input logic              clk,
+    input logic              s_wr_en,
+    input logic [ADDR_W-1:0] s_wr_addr,
+    input logic              s_rd_en,
+    input logic [ADDR_W-1:0] s_rd_addr
+);
+
+  initial begin
+    if ((1 << ADDR_W) < DEPTH) begin
+      $error("gd_ram_1r1w: ADDR_W %0d is too narrow for DEPTH %0d", ADDR_W, DEPTH);
+    end
+  end
+
+  a_wr_addr :
+  assert property (@(posedge clk) s_wr_en |-> 32'(s_wr_addr) < DEPTH);
+
+  a_rd_addr :
+  assert property (@(posedge clk) s_rd_en |-> 32'(s_rd_addr) < DEPTH);
+
+endmodule

@@ -1,0 +1,14 @@
+rtl/sim/fakeram7_128x64.v
+rtl/sim/fakeram7_2048x39.v
+rtl/sim/fakeram7_256x256.v
+rtl/sim/fakeram7_256x32.v
+rtl/sim/fakeram7_256x34.v
+rtl/sim/fakeram7_64x21.v
+rtl/sim/fakeram7_64x25.v
+rtl/sim/fakeram7_64x256.v
+rtl/sim/fakeram7_64x28.v
+rtl/sim/fakeregfile_128x64.v
+rtl/sim/fakeregfile_32x46.v
+rtl/sim/fakeregfile_64x64.v
+rtl/sim/gd_sim_ram_1r1w.v
+rtl/sim/gd_sim_ram_1rw.v
