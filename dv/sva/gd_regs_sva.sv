@@ -1,0 +1,117 @@
+`include "gd_defs.vh"
+
+module gd_regs_sva #(
+    parameter int NUM_CHAINS = 64,
+    parameter int HOLD       = 136
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     psel,
+    input logic                     penable,
+    input logic                     pready,
+    input logic                     pslverr,
+    input logic                     slot_strobe,
+    input logic                     requested,
+    input logic                     pending,
+    input logic                     bnd,
+    input logic                     commit,
+    input logic                     stat_req,
+    input logic                     stat_clear,
+    input logic [             51:0] cfr_shadow,
+    input logic [            527:0] pulse1_shadow,
+    input logic [            527:0] pulse2_shadow,
+    input logic [18*NUM_CHAINS-1:0] chain_view,
+    input logic [             51:0] cfr_active,
+    input logic [            527:0] pulse1_active,
+    input logic [            527:0] pulse2_active,
+    input logic [ 4*NUM_CHAINS-1:0] chain_ctrl_active
+);
+
+  logic [17*NUM_CHAINS-1:0] chain_shadow;
+
+  // drop the active dpd_en bit carried in each chain view
+  always_comb begin
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      chain_shadow[17*chain+:17] = chain_view[18*chain+:17];
+    end
+  end
+
+  // apb handshake
+  a_pready_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_pslverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_pready_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+
+  // shadow copies hold while a commit is pending
+  a_shadow_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) pending |=> $stable(
+      cfr_shadow
+  ) && $stable(
+      pulse1_shadow
+  ) && $stable(
+      pulse2_shadow
+  ) && $stable(
+      chain_shadow
+  ));
+
+  // commit applied at the strobe after the request, pending held for the hold time
+  a_commit_apply :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe && requested |=> commit && bnd);
+
+  a_commit_only_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> $past(slot_strobe && requested));
+
+  a_pending_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_strobe && requested |=> pending [* (HOLD - 1)] ##1 !pending);
+
+  a_active_only_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit |-> $stable(
+      cfr_active
+  ) && $stable(
+      pulse1_active
+  ) && $stable(
+      pulse2_active
+  ) && $stable(
+      chain_ctrl_active
+  ));
+
+  // status port requests are single pulses
+  a_stat_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_req || stat_clear |=> !stat_req && !stat_clear);
+
+  a_stat_req_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stat_req && stat_clear));
+
+endmodule
+
+bind gd_regs gd_regs_sva #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .HOLD      (`GD_COMMIT_HOLD)
+) u_gd_regs_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .psel             (s_apb_psel),
+    .penable          (s_apb_penable),
+    .pready           (s_apb_pready),
+    .pslverr          (s_apb_pslverr),
+    .slot_strobe      (slot_strobe),
+    .requested        (requested_reg),
+    .pending          (m_commit_pending),
+    .bnd              (m_bnd),
+    .commit           (m_commit),
+    .stat_req         (m_stat_req),
+    .stat_clear       (m_stat_clear),
+    .cfr_shadow       ({thr1_shadow_reg, thr2_shadow_reg, win_shadow_reg, clip_shadow_reg}),
+    .pulse1_shadow    (u_pulse1.shadow_reg),
+    .pulse2_shadow    (u_pulse2.shadow_reg),
+    .chain_view       (chain_view),
+    .cfr_active       ({m_cfr_thr1, m_cfr_thr2, m_cfr_win2, m_cfr_win1, m_clip_level}),
+    .pulse1_active    (m_pulse1),
+    .pulse2_active    (m_pulse2),
+    .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en})
+);

@@ -1,0 +1,6 @@
+--timescale 1ns/1ps
++incdir+rtl
++define+GD_NUM_CHAINS=64
+-f rtl/regs/gd_regs.f
+dv/sva/gd_regs_sva.sv
+dv/unit/regs/tb_gd_regs.sv

@@ -1,0 +1,4 @@
+rtl/regs/gd_regs_env_check.v
+rtl/regs/gd_regs_pulse.v
+rtl/regs/gd_regs_chain.v
+rtl/regs/gd_regs.v

@@ -1,0 +1,257 @@
+#ifndef GD_REGS_H
+#define GD_REGS_H
+
+/* global registers */
+#define GD_ID                   0x000u
+#define GD_CONFIG               0x004u
+#define GD_COMMIT               0x008u
+#define GD_COMMIT_STATUS        0x00Cu
+#define GD_CFR_THR1             0x010u
+#define GD_CFR_THR2             0x014u
+#define GD_CFR_WIN              0x018u
+#define GD_CLIP_LEVEL           0x01Cu
+#define GD_OBS_CTRL             0x020u
+#define GD_OBS_SETTLE           0x024u
+#define GD_OBS_CDELAY           0x028u
+#define GD_SOLVE_CTRL           0x030u
+#define GD_SOLVE_MIN_DRIVE      0x034u
+#define GD_SOLVE_COEF_BOUND     0x038u
+#define GD_GUARD_MARGIN         0x040u
+#define GD_GUARD_PWR_LIMIT      0x044u
+#define GD_GUARD_SAT_LIMIT      0x048u
+#define GD_GUARD_CLIP_LIMIT     0x04Cu
+#define GD_DMA_ADDR             0x060u
+#define GD_DMA_LEN              0x064u
+#define GD_DMA_CMD              0x068u
+#define GD_DMA_STATUS           0x06Cu
+#define GD_IRQ_STATUS           0x070u
+#define GD_IRQ_ENABLE           0x074u
+#define GD_IRQ_RAW              0x078u
+#define GD_FAULT_LO             0x080u
+#define GD_FAULT_HI             0x084u
+
+/* pulse tables, k = 0..32 */
+#define GD_PULSE_TAPS           33u
+#define GD_PULSE1(k)            (0x400u + 4u * (unsigned)(k))
+#define GD_PULSE2(k)            (0x500u + 4u * (unsigned)(k))
+
+/* chain blocks */
+#define GD_CH_BASE(c)           (0x1000u + 0x40u * (unsigned)(c))
+#define GD_CH_CTRL(c)           (GD_CH_BASE(c) + 0x00u)
+#define GD_CH_ENV(c)            (GD_CH_BASE(c) + 0x04u)
+#define GD_CH_CMD(c)            (GD_CH_BASE(c) + 0x08u)
+#define GD_CH_STATUS(c)         (GD_CH_BASE(c) + 0x0Cu)
+#define GD_CH_ERR(c)            (GD_CH_BASE(c) + 0x10u)
+#define GD_CH_CLIP(c)           (GD_CH_BASE(c) + 0x14u)
+#define GD_CH_SAT(c)            (GD_CH_BASE(c) + 0x18u)
+#define GD_CH_OVF(c)            (GD_CH_BASE(c) + 0x1Cu)
+#define GD_CH_POWER(c)          (GD_CH_BASE(c) + 0x20u)
+#define GD_CH_UPDATES(c)        (GD_CH_BASE(c) + 0x24u)
+#define GD_CH_OBS(c)            (GD_CH_BASE(c) + 0x28u)
+
+/* reset values */
+#define GD_ID_VALUE                 0x47440001u
+#define GD_CFR_THR1_RESET           0x00007FFFu
+#define GD_CFR_THR2_RESET           0x00007FFFu
+#define GD_CFR_WIN_RESET            0x00000005u
+#define GD_CLIP_LEVEL_RESET         0x00007FFFu
+#define GD_OBS_CTRL_RESET           0x00041000u
+#define GD_OBS_SETTLE_RESET         0x00000400u
+#define GD_SOLVE_CTRL_RESET         0x01141001u
+#define GD_SOLVE_MIN_DRIVE_RESET    0x00100000u
+#define GD_SOLVE_COEF_BOUND_RESET   0x08000000u
+#define GD_GUARD_MARGIN_RESET       0x00000060u
+#define GD_GUARD_PWR_LIMIT_RESET    0xFFFFFFFFu
+#define GD_GUARD_SAT_LIMIT_RESET    0x0000FFFFu
+#define GD_GUARD_CLIP_LIMIT_RESET   0x0000FFFFu
+#define GD_CH_CTRL_RESET            0x00000001u
+#define GD_CH_ENV_RESET             0x001F0100u
+
+/* CONFIG */
+#define GD_CONFIG_NUM_CHAINS_SHIFT  0
+#define GD_CONFIG_NUM_CHAINS_MASK   0x000000FFu
+#define GD_CONFIG_NUM_OBS_SHIFT     8
+#define GD_CONFIG_NUM_OBS_MASK      0x00000300u
+
+/* COMMIT and COMMIT_STATUS */
+#define GD_COMMIT_GEN_SHIFT         0
+#define GD_COMMIT_GEN_MASK          0x0000FFFFu
+#define GD_COMMIT_STATUS_ACTIVE_GEN_SHIFT 0
+#define GD_COMMIT_STATUS_ACTIVE_GEN_MASK  0x0000FFFFu
+#define GD_COMMIT_STATUS_PENDING_SHIFT    16
+#define GD_COMMIT_STATUS_PENDING_MASK     0x00010000u
+
+/* CFR thresholds and clip level, Q1.15 */
+#define GD_CFR_THR_SHIFT            0
+#define GD_CFR_THR_MASK             0x0000FFFFu
+#define GD_CLIP_LEVEL_SHIFT         0
+#define GD_CLIP_LEVEL_MASK          0x0000FFFFu
+
+/* CFR_WIN, field value 3 is refused */
+#define GD_CFR_WIN_STAGE1_SHIFT     0
+#define GD_CFR_WIN_STAGE1_MASK      0x00000003u
+#define GD_CFR_WIN_STAGE2_SHIFT     2
+#define GD_CFR_WIN_STAGE2_MASK      0x0000000Cu
+#define GD_CFR_WIN_1                0u
+#define GD_CFR_WIN_3                1u
+#define GD_CFR_WIN_5                2u
+
+/* OBS_CTRL */
+#define GD_OBS_CTRL_ENABLE_SHIFT    0
+#define GD_OBS_CTRL_ENABLE_MASK     0x00000001u
+#define GD_OBS_CTRL_SHARE_SHIFT     8
+#define GD_OBS_CTRL_SHARE_MASK      0x00001F00u
+#define GD_OBS_CTRL_OVR_LIMIT_SHIFT 16
+#define GD_OBS_CTRL_OVR_LIMIT_MASK  0x000F0000u
+
+/* OBS_SETTLE and OBS_CDELAY */
+#define GD_OBS_SETTLE_SHIFT         0
+#define GD_OBS_SETTLE_MASK          0x0000FFFFu
+#define GD_OBS_CDELAY_SHIFT         0
+#define GD_OBS_CDELAY_MASK          0x000000FFu
+
+/* SOLVE_CTRL, MU 0 is refused */
+#define GD_SOLVE_CTRL_MU_SHIFT      0
+#define GD_SOLVE_CTRL_MU_MASK       0x00000003u
+#define GD_SOLVE_CTRL_TIKH_SHIFT    8
+#define GD_SOLVE_CTRL_TIKH_MASK     0x00001F00u
+#define GD_SOLVE_CTRL_PIVOT_SHIFT   16
+#define GD_SOLVE_CTRL_PIVOT_MASK    0x001F0000u
+#define GD_SOLVE_CTRL_FULL_FIRST_SHIFT 24
+#define GD_SOLVE_CTRL_FULL_FIRST_MASK  0x01000000u
+#define GD_SOLVE_MU_HALF            1u
+#define GD_SOLVE_MU_QUARTER         2u
+#define GD_SOLVE_MU_EIGHTH          3u
+
+/* guard limits */
+#define GD_GUARD_MARGIN_SHIFT       0
+#define GD_GUARD_MARGIN_MASK        0x000000FFu
+#define GD_GUARD_SAT_LIMIT_SHIFT    0
+#define GD_GUARD_SAT_LIMIT_MASK     0x0000FFFFu
+#define GD_GUARD_CLIP_LIMIT_SHIFT   0
+#define GD_GUARD_CLIP_LIMIT_MASK    0x0000FFFFu
+
+/* DMA_ADDR and DMA_LEN */
+#define GD_DMA_ADDR_SHIFT           4
+#define GD_DMA_ADDR_MASK            0xFFFFFFF0u
+#define GD_DMA_LEN_SHIFT            4
+#define GD_DMA_LEN_MASK             0x00FFFFF0u
+
+/* DMA_CMD */
+#define GD_DMA_CMD_KIND_SHIFT       0
+#define GD_DMA_CMD_KIND_MASK        0x00000003u
+#define GD_DMA_CMD_CHAIN_SHIFT      8
+#define GD_DMA_CMD_CHAIN_MASK       0x00003F00u
+#define GD_DMA_CMD_INPUT_SHIFT      8
+#define GD_DMA_CMD_INPUT_MASK       0x00000100u
+#define GD_DMA_KIND_IMAGE           1u
+#define GD_DMA_KIND_CAPTURE         2u
+#define GD_DMA_KIND_METRICS         3u
+#define GD_DMA_QUEUE_DEPTH          4u
+
+/* DMA_STATUS */
+#define GD_DMA_STATUS_LEVEL_SHIFT   0
+#define GD_DMA_STATUS_LEVEL_MASK    0x00000007u
+#define GD_DMA_STATUS_BUSY_SHIFT    8
+#define GD_DMA_STATUS_BUSY_MASK     0x00000100u
+#define GD_DMA_STATUS_ERROR_SHIFT   16
+#define GD_DMA_STATUS_ERROR_MASK    0x00010000u
+#define GD_DMA_STATUS_DONE_SHIFT    24
+#define GD_DMA_STATUS_DONE_MASK     0xFF000000u
+
+/* IRQ_STATUS, IRQ_ENABLE and IRQ_RAW */
+#define GD_IRQ_FAULT                0x00000001u
+#define GD_IRQ_DMA_DONE             0x00000002u
+#define GD_IRQ_DMA_ERROR            0x00000004u
+#define GD_IRQ_ROLLBACK             0x00000008u
+#define GD_IRQ_COMMIT               0x00000010u
+#define GD_IRQ_SWAP                 0x00000020u
+#define GD_IRQ_WITHHELD             0x00000040u
+#define GD_IRQ_ALL                  0x0000007Fu
+
+/* pulse taps, signed Q1.15 */
+#define GD_PULSE_SHIFT              0
+#define GD_PULSE_MASK               0x0000FFFFu
+
+/* CH_CTRL */
+#define GD_CH_CTRL_ENABLE           0x00000001u
+#define GD_CH_CTRL_CFR_EN           0x00000002u
+#define GD_CH_CTRL_DPD_EN           0x00000004u
+#define GD_CH_CTRL_ADAPT_EN         0x00000008u
+
+/* CH_ENV, offsets are signed -8..+8 and never 0 */
+#define GD_CH_ENV_SHIFT_SHIFT       0
+#define GD_CH_ENV_SHIFT_MASK        0x00000007u
+#define GD_CH_ENV_NBR_A_SHIFT       8
+#define GD_CH_ENV_NBR_A_MASK        0x00001F00u
+#define GD_CH_ENV_NBR_B_SHIFT       16
+#define GD_CH_ENV_NBR_B_MASK        0x001F0000u
+#define GD_CH_ENV_NBR(ofs)          ((unsigned)(ofs) & 0x1Fu)
+
+/* CH_CMD */
+#define GD_CH_CMD_INIT              0x00000001u
+#define GD_CH_CMD_ROLLBACK          0x00000002u
+#define GD_CH_CMD_FORCE             0x00000004u
+#define GD_CH_CMD_CLEAR_FAULT       0x00000008u
+
+/* CH_STATUS */
+#define GD_CH_STATUS_DPD_LIVE       0x00000001u
+#define GD_CH_STATUS_MUTED          0x00000002u
+#define GD_CH_STATUS_FAULTED        0x00000004u
+#define GD_CH_STATUS_PROBATION      0x00000008u
+#define GD_CH_STATUS_IN_FLIGHT      0x00000010u
+#define GD_CH_STATUS_RB_PENDING     0x00000020u
+#define GD_CH_STATUS_SHADOW_SHIFT   6
+#define GD_CH_STATUS_SHADOW_MASK    0x000000C0u
+#define GD_CH_STATUS_ACTIVE_VALID   0x00000100u
+#define GD_CH_STATUS_SHADOW_VALID   0x00000200u
+#define GD_CH_STATUS_LG_VALID       0x00000400u
+#define GD_CH_STATUS_JUDGED         0x00000800u
+#define GD_CH_STATUS_ACTIVE_SHIFT   12
+#define GD_CH_STATUS_ACTIVE_MASK    0x00003000u
+#define GD_CH_STATUS_SHADOW_BANK_SHIFT 14
+#define GD_CH_STATUS_SHADOW_BANK_MASK  0x0000C000u
+#define GD_CH_STATUS_LG_BANK_SHIFT  16
+#define GD_CH_STATUS_LG_BANK_MASK   0x00030000u
+#define GD_CH_STATUS_RB_REFUSED     0x00040000u
+#define GD_CH_STATUS_RESULT_SHIFT   20
+#define GD_CH_STATUS_RESULT_MASK    0x00700000u
+#define GD_CH_STATUS_BANK_GEN_SHIFT 24
+#define GD_CH_STATUS_BANK_GEN_MASK  0xFF000000u
+
+/* shadow states */
+#define GD_SHADOW_EMPTY             0u
+#define GD_SHADOW_BUILDING          1u
+#define GD_SHADOW_READY             2u
+
+/* result codes */
+#define GD_RESULT_NONE              0u
+#define GD_RESULT_UPDATED           1u
+#define GD_RESULT_LOW_DRIVE         2u
+#define GD_RESULT_RANK              3u
+#define GD_RESULT_BOUND             4u
+#define GD_RESULT_STALE             5u
+#define GD_RESULT_SKIPPED           6u
+#define GD_RESULT_SUPERSEDED        7u
+
+/* CH_ERR, unsigned Q0.16 */
+#define GD_CH_ERR_STORED_SHIFT      0
+#define GD_CH_ERR_STORED_MASK       0x0000FFFFu
+#define GD_CH_ERR_LAST_SHIFT        16
+#define GD_CH_ERR_LAST_MASK         0xFFFF0000u
+
+/* CH_UPDATES and CH_OBS */
+#define GD_CH_UPDATES_SWAPS_SHIFT   0
+#define GD_CH_UPDATES_SWAPS_MASK    0x0000FFFFu
+#define GD_CH_UPDATES_ROLLBACKS_SHIFT 16
+#define GD_CH_UPDATES_ROLLBACKS_MASK  0xFFFF0000u
+#define GD_CH_OBS_DONE_SHIFT        0
+#define GD_CH_OBS_DONE_MASK         0x0000FFFFu
+#define GD_CH_OBS_ABORTS_SHIFT      16
+#define GD_CH_OBS_ABORTS_MASK       0xFFFF0000u
+
+/* field access */
+#define GD_FIELD_GET(reg, name)     (((reg) & name##_MASK) >> name##_SHIFT)
+#define GD_FIELD_SET(name, value)   (((unsigned)(value) << name##_SHIFT) & name##_MASK)
+
+#endif
