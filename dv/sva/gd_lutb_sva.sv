@@ -1,0 +1,94 @@
+module gd_lutb_sva #(
+    parameter int NUM_CHAINS = 64
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  m_bld_start,
+    input logic [           5:0] m_bld_chain,
+    input logic                  s_bld_started,
+    input logic                  s_bld_refused,
+    input logic [NUM_CHAINS-1:0] s_bld_abort,
+    input logic                  m_wr_en,
+    input logic                  m_bld_done,
+    input logic                  m_job_valid,
+    input logic                  s_crd_req,
+    input logic                  crd_fifo_ready
+);
+
+  logic abort_now;
+  logic asked_reg;
+  logic building_reg;
+  logic aborted_reg;
+
+  assign abort_now = m_bld_chain < NUM_CHAINS && s_bld_abort[m_bld_chain];
+
+  // build window as the bank sees it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked_reg    <= 1'b0;
+      building_reg <= 1'b0;
+      aborted_reg  <= 1'b0;
+    end else begin
+      if (m_bld_start) begin
+        asked_reg   <= 1'b1;
+        aborted_reg <= 1'b0;
+      end else if (s_bld_started || s_bld_refused) begin
+        asked_reg <= 1'b0;
+      end
+      if (s_bld_started && !abort_now && !aborted_reg) begin
+        building_reg <= 1'b1;
+      end else if (m_bld_done || abort_now) begin
+        building_reg <= 1'b0;
+      end
+      if ((m_bld_start || asked_reg || building_reg) && abort_now) begin
+        aborted_reg <= 1'b1;
+      end
+    end
+  end
+
+  a_write_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_en |-> building_reg);
+
+  a_no_write_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) m_wr_en |-> !abort_now && !aborted_reg);
+
+  a_done_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) m_bld_done |-> building_reg && !abort_now);
+
+  a_one_build :
+  assert property (@(posedge clk) disable iff (!rst_n) m_bld_start |-> !asked_reg && !building_reg);
+
+  a_chain_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (asked_reg || building_reg) |-> $stable(
+      m_bld_chain
+  ));
+
+  a_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s_bld_started || s_bld_refused) |-> asked_reg);
+
+  a_report_after_build :
+  assert property (@(posedge clk) disable iff (!rst_n) m_job_valid |-> !building_reg);
+
+  // reads have no backpressure, so a request must find room
+  a_crd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_crd_req |-> crd_fifo_ready);
+
+endmodule
+
+bind gd_lutb gd_lutb_sva #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_gd_lutb_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_bld_start   (m_bld_start),
+    .m_bld_chain   (m_bld_chain),
+    .s_bld_started (s_bld_started),
+    .s_bld_refused (s_bld_refused),
+    .s_bld_abort   (s_bld_abort),
+    .m_wr_en       (m_wr_en),
+    .m_bld_done    (m_bld_done),
+    .m_job_valid   (m_job_valid),
+    .s_crd_req     (s_crd_req),
+    .crd_fifo_ready(crd_fifo_ready)
+);

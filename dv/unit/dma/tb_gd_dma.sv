@@ -1,0 +1,754 @@
+module tb_gd_dma;
+
+  localparam int NUM_OBS = 2;
+  localparam int NUM_CHAINS = 8;
+  localparam int EXP_RD_LAT = 2;
+
+  localparam int IMAGE_COEFS = 40;
+  localparam int REF_BEATS = 4096;
+  localparam int OBS_BEATS = 1024;
+  localparam int CAPTURE_BEATS = REF_BEATS + OBS_BEATS;
+
+  localparam logic [1:0] KIND_IMAGE = 2'd1;
+  localparam logic [1:0] KIND_CAPTURE = 2'd2;
+  localparam logic [1:0] KIND_METRICS = 2'd3;
+
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam logic [1:0] RESP_DECERR = 2'd3;
+
+  logic                   clk = 1'b0;
+  logic                   rst_n;
+
+  logic                   s_cmd_valid;
+  logic                   s_cmd_ready;
+  logic [            1:0] s_cmd_kind;
+  logic [            5:0] s_cmd_chain;
+  logic [           31:0] s_cmd_addr;
+  logic [           23:0] s_cmd_len;
+  logic [            2:0] m_level;
+  logic                   m_busy;
+  logic                   m_error;
+  logic [            7:0] m_done_count;
+  logic                   m_irq_done;
+  logic                   m_irq_error;
+  logic                   m_img_valid;
+  logic                   m_img_ready;
+  logic [            5:0] m_img_chain;
+  logic [           63:0] m_img_coef;
+  logic                   m_img_last;
+  logic [    NUM_OBS-1:0] m_exp_lock;
+  logic [    NUM_OBS-1:0] s_exp_granted;
+  logic                   m_exp_rd_en;
+  logic [           12:0] m_exp_addr;
+  logic [128*NUM_OBS-1:0] s_exp_data;
+  logic                   m_met_req;
+  logic [            5:0] m_met_chain;
+  logic                   s_met_ack;
+  logic [          127:0] s_met_data;
+  logic [            3:0] m_axi_awid;
+  logic [           31:0] m_axi_awaddr;
+  logic [            7:0] m_axi_awlen;
+  logic [            2:0] m_axi_awsize;
+  logic [            1:0] m_axi_awburst;
+  logic                   m_axi_awlock;
+  logic [            3:0] m_axi_awcache;
+  logic [            2:0] m_axi_awprot;
+  logic [            3:0] m_axi_awqos;
+  logic                   m_axi_awvalid;
+  logic                   m_axi_awready;
+  logic [          127:0] m_axi_wdata;
+  logic [           15:0] m_axi_wstrb;
+  logic                   m_axi_wlast;
+  logic                   m_axi_wvalid;
+  logic                   m_axi_wready;
+  logic [            3:0] m_axi_bid;
+  logic [            1:0] m_axi_bresp;
+  logic                   m_axi_bvalid;
+  logic                   m_axi_bready;
+  logic [            3:0] m_axi_arid;
+  logic [           31:0] m_axi_araddr;
+  logic [            7:0] m_axi_arlen;
+  logic [            2:0] m_axi_arsize;
+  logic [            1:0] m_axi_arburst;
+  logic                   m_axi_arlock;
+  logic [            3:0] m_axi_arcache;
+  logic [            2:0] m_axi_arprot;
+  logic [            3:0] m_axi_arqos;
+  logic                   m_axi_arvalid;
+  logic                   m_axi_arready;
+  logic [            3:0] m_axi_rid;
+  logic [          127:0] m_axi_rdata;
+  logic [            1:0] m_axi_rresp;
+  logic                   m_axi_rlast;
+  logic                   m_axi_rvalid;
+  logic                   m_axi_rready;
+
+  always #5 clk = ~clk;
+
+  gd_dma #(
+      .NUM_OBS   (NUM_OBS),
+      .NUM_CHAINS(NUM_CHAINS),
+      .EXP_RD_LAT(EXP_RD_LAT)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_cmd_valid  (s_cmd_valid),
+      .s_cmd_ready  (s_cmd_ready),
+      .s_cmd_kind   (s_cmd_kind),
+      .s_cmd_chain  (s_cmd_chain),
+      .s_cmd_addr   (s_cmd_addr),
+      .s_cmd_len    (s_cmd_len),
+      .m_level      (m_level),
+      .m_busy       (m_busy),
+      .m_error      (m_error),
+      .m_done_count (m_done_count),
+      .m_irq_done   (m_irq_done),
+      .m_irq_error  (m_irq_error),
+      .m_img_valid  (m_img_valid),
+      .m_img_ready  (m_img_ready),
+      .m_img_chain  (m_img_chain),
+      .m_img_coef   (m_img_coef),
+      .m_img_last   (m_img_last),
+      .m_exp_lock   (m_exp_lock),
+      .s_exp_granted(s_exp_granted),
+      .m_exp_rd_en  (m_exp_rd_en),
+      .m_exp_addr   (m_exp_addr),
+      .s_exp_data   (s_exp_data),
+      .m_met_req    (m_met_req),
+      .m_met_chain  (m_met_chain),
+      .s_met_ack    (s_met_ack),
+      .s_met_data   (s_met_data),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // stimulus words
+  function automatic logic [31:0] mix(int a, int b, int c);
+    logic [31:0] h = 32'h9e3779b9 ^ a;
+    h = (h ^ (h >> 15)) * 32'h2c1b3c6d + b;
+    h = (h ^ (h >> 12)) * 32'h297a2d39 + c;
+    return h ^ (h >> 15);
+  endfunction
+
+  function automatic logic [127:0] ref_word(int input_index, int index);
+    return {
+      mix(input_index, index, 3),
+      mix(input_index, index, 2),
+      mix(input_index, index, 1),
+      mix(input_index, index, 0)
+    };
+  endfunction
+
+  function automatic logic [31:0] obs_sample(int input_index, int index);
+    return mix(input_index + 16, index, 7);
+  endfunction
+
+  function automatic logic [127:0] metric_word(int chain);
+    return {mix(chain, 0, 11), mix(chain, 1, 11), mix(chain, 2, 11), mix(chain, 3, 11)};
+  endfunction
+
+  function automatic logic [127:0] capture_beat(int input_index, int beat);
+    if (beat < REF_BEATS) return ref_word(input_index, beat);
+    return {
+      obs_sample(input_index, 4 * (beat - REF_BEATS) + 3),
+      obs_sample(input_index, 4 * (beat - REF_BEATS) + 2),
+      obs_sample(input_index, 4 * (beat - REF_BEATS) + 1),
+      obs_sample(input_index, 4 * (beat - REF_BEATS))
+    };
+  endfunction
+
+  // completer memory, one word per 16-byte beat
+  logic [127:0] mem                           [int];
+  int           read_error_beat = -1;
+  logic [  1:0] read_error_resp = RESP_SLVERR;
+  int           write_error_burst = -1;
+  int           ready_pct = 70;
+  int           response_delay_max = 6;
+  int           b_delay_max = 8;
+
+  typedef struct {
+    int beat;
+    int len;
+  } burst_t;
+
+  burst_t ar_log         [$];
+  burst_t aw_log         [$];
+
+  // read channels
+  burst_t read_queue     [$];
+  int     read_index;
+  int     read_wait;
+  int     reads_open;
+  int     reads_open_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_arready <= 1'b0;
+      m_axi_rvalid  <= 1'b0;
+      m_axi_rlast   <= 1'b0;
+      read_queue.delete();
+      read_index = 0;
+      read_wait  = 0;
+      reads_open = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        automatic burst_t burst = '{beat: int'(m_axi_araddr >> 4), len: int'(m_axi_arlen) + 1};
+        read_queue.push_back(burst);
+        ar_log.push_back(burst);
+        reads_open++;
+        if (reads_open > reads_open_max) reads_open_max = reads_open;
+      end
+      m_axi_arready <= $urandom_range(0, 99) < ready_pct;
+
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rlast) begin
+          void'(read_queue.pop_front());
+          read_index = 0;
+          read_wait  = $urandom_range(0, response_delay_max);
+          reads_open--;
+        end else begin
+          read_index++;
+        end
+        m_axi_rvalid <= 1'b0;
+      end
+
+      if (!(m_axi_rvalid && !m_axi_rready)) begin
+        if (read_wait > 0) begin
+          read_wait--;
+          m_axi_rvalid <= 1'b0;
+        end else if (read_queue.size() > 0 && $urandom_range(0, 99) < ready_pct) begin
+          automatic int beat = read_queue[0].beat + read_index;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata  <= mem.exists(beat) ? mem[beat] : 128'hx;
+          m_axi_rresp  <= (beat == read_error_beat) ? read_error_resp : RESP_OKAY;
+          m_axi_rlast  <= read_index == read_queue[0].len - 1;
+        end else begin
+          m_axi_rvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // write channels
+  burst_t write_queue     [$];
+  int     write_index;
+  int     write_bursts;
+  int     writes_open;
+  int     writes_open_max;
+  int     b_queue         [$];
+  int     b_wait;
+  logic   b_error_queue   [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_axi_awready <= 1'b0;
+      m_axi_wready  <= 1'b0;
+      m_axi_bvalid  <= 1'b0;
+      write_queue.delete();
+      b_queue.delete();
+      b_error_queue.delete();
+      write_index = 0;
+      writes_open = 0;
+      b_wait = 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        automatic burst_t burst = '{beat: int'(m_axi_awaddr >> 4), len: int'(m_axi_awlen) + 1};
+        write_queue.push_back(burst);
+        aw_log.push_back(burst);
+        writes_open++;
+        if (writes_open > writes_open_max) writes_open_max = writes_open;
+      end
+      m_axi_awready <= $urandom_range(0, 99) < ready_pct;
+
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (write_queue.size() == 0) begin
+          $error("write data ahead of its address");
+          errors++;
+        end else begin
+          automatic bit failing = write_bursts == write_error_burst;
+          if (m_axi_wlast != (write_index == write_queue[0].len - 1)) begin
+            $error("wlast %0d at beat %0d of %0d", m_axi_wlast, write_index, write_queue[0].len);
+            errors++;
+          end
+          if (!failing) mem[write_queue[0].beat+write_index] = m_axi_wdata;
+          if (m_axi_wlast) begin
+            void'(write_queue.pop_front());
+            b_error_queue.push_back(failing);
+            b_queue.push_back($urandom_range(0, b_delay_max));
+            write_bursts++;
+            write_index = 0;
+          end else begin
+            write_index++;
+          end
+        end
+      end
+      m_axi_wready <= $urandom_range(0, 99) < ready_pct;
+
+      if (m_axi_bvalid && m_axi_bready) begin
+        m_axi_bvalid <= 1'b0;
+        writes_open--;
+      end else if (!m_axi_bvalid && b_queue.size() > 0) begin
+        if (b_queue[0] > 0) begin
+          b_queue[0]--;
+        end else begin
+          void'(b_queue.pop_front());
+          m_axi_bvalid <= 1'b1;
+          m_axi_bresp  <= b_error_queue.pop_front() ? RESP_SLVERR : RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  // capture buffers of both inputs
+  logic [12:0] exp_addr_pipe[EXP_RD_LAT];
+  int          grant_wait   [   NUM_OBS];
+  int          exp_reads;
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NUM_OBS; i++) begin
+      if (!rst_n || !m_exp_lock[i]) begin
+        s_exp_granted[i] <= 1'b0;
+        grant_wait[i] = $urandom_range(0, 20);
+      end else if (grant_wait[i] > 0) begin
+        grant_wait[i]--;
+      end else begin
+        s_exp_granted[i] <= 1'b1;
+      end
+    end
+    if (rst_n && m_exp_rd_en) begin
+      exp_reads++;
+      if (!(|(m_exp_lock & s_exp_granted))) begin
+        $error("capture read without a granted lock");
+        errors++;
+      end
+    end
+    exp_addr_pipe[0] <= m_exp_rd_en ? m_exp_addr : 13'hx;
+    for (int stage = 1; stage < EXP_RD_LAT; stage++) exp_addr_pipe[stage] <= exp_addr_pipe[stage-1];
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_OBS; i++) begin
+      automatic logic [12:0] addr = exp_addr_pipe[EXP_RD_LAT-1];
+      if ($isunknown(addr)) s_exp_data[128*i+:128] = 'x;
+      else if (addr < REF_BEATS) s_exp_data[128*i+:128] = ref_word(i, int'(addr));
+      else s_exp_data[128*i+:128] = {96'hx, obs_sample(i, int'(addr) - REF_BEATS)};
+    end
+  end
+
+  // metrics source
+  int met_wait;
+  int met_chain;
+  bit met_open;
+
+  always @(posedge clk) begin
+    s_met_ack <= 1'b0;
+    if (!rst_n) begin
+      met_open = 1'b0;
+    end else begin
+      if (m_met_req) begin
+        if (met_open) begin
+          $error("metrics request while one is open");
+          errors++;
+        end
+        met_open  = 1'b1;
+        met_chain = m_met_chain;
+        met_wait  = $urandom_range(0, 7);
+      end else if (met_open) begin
+        if (met_wait > 0) begin
+          met_wait--;
+        end else begin
+          s_met_ack  <= 1'b1;
+          s_met_data <= metric_word(met_chain);
+          met_open = 1'b0;
+        end
+      end
+    end
+  end
+
+  // builder sink
+  logic [63:0] img_coefs          [$];
+  int          img_chain_seen;
+  int          img_ready_pct = 60;
+
+  always @(posedge clk) begin
+    if (rst_n && m_img_valid && m_img_ready) begin
+      img_coefs.push_back(m_img_coef);
+      img_chain_seen = m_img_chain;
+      if (m_img_last != (img_coefs.size() == IMAGE_COEFS)) begin
+        $error("image last %0d at coefficient %0d", m_img_last, img_coefs.size());
+        errors++;
+      end
+    end
+    m_img_ready <= $urandom_range(0, 99) < img_ready_pct;
+  end
+
+  // interrupts and completions
+  int irq_done_count;
+  int irq_error_count;
+
+  always @(posedge clk) begin
+    if (rst_n && m_irq_done) irq_done_count++;
+    if (rst_n && m_irq_error) irq_error_count++;
+  end
+
+  // commands, driven between edges
+  task automatic send_command(logic [1:0] kind, int chain, logic [31:0] addr, int len);
+    @(negedge clk);
+    s_cmd_valid = 1'b1;
+    s_cmd_kind  = kind;
+    s_cmd_chain = 6'(chain);
+    s_cmd_addr  = addr;
+    s_cmd_len   = 24'(len);
+    #1;
+    while (!s_cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    s_cmd_valid = 1'b0;
+  endtask
+
+  task automatic wait_idle(int limit = 200000);
+    int waited = 0;
+    repeat (3) @(posedge clk);
+    while ((m_busy || m_level != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (m_busy || m_level != 0) begin
+      $error("dma still busy after %0d cycles", limit);
+      errors++;
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic void fill_image(int beat);
+    for (int i = 0; i < IMAGE_COEFS / 2; i++) begin
+      mem[beat+i] = {mix(beat, i, 21), mix(beat, i, 20), mix(beat, i, 19), mix(beat, i, 18)};
+    end
+  endfunction
+
+  function automatic void check_image(int beat, int chain, string label);
+    if (img_coefs.size() != IMAGE_COEFS) begin
+      $error("%s: %0d coefficients handed over", label, img_coefs.size());
+      errors++;
+      return;
+    end
+    for (int c = 0; c < IMAGE_COEFS; c++) begin
+      logic [63:0] expected = mem[beat+c/2][64*(c%2)+:64];
+      if (img_coefs[c] !== expected) begin
+        $error("%s: coefficient %0d %h, expected %h", label, c, img_coefs[c], expected);
+        errors++;
+      end
+    end
+    if (img_chain_seen != chain) begin
+      $error("%s: chain %0d, expected %0d", label, img_chain_seen, chain);
+      errors++;
+    end
+    img_coefs.delete();
+  endfunction
+
+  function automatic void check_split(ref burst_t log[$], input int first_beat, input int beats,
+                                      input string label);
+    int expected_beat = first_beat;
+    int left = beats;
+    while (left > 0) begin
+      int to_page = 256 - (expected_beat % 256);
+      int len = (left < 16) ? left : 16;
+      if (to_page < len) len = to_page;
+      if (log.size() == 0) begin
+        $error("%s: burst at beat %0d missing", label, expected_beat);
+        errors++;
+        return;
+      end
+      if (log[0].beat != expected_beat || log[0].len != len) begin
+        $error("%s: burst at beat %0d of %0d beats, expected beat %0d of %0d", label, log[0].beat,
+               log[0].len, expected_beat, len);
+        errors++;
+      end
+      void'(log.pop_front());
+      expected_beat += len;
+      left -= len;
+    end
+    if (log.size() != 0) begin
+      $error("%s: %0d extra bursts", label, log.size());
+      errors++;
+      log.delete();
+    end
+  endfunction
+
+  function automatic void expect_status(bit error, int done_count, string label);
+    if (m_error !== error || m_done_count !== 8'(done_count)) begin
+      $error("%s: error %0d done %0d, expected %0d and %0d", label, m_error, m_done_count, error,
+             done_count);
+      errors++;
+    end
+  endfunction
+
+  int commands_done = 0;
+
+  task automatic test_image(int beat, int chain, string label);
+    fill_image(beat);
+    send_command(KIND_IMAGE, chain, beat * 16, 0);
+    wait_idle();
+    commands_done++;
+    check_image(beat, chain, label);
+    check_split(ar_log, beat, IMAGE_COEFS / 2, label);
+    expect_status(1'b0, commands_done, label);
+  endtask
+
+  task automatic test_image_error(int beat, int bad_beat, logic [1:0] resp, string label);
+    int irq_before = irq_error_count;
+    fill_image(beat);
+    read_error_beat = bad_beat;
+    read_error_resp = resp;
+    send_command(KIND_IMAGE, 5, beat * 16, 0);
+    wait_idle();
+    commands_done++;
+    read_error_beat = -1;
+    if (img_coefs.size() != 0) begin
+      $error("%s: %0d coefficients handed over after an error", label, img_coefs.size());
+      errors++;
+      img_coefs.delete();
+    end
+    if (irq_error_count != irq_before + 1) begin
+      $error("%s: error interrupt count %0d", label, irq_error_count - irq_before);
+      errors++;
+    end
+    if (reads_open != 0) begin
+      $error("%s: %0d reads left open", label, reads_open);
+      errors++;
+    end
+    expect_status(1'b1, commands_done, label);
+    ar_log.delete();
+  endtask
+
+  task automatic check_capture(int input_index, int first_beat, int beats, string label);
+    int mismatches = 0;
+    for (int b = 0; b < beats; b++) begin
+      logic [127:0] expected = capture_beat(input_index, b);
+      if (!mem.exists(first_beat + b) || mem[first_beat+b] !== expected) begin
+        if (mismatches < 6) begin
+          $error("%s: beat %0d %h, expected %h", label, b, mem.exists(first_beat + b
+                 ) ? mem[first_beat+b] : 128'hx, expected);
+        end
+        mismatches++;
+      end
+    end
+    if (mem.exists(first_beat + beats)) begin
+      $error("%s: write past the length", label);
+      mismatches++;
+    end
+    errors += mismatches;
+  endtask
+
+  task automatic test_capture(int input_index, int beat, int bytes, string label);
+    int beats = bytes / 16;
+    if (beats > CAPTURE_BEATS) beats = CAPTURE_BEATS;
+    send_command(KIND_CAPTURE, input_index, beat * 16, bytes);
+    wait_idle();
+    commands_done++;
+    check_capture(input_index, beat, beats, label);
+    check_split(aw_log, beat, beats, label);
+    if (m_exp_lock != 0) begin
+      $error("%s: lock held after the export", label);
+      errors++;
+    end
+    expect_status(1'b0, commands_done, label);
+  endtask
+
+  task automatic test_capture_error();
+    int irq_before = irq_error_count;
+    write_error_burst = write_bursts + 40;
+    send_command(KIND_CAPTURE, 0, 32'h0008_0000, 65536);
+    wait_idle();
+    commands_done++;
+    write_error_burst = -1;
+    if (irq_error_count != irq_before + 1 || writes_open != 0 || m_exp_lock != 0) begin
+      $error("write error: interrupts %0d, writes open %0d, lock %b", irq_error_count - irq_before,
+             writes_open, m_exp_lock);
+      errors++;
+    end
+    if (aw_log.size() < 41 || aw_log.size() > 44) begin
+      $error("write error: %0d bursts issued, expected 41 to 44", aw_log.size());
+      errors++;
+    end
+    expect_status(1'b1, commands_done, "write error");
+    aw_log.delete();
+  endtask
+
+  task automatic test_metrics(int beat);
+    send_command(KIND_METRICS, 0, beat * 16, 0);
+    wait_idle();
+    commands_done++;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (!mem.exists(beat + c) || mem[beat+c] !== metric_word(c)) begin
+        $error("metrics: chain %0d word wrong", c);
+        errors++;
+      end
+    end
+    check_split(aw_log, beat, NUM_CHAINS, "metrics");
+    expect_status(1'b0, commands_done, "metrics");
+  endtask
+
+  task automatic test_queue();
+    int refused = 0;
+    int done_before = irq_done_count;
+    fill_image(32'h3000);
+    ready_pct = 20;
+    send_command(KIND_METRICS, 0, 32'h2_0000, 0);
+    send_command(KIND_IMAGE, 3, 32'h3_0000, 0);
+    send_command(KIND_CAPTURE, 1, 32'hC_0000, 2048);
+    send_command(KIND_CAPTURE, 0, 32'h5_0000, 0);
+    send_command(KIND_METRICS, 0, 32'h6_0000, 0);
+    @(negedge clk);
+    if (m_level != 4) begin
+      $error("queue level %0d, expected 4", m_level);
+      errors++;
+    end
+    s_cmd_valid = 1'b1;
+    s_cmd_kind  = KIND_METRICS;
+    #1;
+    if (s_cmd_ready) begin
+      $error("a fifth command is accepted");
+      errors++;
+    end
+    @(negedge clk);
+    s_cmd_valid = 1'b0;
+    ready_pct   = 70;
+    wait_idle();
+    commands_done += 5;
+    if (irq_done_count != done_before + 5) begin
+      $error("queue: %0d completions, expected 5", irq_done_count - done_before);
+      errors++;
+    end
+    check_image(32'h3000, 3, "queued image");
+    check_capture(1, 32'hC000, 128, "queued capture");
+    ar_log.delete();
+    aw_log.delete();
+    expect_status(1'b0, commands_done, "queue");
+  endtask
+
+  task automatic test_reset_in_traffic();
+    send_command(KIND_CAPTURE, 1, 32'h0009_0000, 81920);
+    repeat (700) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #1;
+    if (m_busy || m_level != 0 || m_done_count != 0 || m_exp_lock != 0) begin
+      $error("state survives reset");
+      errors++;
+    end
+    ar_log.delete();
+    aw_log.delete();
+    img_coefs.delete();
+    commands_done = 0;
+    test_image(32'h7100, 4, "image after reset");
+  endtask
+
+  initial begin
+    rst_n       = 1'b0;
+    s_cmd_valid = 1'b0;
+    s_cmd_kind  = '0;
+    s_cmd_chain = '0;
+    s_cmd_addr  = '0;
+    s_cmd_len   = '0;
+    m_axi_bid   = '0;
+    m_axi_rid   = '0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("%0d: image loads", cycle);
+    test_image(32'h100, 7, "aligned image");
+    test_image(32'h2f8, 2, "image across 4 KiB");
+    test_image(32'h3ff, 1, "image one beat before 4 KiB");
+    test_image(32'hff0, 0, "image ending at 4 KiB");
+
+    $display("%0d: image errors", cycle);
+    test_image_error(32'h500, 32'h50a, RESP_SLVERR, "slave error mid-image");
+    test_image_error(32'h6f8, 32'h700, RESP_DECERR, "decode error after 4 KiB");
+    test_image(32'h800, 6, "image after errors");
+
+    $display("%0d: capture exports", cycle);
+    b_delay_max = 40;
+    test_capture(1, 32'h1000, 81920, "full capture");
+    if (writes_open_max != 4) begin
+      $error("at most %0d write bursts outstanding, expected 4", writes_open_max);
+      errors++;
+    end
+    b_delay_max = 8;
+    test_capture(0, 32'h20f4, 4099 * 16, "capture across the streams");
+    test_capture(1, 32'h3001, 100 * 1024 * 16, "length past the capture");
+    test_capture(0, 32'h6000, 0, "empty capture");
+    test_capture_error();
+
+    $display("%0d: metrics and queue", cycle);
+    test_metrics(32'h7000);
+    test_queue();
+
+    $display("%0d: reset in traffic", cycle);
+    test_reset_in_traffic();
+
+    $display("read bursts outstanding at most %0d, write bursts %0d", reads_open_max,
+             writes_open_max);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #20_000_000;
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,878 @@
+module tb_gd_lutb;
+
+  localparam int NUM_CHAINS = 4;
+  localparam int NUM_COEF = 40;
+  localparam int NUM_BRANCH = 16;
+  localparam int NUM_ENTRIES = 64;
+  localparam int BUILD_BUDGET = 2048;
+
+  localparam int SHADOW_EMPTY = 0;
+  localparam int SHADOW_BUILDING = 1;
+  localparam int SHADOW_READY = 2;
+
+  localparam int KIND_UPDATE = 0;
+  localparam int KIND_INIT = 1;
+  localparam int KIND_IMAGE = 2;
+
+  typedef logic [63:0] coef_set_t[NUM_COEF];
+
+  logic                    clk = 1'b0;
+  logic                    rst_n;
+
+  logic                    s_upd_valid;
+  logic                    s_upd_ready;
+  logic [             5:0] s_upd_chain;
+  logic [            63:0] s_upd_coef;
+  logic                    s_upd_last;
+  logic                    s_img_valid;
+  logic                    s_img_ready;
+  logic [             5:0] s_img_chain;
+  logic [            63:0] s_img_coef;
+  logic                    s_img_last;
+  logic                    s_init_valid;
+  logic                    s_init_ready;
+  logic [             5:0] s_init_chain;
+  logic                    s_crd_req;
+  logic [             5:0] s_crd_chain;
+  logic                    m_crd_valid;
+  logic [            63:0] m_crd_coef;
+  logic                    m_crd_last;
+  logic                    m_crd_init;
+  logic [6*NUM_CHAINS-1:0] s_roles;
+  logic [  NUM_CHAINS-1:0] s_swap;
+  logic                    m_bld_start;
+  logic [             5:0] m_bld_chain;
+  logic                    s_bld_started;
+  logic                    s_bld_refused;
+  logic [  NUM_CHAINS-1:0] s_bld_abort;
+  logic                    m_wr_en;
+  logic [             3:0] m_wr_branch;
+  logic [             5:0] m_wr_entry;
+  logic [            63:0] m_wr_data;
+  logic                    m_bld_done;
+  logic                    m_job_valid;
+  logic [             5:0] m_job_chain;
+  logic [             1:0] m_job_kind;
+  logic                    m_job_ok;
+
+  always #5 clk = ~clk;
+
+  gd_lutb #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_upd_valid  (s_upd_valid),
+      .s_upd_ready  (s_upd_ready),
+      .s_upd_chain  (s_upd_chain),
+      .s_upd_coef   (s_upd_coef),
+      .s_upd_last   (s_upd_last),
+      .s_img_valid  (s_img_valid),
+      .s_img_ready  (s_img_ready),
+      .s_img_chain  (s_img_chain),
+      .s_img_coef   (s_img_coef),
+      .s_img_last   (s_img_last),
+      .s_init_valid (s_init_valid),
+      .s_init_ready (s_init_ready),
+      .s_init_chain (s_init_chain),
+      .s_crd_req    (s_crd_req),
+      .s_crd_chain  (s_crd_chain),
+      .m_crd_valid  (m_crd_valid),
+      .m_crd_coef   (m_crd_coef),
+      .m_crd_last   (m_crd_last),
+      .m_crd_init   (m_crd_init),
+      .s_roles      (s_roles),
+      .s_swap       (s_swap),
+      .m_bld_start  (m_bld_start),
+      .m_bld_chain  (m_bld_chain),
+      .s_bld_started(s_bld_started),
+      .s_bld_refused(s_bld_refused),
+      .s_bld_abort  (s_bld_abort),
+      .m_wr_en      (m_wr_en),
+      .m_wr_branch  (m_wr_branch),
+      .m_wr_entry   (m_wr_entry),
+      .m_wr_data    (m_wr_data),
+      .m_bld_done   (m_bld_done),
+      .m_job_valid  (m_job_valid),
+      .m_job_chain  (m_job_chain),
+      .m_job_kind   (m_job_kind),
+      .m_job_ok     (m_job_ok)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // basis columns and power table, typed in from the specification
+  int col_branch[NUM_COEF];
+  int col_order[NUM_COEF];
+  longint power_ref[8][NUM_ENTRIES+1];
+
+  function automatic void set_column(int column, int branch, int order);
+    col_branch[column] = branch;
+    col_order[column]  = order;
+  endfunction
+
+  function automatic void build_tables();
+    int column = 0;
+    for (int k = 1; k <= 7; k++) set_column(column++, 0, k);
+    for (int q = 1; q <= 3; q++) for (int k = 1; k <= 5; k++) set_column(column++, 3 * q, k);
+    for (int q = 0; q <= 3; q++) begin
+      set_column(column++, 3 * q + 1, 3);
+      set_column(column++, 3 * q + 1, 5);
+    end
+    for (int q = 0; q <= 3; q++) set_column(column++, 3 * q + 2, 3);
+    set_column(column++, 12, 1);
+    set_column(column++, 12, 3);
+    set_column(column++, 13, 1);
+    set_column(column++, 14, 1);
+    set_column(column++, 14, 3);
+    set_column(column++, 15, 1);
+    if (column != NUM_COEF) $fatal(1, "basis table has %0d columns", column);
+
+    for (int k = 1; k <= 7; k++) begin
+      for (int j = 0; j <= NUM_ENTRIES; j++) begin
+        real value;
+        if (k == 1) value = 131072.0;
+        else value = 131072.0 * ((j / 64.0) ** ((k - 1) / 2.0));
+        power_ref[k][j] = longint'($floor(value + 0.5));
+      end
+    end
+  endfunction
+
+  function automatic logic [15:0] round_sat(longint acc);
+    longint rounded = (acc + (longint'(1) << 26)) >>> 27;
+    if (rounded > 32767) return 16'h7fff;
+    if (rounded < -32768) return 16'h8000;
+    return rounded[15:0];
+  endfunction
+
+  function automatic logic [63:0] ref_word(coef_set_t set, int branch, int entry);
+    longint value_i = 0, value_q = 0, slope_i = 0, slope_q = 0;
+    for (int c = 0; c < NUM_COEF; c++) begin
+      if (col_branch[c] == branch) begin
+        longint w_i = longint'(signed'(set[c][31:0]));
+        longint w_q = longint'(signed'(set[c][63:32]));
+        longint p = power_ref[col_order[c]][entry];
+        longint d = power_ref[col_order[c]][entry+1] - p;
+        value_i += w_i * p;
+        value_q += w_q * p;
+        slope_i += w_i * d;
+        slope_q += w_q * d;
+      end
+    end
+    return {round_sat(slope_q), round_sat(slope_i), round_sat(value_q), round_sat(value_i)};
+  endfunction
+
+  function automatic coef_set_t identity_set();
+    coef_set_t set;
+    foreach (set[c]) set[c] = 64'd0;
+    set[0] = {32'd0, 32'h01000000};
+    return set;
+  endfunction
+
+  // mode 0 near unity, 1 full range, 2 extremes
+  function automatic coef_set_t random_set(int mode);
+    coef_set_t set;
+    foreach (set[c]) begin
+      case (mode)
+        0:
+        set[c] = {
+          32'($signed($urandom_range(0, 1 << 25)) - (1 << 24)),
+          32'($signed($urandom_range(0, 1 << 25)) - (1 << 24))
+        };
+        1: set[c] = {$urandom, $urandom};
+        default: begin
+          logic [31:0] pick[4] = '{32'h80000000, 32'h7fffffff, 32'h00000000, 32'hffffffff};
+          set[c] = {pick[$urandom_range(0, 3)], pick[$urandom_range(0, 3)]};
+        end
+      endcase
+    end
+    return set;
+  endfunction
+
+  // behavioural banks
+  int          role_active       [NUM_CHAINS];
+  int          role_shadow       [NUM_CHAINS];
+  int          role_last         [NUM_CHAINS];
+  int          shadow_state      [NUM_CHAINS];
+  bit          refuse            [NUM_CHAINS];
+  logic [63:0] lut               [NUM_CHAINS] [          3] [NUM_BRANCH][NUM_ENTRIES];
+  int          build_writes;
+  bit          build_written     [NUM_BRANCH] [NUM_ENTRIES];
+  int          build_start_cycle;
+  int          build_cycles;
+  int          build_bank;
+  int          answer_count;
+  int          answer_chain;
+  bit          abort_in_build;
+  int          bank_delay_pct;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      s_roles[6*c+:6] = {2'(role_last[c]), 2'(role_shadow[c]), 2'(role_active[c])};
+    end
+  end
+
+  always @(posedge clk) begin
+    s_bld_started <= 1'b0;
+    s_bld_refused <= 1'b0;
+    if (rst_n) begin
+      if (m_bld_start) begin
+        if (answer_count != 0) begin
+          $error("build start while another start waits");
+          errors++;
+        end
+        answer_chain = m_bld_chain;
+        answer_count = ($urandom_range(0, 99) < bank_delay_pct) ? 2 : 1;
+        build_start_cycle = cycle;
+      end else if (answer_count > 0) begin
+        answer_count--;
+        if (answer_count == 0) begin
+          if (refuse[answer_chain]) begin
+            s_bld_refused <= 1'b1;
+          end else begin
+            s_bld_started <= 1'b1;
+            shadow_state[answer_chain] = SHADOW_BUILDING;
+            build_bank = role_shadow[answer_chain];
+            build_writes = 0;
+            abort_in_build = 1'b0;
+            foreach (build_written[b, e]) build_written[b][e] = 1'b0;
+          end
+        end
+      end
+
+      if (m_wr_en) begin
+        if (m_bld_chain >= NUM_CHAINS || shadow_state[m_bld_chain] != SHADOW_BUILDING ||
+            s_bld_abort[m_bld_chain]) begin
+          $error("write to chain %0d outside a build", m_bld_chain);
+          errors++;
+        end else begin
+          if (build_written[m_wr_branch][m_wr_entry]) begin
+            $error("branch %0d entry %0d written twice", m_wr_branch, m_wr_entry);
+            errors++;
+          end
+          build_written[m_wr_branch][m_wr_entry] = 1'b1;
+          lut[m_bld_chain][role_shadow[m_bld_chain]][m_wr_branch][m_wr_entry] = m_wr_data;
+          build_writes++;
+        end
+      end
+
+      if (m_bld_done) begin
+        if (shadow_state[m_bld_chain] != SHADOW_BUILDING || s_bld_abort[m_bld_chain]) begin
+          $error("done for chain %0d outside a build", m_bld_chain);
+          errors++;
+        end
+        shadow_state[m_bld_chain] = SHADOW_READY;
+        build_cycles = cycle - build_start_cycle;
+      end
+
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (s_bld_abort[c] && shadow_state[c] == SHADOW_BUILDING) begin
+          shadow_state[c] = SHADOW_EMPTY;
+          abort_in_build  = 1'b1;
+        end
+      end
+    end
+  end
+
+  // role changes are made between clock edges
+  task automatic swap_chain(int chain);
+    int old_active = role_active[chain];
+    @(negedge clk);
+    if (shadow_state[chain] != SHADOW_READY) begin
+      $error("swap of chain %0d without a ready shadow", chain);
+      errors++;
+    end
+    role_active[chain]  = role_shadow[chain];
+    role_shadow[chain]  = role_last[chain];
+    role_last[chain]    = old_active;
+    shadow_state[chain] = SHADOW_EMPTY;
+  endtask
+
+  task automatic set_roles(int chain, int active, int shadow, int last);
+    @(negedge clk);
+    role_active[chain]  = active;
+    role_shadow[chain]  = shadow;
+    role_last[chain]    = last;
+    shadow_state[chain] = SHADOW_EMPTY;
+  endtask
+
+  task automatic abort_chain(int chain);
+    @(negedge clk);
+    s_bld_abort[chain] = 1'b1;
+    @(negedge clk);
+    s_bld_abort[chain] = 1'b0;
+  endtask
+
+  // job reports
+  typedef struct {
+    int chain;
+    int kind;
+    bit ok;
+  } job_t;
+
+  job_t job_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && m_job_valid) begin
+      job_log.push_back('{chain: m_job_chain, kind: m_job_kind, ok: m_job_ok});
+    end
+  end
+
+  task automatic wait_jobs(int count, int limit = 20000);
+    int waited = 0;
+    while (job_log.size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (job_log.size() < count) begin
+      $error("timeout waiting for %0d job reports, have %0d", count, job_log.size());
+      errors++;
+    end
+  endtask
+
+  function automatic void expect_job(int chain, int kind, bit ok);
+    job_t job;
+    if (job_log.size() == 0) begin
+      $error("no job report, expected chain %0d kind %0d", chain, kind);
+      errors++;
+      return;
+    end
+    job = job_log.pop_front();
+    if (job.chain != chain || job.kind != kind || job.ok != ok) begin
+      $error("job report chain %0d kind %0d ok %0d, expected chain %0d kind %0d ok %0d", job.chain,
+             job.kind, job.ok, chain, kind, ok);
+      errors++;
+    end
+  endfunction
+
+  // active set reads
+  logic [63:0] crd_beats     [$];
+  bit          crd_init_seen [$];
+  int          crd_sets_done;
+
+  always @(posedge clk) begin
+    if (rst_n && m_crd_valid) begin
+      crd_beats.push_back(m_crd_coef);
+      crd_init_seen.push_back(m_crd_init);
+      if (m_crd_last != (crd_beats.size() % NUM_COEF == 0)) begin
+        $error("m_crd_last %0d at beat %0d", m_crd_last, crd_beats.size());
+        errors++;
+      end
+      if (m_crd_last) crd_sets_done++;
+    end
+  end
+
+  task automatic request_read(int chain);
+    @(negedge clk);
+    s_crd_req   = 1'b1;
+    s_crd_chain = 6'(chain);
+    @(negedge clk);
+    s_crd_req = 1'b0;
+  endtask
+
+  task automatic check_read(coef_set_t set, bit init, string label);
+    int waited = 0;
+    while (crd_sets_done == 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (crd_beats.size() < NUM_COEF) begin
+      $error("%s: active set read returned %0d beats", label, crd_beats.size());
+      errors++;
+      return;
+    end
+    for (int c = 0; c < NUM_COEF; c++) begin
+      logic [63:0] beat = crd_beats.pop_front();
+      bit flag = crd_init_seen.pop_front();
+      if (beat !== set[c]) begin
+        $error("%s: column %0d read %h, expected %h", label, c, beat, set[c]);
+        errors++;
+      end
+      if (flag !== init) begin
+        $error("%s: column %0d init flag %0d, expected %0d", label, c, flag, init);
+        errors++;
+      end
+    end
+    crd_sets_done--;
+  endtask
+
+  // job sources, driven between edges
+  int upd_gap_pct = 0;
+  int img_gap_pct = 0;
+  int upd_beats_taken;
+  int img_beats_taken;
+
+  task automatic send_update(int chain, coef_set_t set);
+    for (int c = 0; c < NUM_COEF; c++) begin
+      @(negedge clk);
+      while ($urandom_range(
+          0, 99
+      ) < upd_gap_pct) begin
+        s_upd_valid = 1'b0;
+        @(negedge clk);
+      end
+      s_upd_valid = 1'b1;
+      s_upd_chain = 6'(chain);
+      s_upd_coef  = set[c];
+      s_upd_last  = c == NUM_COEF - 1;
+      #1;
+      while (!s_upd_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      upd_beats_taken++;
+    end
+    @(negedge clk);
+    s_upd_valid = 1'b0;
+    s_upd_coef  = 'x;
+    s_upd_last  = 1'b0;
+  endtask
+
+  task automatic send_image(int chain, coef_set_t set);
+    for (int c = 0; c < NUM_COEF; c++) begin
+      @(negedge clk);
+      while ($urandom_range(
+          0, 99
+      ) < img_gap_pct) begin
+        s_img_valid = 1'b0;
+        @(negedge clk);
+      end
+      s_img_valid = 1'b1;
+      s_img_chain = 6'(chain);
+      s_img_coef  = set[c];
+      s_img_last  = c == NUM_COEF - 1;
+      #1;
+      while (!s_img_ready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      img_beats_taken++;
+    end
+    @(negedge clk);
+    s_img_valid = 1'b0;
+    s_img_coef  = 'x;
+    s_img_last  = 1'b0;
+  endtask
+
+  task automatic send_init(int chain);
+    @(negedge clk);
+    s_init_valid = 1'b1;
+    s_init_chain = 6'(chain);
+    #1;
+    while (!s_init_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    s_init_valid = 1'b0;
+  endtask
+
+  task automatic send_job(int kind, int chain, coef_set_t set);
+    case (kind)
+      KIND_UPDATE: send_update(chain, set);
+      KIND_IMAGE: send_image(chain, set);
+      default: send_init(chain);
+    endcase
+  endtask
+
+  // expected store contents, per chain and physical bank
+  coef_set_t store_model[NUM_CHAINS][3];
+  bit        store_known[NUM_CHAINS][3];
+  bit        store_init [NUM_CHAINS][3];
+
+  function automatic void note_built(int chain, int bank, coef_set_t set, bit init);
+    store_model[chain][bank] = set;
+    store_known[chain][bank] = 1'b1;
+    store_init[chain][bank]  = init;
+  endfunction
+
+  function automatic void check_bank(int chain, int bank, coef_set_t set, string label);
+    int mismatches = 0;
+    if (build_writes != NUM_BRANCH * NUM_ENTRIES) begin
+      $error("%s: %0d words written, expected %0d", label, build_writes, NUM_BRANCH * NUM_ENTRIES);
+      errors++;
+    end
+    for (int b = 0; b < NUM_BRANCH; b++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        logic [63:0] expected = ref_word(set, b, e);
+        if (lut[chain][bank][b][e] !== expected) begin
+          if (mismatches < 8) begin
+            $error("%s: chain %0d bank %0d branch %0d entry %0d word %h, expected %h", label,
+                   chain, bank, b, e, lut[chain][bank][b][e], expected);
+          end
+          mismatches++;
+        end
+      end
+    end
+    errors += mismatches;
+  endfunction
+
+  // one complete job with its checks
+  task automatic run_build(int kind, int chain, coef_set_t set, string label);
+    int bank = role_shadow[chain];
+    send_job(kind, chain, set);
+    wait_jobs(1);
+    expect_job(chain, kind, 1'b1);
+    check_bank(chain, bank, set, label);
+    if (build_cycles > BUILD_BUDGET) begin
+      $error("%s: build took %0d cycles", label, build_cycles);
+      errors++;
+    end
+    note_built(chain, bank, set, kind == KIND_INIT);
+  endtask
+
+  int max_build_cycles = 0;
+
+  task automatic test_random_builds();
+    for (int n = 0; n < 9; n++) begin
+      int chain = $urandom_range(0, NUM_CHAINS - 1);
+      int kind = (n % 2 == 0) ? KIND_UPDATE : KIND_IMAGE;
+      coef_set_t set = random_set(n % 3);
+      int active_after;
+      upd_gap_pct = (n > 4) ? 30 : 0;
+      img_gap_pct = (n > 4) ? 30 : 0;
+      run_build(kind, chain, set, $sformatf("random build %0d", n));
+      if (build_cycles > max_build_cycles) max_build_cycles = build_cycles;
+      swap_chain(chain);
+      active_after = role_active[chain];
+      request_read(chain);
+      check_read(store_model[chain][active_after], 1'b0, $sformatf("read after build %0d", n));
+    end
+    upd_gap_pct = 0;
+    img_gap_pct = 0;
+    $display("build cycles, start to done, at most %0d", max_build_cycles);
+  endtask
+
+  task automatic test_identity_init();
+    coef_set_t identity = identity_set();
+    coef_set_t set = random_set(0);
+    run_build(KIND_INIT, 2, identity, "identity init");
+    for (int b = 0; b < NUM_BRANCH; b++) begin
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        logic [63:0] expected = (b == 0) ? 64'h0000_0000_0000_4000 : 64'd0;
+        if (lut[2][role_shadow[2]][b][e] !== expected) begin
+          $error("identity: branch %0d entry %0d word %h", b, e, lut[2][role_shadow[2]][b][e]);
+          errors++;
+        end
+      end
+    end
+    swap_chain(2);
+    request_read(2);
+    check_read(identity, 1'b1, "read of the identity set");
+
+    run_build(KIND_UPDATE, 2, set, "update after init");
+    swap_chain(2);
+    request_read(2);
+    check_read(set, 1'b0, "read after the update");
+  endtask
+
+  task automatic test_set_travels();
+    coef_set_t first = random_set(1);
+    coef_set_t second = random_set(0);
+    set_roles(1, 1, 0, 2);
+    run_build(KIND_UPDATE, 1, first, "build into bank 0");
+    set_roles(1, 2, 1, 0);
+    run_build(KIND_IMAGE, 1, second, "build into bank 1");
+    set_roles(1, 0, 2, 1);
+    request_read(1);
+    check_read(first, 1'b0, "bank 0 set");
+    set_roles(1, 1, 2, 0);
+    request_read(1);
+    check_read(second, 1'b0, "bank 1 set");
+  endtask
+
+  task automatic test_refused();
+    coef_set_t set = random_set(1);
+    set_roles(1, 2, 0, 1);
+    refuse[1] = 1'b1;
+    fork
+      send_update(1, set);
+      send_init(1);
+    join
+    wait_jobs(2);
+    expect_job(1, KIND_UPDATE, 1'b0);
+    expect_job(1, KIND_INIT, 1'b0);
+    refuse[1] = 1'b0;
+    if (shadow_state[1] != SHADOW_EMPTY) begin
+      $error("refused build changed the shadow state");
+      errors++;
+    end
+    set_roles(1, 0, 1, 2);
+    request_read(1);
+    check_read(store_model[1][0], store_init[1][0], "set behind a refused build");
+  endtask
+
+  task automatic test_abort();
+    coef_set_t set = random_set(0);
+    coef_set_t after = random_set(1);
+    int abort_at;
+
+    // mid-evaluation, at a random word
+    for (int n = 0; n < 3; n++) begin
+      int bank = role_shadow[0];
+      abort_at = $urandom_range(1, NUM_BRANCH * NUM_ENTRIES - 2);
+      fork
+        send_update(0, set);
+        begin
+          while (build_writes < abort_at || shadow_state[0] != SHADOW_BUILDING) @(posedge clk);
+          abort_chain(0);
+        end
+      join
+      wait_jobs(1);
+      expect_job(0, KIND_UPDATE, 1'b0);
+      repeat (20) @(posedge clk);
+      if (build_writes > abort_at + 1) begin
+        $error("abort after %0d words, %0d written", abort_at, build_writes);
+        errors++;
+      end
+      store_known[0][bank] = 1'b0;
+    end
+
+    // during the coefficient intake
+    upd_beats_taken = 0;
+    fork
+      send_update(0, set);
+      begin
+        while (upd_beats_taken < 20) @(posedge clk);
+        abort_chain(0);
+      end
+    join
+    wait_jobs(1);
+    expect_job(0, KIND_UPDATE, 1'b0);
+    if (build_writes != 0) begin
+      $error("abort during intake, %0d words written", build_writes);
+      errors++;
+    end
+
+    // in the cycle the start answer reaches the builder
+    fork
+      send_init(0);
+      begin
+        @(posedge s_bld_started);
+        abort_chain(0);
+      end
+    join
+    wait_jobs(1);
+    expect_job(0, KIND_INIT, 1'b0);
+
+    // the chain builds normally afterwards
+    run_build(KIND_UPDATE, 0, after, "build after aborts");
+    swap_chain(0);
+    request_read(0);
+    check_read(after, 1'b0, "read after aborts");
+  endtask
+
+  task automatic test_order();
+    coef_set_t busy = random_set(0);
+    coef_set_t image_set = random_set(1);
+    coef_set_t update_set = random_set(0);
+    coef_set_t last_set = random_set(2);
+    int order[4];
+    int chains[4];
+
+    // the update holds the builder while the others queue
+    upd_beats_taken = 0;
+    fork
+      send_update(0, busy);
+      begin
+        while (upd_beats_taken < NUM_COEF) @(posedge clk);
+        chains = '{1, 2, 3, 2};
+        order  = '{KIND_INIT, KIND_IMAGE, KIND_INIT, KIND_UPDATE};
+        for (int i = 0; i < 4; i++) begin
+          fork
+            automatic int index = i;
+            begin
+              repeat (3 * index) @(posedge clk);
+              send_job(order[index], chains[index],
+                       (order[index] == KIND_IMAGE) ? image_set : update_set);
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    wait_jobs(5, 40000);
+    expect_job(0, KIND_UPDATE, 1'b1);
+    expect_job(1, KIND_INIT, 1'b1);
+    expect_job(2, KIND_IMAGE, 1'b1);
+    expect_job(3, KIND_INIT, 1'b1);
+    expect_job(2, KIND_UPDATE, 1'b1);
+
+    // both builds for chain 2 landed in one shadow, the later one stays
+    check_bank(2, role_shadow[2], update_set, "later build replaces the earlier");
+    note_built(2, role_shadow[2], update_set, 1'b0);
+    for (int c = 0; c < 4; c++) swap_chain(c);
+
+    // same-cycle arrivals go update, image, init
+    fork
+      send_init(3);
+      send_image(1, image_set);
+      send_update(0, last_set);
+    join
+    wait_jobs(3, 20000);
+    expect_job(0, KIND_UPDATE, 1'b1);
+    expect_job(1, KIND_IMAGE, 1'b1);
+    expect_job(3, KIND_INIT, 1'b1);
+    for (int c = 0; c < 4; c++) begin
+      if (c != 2) swap_chain(c);
+    end
+  endtask
+
+  task automatic test_init_queue_full();
+    int accepted = 0;
+    coef_set_t busy = random_set(0);
+    fork
+      send_update(3, busy);
+      begin
+        @(posedge m_bld_start);
+        for (int i = 0; i < 4; i++) send_init(i);
+        repeat (3) @(posedge clk);
+        @(negedge clk);
+        if (s_init_ready) begin
+          $error("init queue accepts a fifth command");
+          errors++;
+        end
+      end
+    join
+    wait_jobs(5, 40000);
+    expect_job(3, KIND_UPDATE, 1'b1);
+    for (int i = 0; i < 4; i++) expect_job(i, KIND_INIT, 1'b1);
+    for (int c = 0; c < 4; c++) begin
+      note_built(c, role_shadow[c], identity_set(), 1'b1);
+      swap_chain(c);
+    end
+  endtask
+
+  task automatic test_read_during_build();
+    coef_set_t set = random_set(1);
+    int target = 1;
+    coef_set_t expected_first = store_model[2][role_active[2]];
+    coef_set_t expected_second = store_model[3][role_active[3]];
+    bit init_first = store_init[2][role_active[2]];
+    bit init_second = store_init[3][role_active[3]];
+    fork
+      run_build(KIND_IMAGE, target, set, "build beside reads");
+      begin
+        while (build_writes < 300 || shadow_state[target] != SHADOW_BUILDING) @(posedge clk);
+        request_read(2);
+        request_read(3);
+        check_read(expected_first, init_first, "read during a build");
+        check_read(expected_second, init_second, "second read during a build");
+      end
+    join
+    swap_chain(target);
+  endtask
+
+  task automatic test_reset_in_build();
+    coef_set_t set = random_set(1);
+    coef_set_t after = random_set(0);
+    fork
+      send_update(2, set);
+      begin
+        while (build_writes < 200 || shadow_state[2] != SHADOW_BUILDING) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join
+    repeat (3) begin
+      @(negedge clk);
+      if (m_wr_en || m_bld_start || m_bld_done || m_job_valid || s_upd_ready || s_img_ready ||
+          s_init_ready || m_crd_valid) begin
+        $error("builder active in reset");
+        errors++;
+      end
+    end
+    rst_n = 1'b1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      shadow_state[c] = SHADOW_EMPTY;
+      store_known[c]  = '{default: 1'b0};
+    end
+    answer_count = 0;
+
+    // the first job after reset runs normally
+    run_build(KIND_UPDATE, 2, after, "build after reset");
+    swap_chain(2);
+    request_read(2);
+    check_read(after, 1'b0, "read after reset");
+  endtask
+
+  initial begin
+    build_tables();
+    rst_n          = 1'b0;
+    s_upd_valid    = 1'b0;
+    s_upd_chain    = '0;
+    s_upd_coef     = '0;
+    s_upd_last     = 1'b0;
+    s_img_valid    = 1'b0;
+    s_img_chain    = '0;
+    s_img_coef     = '0;
+    s_img_last     = 1'b0;
+    s_init_valid   = 1'b0;
+    s_init_chain   = '0;
+    s_crd_req      = 1'b0;
+    s_crd_chain    = '0;
+    s_swap         = '0;
+    s_bld_abort    = '0;
+    answer_count   = 0;
+    crd_sets_done  = 0;
+    bank_delay_pct = 50;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      role_active[c]  = 0;
+      role_shadow[c]  = 1;
+      role_last[c]    = 2;
+      shadow_state[c] = SHADOW_EMPTY;
+      refuse[c]       = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    if (s_upd_ready || s_img_ready || s_init_ready || m_bld_start || m_wr_en || m_crd_valid) begin
+      $error("ports open in reset");
+      errors++;
+    end
+    rst_n = 1'b1;
+
+    $display("%0d: random builds", cycle);
+    test_random_builds();
+    $display("%0d: identity init", cycle);
+    test_identity_init();
+    $display("%0d: set travels", cycle);
+    test_set_travels();
+    $display("%0d: refused", cycle);
+    test_refused();
+    $display("%0d: abort", cycle);
+    test_abort();
+    $display("%0d: order", cycle);
+    test_order();
+    $display("%0d: init queue full", cycle);
+    test_init_queue_full();
+    $display("%0d: read during build", cycle);
+    test_read_during_build();
+    $display("%0d: reset in build", cycle);
+    test_reset_in_build();
+
+    repeat (20) @(posedge clk);
+    if (job_log.size() != 0) begin
+      $error("%0d unexpected job reports", job_log.size());
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  initial begin
+    #5_000_000;
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,195 @@
+`include "gd_defs.vh"
+
+module gd_dma_exp #(
+    parameter NUM_OBS = `GD_NUM_OBS,
+    parameter COUNT_W = 13,
+    parameter RD_LAT  = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // command
+    input wire               s_start,
+    input wire               s_metrics,
+    input wire [        0:0] s_input,
+    input wire [COUNT_W-1:0] s_beats,
+    input wire [COUNT_W-1:0] s_granted,
+
+    // capture read port
+    output wire                          m_exp_rd_en,
+    output wire [      `GD_CAP_ADDR_W:0] m_exp_addr,
+    input  wire [4*`GD_IQ_W*NUM_OBS-1:0] s_exp_data,
+
+    // metrics port
+    output wire                      m_met_req,
+    output wire [   `GD_CHAIN_W-1:0] m_met_chain,
+    input  wire                      s_met_ack,
+    input  wire [`GD_AXI_DATA_W-1:0] s_met_data,
+
+    // beats to the write engine
+    output wire                      m_beat_valid,
+    input  wire                      m_beat_ready,
+    output wire [`GD_AXI_DATA_W-1:0] m_beat_data
+);
+
+  localparam WORD_W = 4 * `GD_IQ_W;
+  localparam ADDR_W = `GD_CAP_ADDR_W + 1;
+  localparam FIFO_DEPTH = 4;
+  localparam LEVEL_W = 3;
+  localparam SLOT_W = 2;
+
+  localparam [LEVEL_W-1:0] CREDIT = FIFO_DEPTH;
+
+  reg active_reg;
+  reg metrics_reg;
+  reg [0:0] input_reg;
+  reg [COUNT_W-1:0] total_reg;
+  reg [COUNT_W-1:0] reserved_reg;
+  reg [ADDR_W-1:0] addr_reg;
+  reg [LEVEL_W-1:0] inflight_reg;
+  reg met_wait_reg;
+  reg met_req_reg;
+  reg [`GD_CHAIN_W-1:0] met_chain_reg;
+  reg [`GD_CHAIN_W-1:0] met_req_chain_reg;
+
+  wire [LEVEL_W-1:0] fifo_level;
+  wire fifo_ready;
+  wire fifo_push;
+  wire [WORD_W-1:0] fifo_data;
+
+  // a beat is reserved when its first read goes out
+  wire room = fifo_level + inflight_reg < CREDIT;
+  wire beat_open = reserved_reg != total_reg && reserved_reg != s_granted;
+  wire in_obs = addr_reg[ADDR_W-1];
+  wire obs_first = addr_reg[SLOT_W-1:0] == {SLOT_W{1'b0}};
+  wire cap_read = active_reg && !metrics_reg && ((in_obs && !obs_first) || (beat_open && room));
+  wire cap_reserve = cap_read && (!in_obs || obs_first);
+  wire met_issue = active_reg && metrics_reg && !met_wait_reg && beat_open && room;
+  wire reserve = cap_reserve || met_issue;
+
+  // read tags follow the capture read latency
+  localparam TAG_W = 3 + SLOT_W;
+
+  wire              beat_end_in = !in_obs || addr_reg[SLOT_W-1:0] == {SLOT_W{1'b1}};
+  wire [ TAG_W-1:0] tag_out;
+  wire              cap_land = tag_out[TAG_W-1];
+  wire              cap_beat_end = cap_land && tag_out[TAG_W-2];
+  wire              obs_out = tag_out[SLOT_W];
+  wire [SLOT_W-1:0] slot_out = tag_out[SLOT_W-1:0];
+
+  gd_delay #(
+      .WIDTH(TAG_W),
+      .DELAY(RD_LAT),
+      .RESET(1)
+  ) u_tag_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    ({cap_read, beat_end_in, in_obs, addr_reg[SLOT_W-1:0]}),
+      .q    (tag_out)
+  );
+
+  // chosen input
+  reg     [WORD_W-1:0] cap_word;
+  integer              input_index;
+
+  always @(*) begin
+    cap_word = s_exp_data[WORD_W-1:0];
+    for (input_index = 0; input_index < NUM_OBS; input_index = input_index + 1) begin
+      if (input_reg == input_index[0:0]) begin
+        cap_word = s_exp_data[input_index*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // observation samples pack four to a beat, the first in the low word
+  reg [3*`GD_IQ_W-1:0] pack_reg;
+
+  always @(posedge clk) begin
+    if (cap_land && obs_out && !cap_beat_end) begin
+      pack_reg[slot_out*`GD_IQ_W+:`GD_IQ_W] <= cap_word[`GD_IQ_W-1:0];
+    end
+  end
+
+  wire [WORD_W-1:0] obs_word = {cap_word[`GD_IQ_W-1:0], pack_reg};
+
+  assign fifo_push = cap_beat_end || (met_wait_reg && s_met_ack);
+  assign fifo_data = !cap_beat_end ? s_met_data : obs_out ? obs_word : cap_word;
+
+  gd_fifo #(
+      .WIDTH  (WORD_W),
+      .DEPTH  (FIFO_DEPTH),
+      .LEVEL_W(LEVEL_W)
+  ) u_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(fifo_push),
+      .s_ready(fifo_ready),
+      .s_data (fifo_data),
+      .m_valid(m_beat_valid),
+      .m_ready(m_beat_ready),
+      .m_data (m_beat_data),
+      .level  (fifo_level)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg        <= 1'b0;
+      metrics_reg       <= 1'b0;
+      input_reg         <= 1'b0;
+      total_reg         <= {COUNT_W{1'b0}};
+      reserved_reg      <= {COUNT_W{1'b0}};
+      addr_reg          <= {ADDR_W{1'b0}};
+      inflight_reg      <= {LEVEL_W{1'b0}};
+      met_wait_reg      <= 1'b0;
+      met_req_reg       <= 1'b0;
+      met_chain_reg     <= {`GD_CHAIN_W{1'b0}};
+      met_req_chain_reg <= {`GD_CHAIN_W{1'b0}};
+    end else begin
+      met_req_reg <= met_issue;
+      if (met_issue) begin
+        met_req_chain_reg <= met_chain_reg;
+      end
+
+      if (s_start) begin
+        active_reg    <= 1'b1;
+        metrics_reg   <= s_metrics;
+        input_reg     <= s_input;
+        total_reg     <= s_beats;
+        reserved_reg  <= {COUNT_W{1'b0}};
+        addr_reg      <= {ADDR_W{1'b0}};
+        met_chain_reg <= {`GD_CHAIN_W{1'b0}};
+      end else begin
+        if (reserve) begin
+          reserved_reg <= reserved_reg + 1'b1;
+        end
+        if (cap_read) begin
+          addr_reg <= addr_reg + 1'b1;
+        end
+        if (met_issue) begin
+          met_chain_reg <= met_chain_reg + 1'b1;
+        end
+        if (reserved_reg == total_reg && inflight_reg == {LEVEL_W{1'b0}} && !m_beat_valid) begin
+          active_reg <= 1'b0;
+        end
+      end
+
+      if (met_issue) begin
+        met_wait_reg <= 1'b1;
+      end else if (s_met_ack) begin
+        met_wait_reg <= 1'b0;
+      end
+
+      inflight_reg <= inflight_reg + {{(LEVEL_W - 1) {1'b0}}, reserve} -
+          {{(LEVEL_W - 1) {1'b0}}, fifo_push};
+    end
+  end
+
+  // credit keeps the queue from filling
+  wire unused_fifo = &{1'b0, fifo_ready};
+
+  assign m_exp_rd_en = cap_read;
+  assign m_exp_addr  = addr_reg;
+  assign m_met_req   = met_req_reg;
+  assign m_met_chain = met_req_chain_reg;
+
+endmodule
