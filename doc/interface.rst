@@ -246,7 +246,7 @@ CFR arithmetic
 
 The CFR is bit-exact to the following description. All shifts of signed
 values are arithmetic and round toward minus infinity unless a rounding term
-is shown. ``p(x) = xi^2 + xq^2`` is a 32-bit unsigned value.
+is shown. ``round(v)`` in a table definition is ``floor(v + 0.5)``. ``p(x) = xi^2 + xq^2`` is a 32-bit unsigned value.
 
 Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -612,12 +612,14 @@ window.
 Guard verdict
 ~~~~~~~~~~~~~
 
-After an update is swapped in, the chain is on probation. At its next
+After a swap, a chain that has a stored metric is on probation. At its next
 completed observation, if ``E > E_stored * GUARD_MARGIN`` a rollback is
 requested for the next boundary, the solver skips the capture and the chain is
 flagged for a recheck. Otherwise ``E`` becomes ``E_stored``, the active bank is
 judged and the solve goes ahead. A chain that is not on probation always
-stores ``E`` and goes ahead. A capture whose bank generation is no longer the
+stores ``E``, judges its active bank and goes ahead. A chain has no stored
+metric after reset or after its banks are invalidated, so the first
+observation after an init always passes. A capture whose bank generation is no longer the
 chain's generation when the verdict or the solve is made is discarded.
 
 Solver
@@ -678,9 +680,10 @@ Guard
 -----
 
 For every chain the guard keeps per slot the output power
-``sum ((y_i^2 + y_q^2) >> 16)``, the clip count, the saturation count and the
-allocator overflow count, and compares them at each strobe with
-``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and ``GUARD_SAT_LIMIT``. A count
+``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
+compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
+``GUARD_SAT_LIMIT``. Allocator overflows are counted in ``CH_OVF`` and have no
+limit. A count
 above its limit mutes the chain at once, sets ``CH_STATUS.MUTED`` and
 ``IRQ_STATUS.FAULT``. If the chain was on probation its rollback is requested,
 and ``CH_CMD.CLEAR_FAULT`` does not unmute it until the rollback has taken
@@ -957,7 +960,10 @@ boundary, with up to 4 bursts outstanding. When every beat has arrived with
 OKAY the set is handed to the builder like an update. An error response
 aborts the command after the outstanding beats drain, leaves every bank and
 coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
-``IRQ_STATUS.DMA_ERROR``. A capture export writes the held capture of the
+``IRQ_STATUS.DMA_ERROR``. Every command that ends, with or without an error,
+sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
+commands ignore ``DMA_LEN``, and a capture command naming an input that the
+build does not have exports input 0. A capture export writes the held capture of the
 chosen input, one beat per sample index with ``{xB, xA, y, x}`` and then the
 observation samples four per beat, up to ``DMA_LEN`` bytes. A metrics export
 writes one beat per chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``.

@@ -1,0 +1,147 @@
+`include "gd_defs.vh"
+
+module gd_guard_sva #(
+    parameter int NUM_CHAINS = 64,
+    parameter int NUM_OBS    = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [     NUM_OBS-1:0] vrd_valid,
+    input logic [   6*NUM_OBS-1:0] vrd_chain,
+    input logic [     NUM_OBS-1:0] vrd_ack,
+    input logic [     NUM_OBS-1:0] vrd_go,
+    input logic [8*NUM_CHAINS-1:0] ch_gen,
+    input logic [3*NUM_CHAINS-1:0] role_valid,
+    input logic [  NUM_CHAINS-1:0] swap,
+    input logic                    stat_req,
+    input logic                    stat_clear,
+    input logic                    stat_ack,
+    input logic                    met_req,
+    input logic                    met_ack,
+    input logic                    cmd_valid,
+    input logic [             5:0] cmd_chain,
+    input logic [             3:0] cmd_bits,
+    input logic [  NUM_CHAINS-1:0] mute,
+    input logic [  NUM_CHAINS-1:0] probation,
+    input logic [  NUM_CHAINS-1:0] judge,
+    input logic [  NUM_CHAINS-1:0] faulted,
+    input logic [  NUM_CHAINS-1:0] fault_vec,
+    input logic [             6:0] irq_event
+);
+
+  localparam int CMD_CLEAR_FAULT = 3;
+
+  // verdict handshake
+  for (genvar obs = 0; obs < NUM_OBS; obs++) begin : g_obs
+    a_go_with_ack :
+    assert property (@(posedge clk) disable iff (!rst_n) vrd_go[obs] |-> vrd_ack[obs]);
+
+    a_ack_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n) vrd_ack[obs] |=> !vrd_ack[obs]);
+
+    a_ack_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) vrd_ack[obs] |-> $past(vrd_valid[obs], 5));
+  end
+
+  // status and metrics reads answer in time
+  a_stat_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_req || stat_clear |-> ##[1:7] stat_ack);
+
+  a_met_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) met_req |-> ##[1:7] met_ack);
+
+  // per chain views kept at module level, because Verilator 5.052 reads a net declared inside a
+  // generate block from the first iteration when a concurrent assertion samples it
+  logic [  NUM_CHAINS-1:0] go_chain;
+  logic [  NUM_CHAINS-1:0] metric_reg;
+  logic [  NUM_CHAINS-1:0] has_metric;
+  logic [8*NUM_CHAINS-1:0] gen_prev_reg;
+
+  for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_chain
+    logic [NUM_OBS-1:0] go_obs;
+
+    for (genvar obs = 0; obs < NUM_OBS; obs++) begin : g_go
+      assign go_obs[obs] = vrd_go[obs] && vrd_chain[6*obs+:6] == 6'(chain);
+    end
+
+    assign go_chain[chain]   = |go_obs;
+    assign has_metric[chain] = metric_reg[chain] || judge[chain];
+
+    // stored metric, set by every pass and dropped when the banks are invalidated
+    always_ff @(posedge clk) begin
+      gen_prev_reg[8*chain+:8] <= ch_gen[8*chain+:8];
+      if (!rst_n) begin
+        metric_reg[chain] <= 1'b0;
+      end else if (ch_gen[8*chain+:8] != gen_prev_reg[8*chain+:8] &&
+                   role_valid[3*chain+:3] == 3'b000) begin
+        metric_reg[chain] <= 1'b0;
+      end else if (judge[chain]) begin
+        metric_reg[chain] <= 1'b1;
+      end
+    end
+
+    // a mute holds until a clear command for that chain
+    a_mute_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        mute[chain] && !(cmd_valid && cmd_bits[CMD_CLEAR_FAULT] && cmd_chain == chain) |=>
+        mute[chain]);
+
+    // every passing verdict judges, and nothing else does
+    a_go_judges :
+    assert property (@(posedge clk) disable iff (!rst_n) go_chain[chain] |=> judge[chain]);
+
+    a_judge_after_go :
+    assert property (@(posedge clk) disable iff (!rst_n) judge[chain] |-> $past(go_chain[chain]));
+
+    // probation starts at a swap, and only with a stored metric
+    a_swap_with_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        swap[chain] && has_metric[chain] |=> probation[chain]);
+
+    a_swap_without_metric :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        swap[chain] && !has_metric[chain] |=> !probation[chain]);
+
+    a_probation_at_swap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !probation[chain] && !swap[chain] |=> !probation[chain]);
+  end
+
+  a_fault_vec :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 fault_vec == $past(mute | faulted));
+
+  // dma and commit event bits belong to other units
+  a_irq_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_event[1] == 1'b0 && irq_event[2] == 1'b0 &&
+                                                      irq_event[4] == 1'b0);
+
+endmodule
+
+bind gd_guard gd_guard_sva #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .NUM_OBS   (NUM_OBS)
+) u_gd_guard_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .vrd_valid (s_vrd_valid),
+    .vrd_chain (s_vrd_chain),
+    .vrd_ack   (m_vrd_ack),
+    .vrd_go    (m_vrd_go),
+    .ch_gen    (s_ch_gen),
+    .role_valid(s_role_valid),
+    .swap      (s_swap),
+    .stat_req  (s_stat_req),
+    .stat_clear(s_stat_clear),
+    .stat_ack  (m_stat_ack),
+    .met_req   (s_met_req),
+    .met_ack   (m_met_ack),
+    .cmd_valid (s_cmd_valid),
+    .cmd_chain (s_cmd_chain),
+    .cmd_bits  (s_cmd_bits),
+    .mute      (m_mute),
+    .probation (m_probation),
+    .judge     (m_judge),
+    .faulted   (s_faulted),
+    .fault_vec (m_fault_vec),
+    .irq_event (m_irq_event)
+);

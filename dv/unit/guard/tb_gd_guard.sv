@@ -1,0 +1,884 @@
+`timescale 1ns / 1ps
+`include "gd_defs.vh"
+
+module tb_gd_guard;
+
+  localparam int NUM_CHAINS = `GD_NUM_CHAINS;
+  localparam int NUM_OBS = `GD_NUM_OBS;
+  localparam int MUTE_DELAY_MAX = 8;
+  localparam int VERDICT_DELAY_MAX = 12;
+  localparam int READ_DELAY_MAX = 8;
+
+  // result codes
+  localparam logic [2:0] RES_NONE = 3'd0;
+  localparam logic [2:0] RES_RANK = 3'd3;
+  localparam logic [2:0] RES_STALE = 3'd5;
+  localparam logic [2:0] RES_SKIPPED = 3'd6;
+  localparam logic [2:0] RES_SUPERSEDED = 3'd7;
+
+  // chain words
+  localparam int CH_STATUS = 3;
+  localparam int CH_ERR = 4;
+  localparam int CH_CLIP = 5;
+  localparam int CH_SAT = 6;
+  localparam int CH_OVF = 7;
+  localparam int CH_POWER = 8;
+  localparam int CH_UPDATES = 9;
+  localparam int CH_OBS = 10;
+
+  // status bits
+  localparam int ST_MUTED = 1;
+  localparam int ST_PROBATION = 3;
+  localparam int ST_RB_REFUSED = 18;
+
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic                     s_bnd;
+  logic [              7:0] s_margin;
+  logic [             31:0] s_pwr_limit;
+  logic [             15:0] s_sat_limit;
+  logic [             15:0] s_clip_limit;
+  logic [   NUM_CHAINS-1:0] s_clip_hit;
+  logic [   NUM_CHAINS-1:0] s_sat_hit;
+  logic [ 2*NUM_CHAINS-1:0] s_ovf;
+  logic [16*NUM_CHAINS-1:0] s_pwr;
+  logic [      NUM_OBS-1:0] s_vrd_valid;
+  logic [    6*NUM_OBS-1:0] s_vrd_chain;
+  logic [    8*NUM_OBS-1:0] s_vrd_gen;
+  logic [   16*NUM_OBS-1:0] s_vrd_err;
+  wire  [      NUM_OBS-1:0] m_vrd_ack;
+  wire  [      NUM_OBS-1:0] m_vrd_go;
+  logic [ 8*NUM_CHAINS-1:0] s_ch_gen;
+  logic [ 6*NUM_CHAINS-1:0] s_roles;
+  logic [ 3*NUM_CHAINS-1:0] s_role_valid;
+  logic [   NUM_CHAINS-1:0] s_judged;
+  logic [ 2*NUM_CHAINS-1:0] s_shadow_state;
+  logic [   NUM_CHAINS-1:0] s_rb_pending;
+  logic [   NUM_CHAINS-1:0] s_swap;
+  logic [   NUM_CHAINS-1:0] s_rollback_done;
+  logic [   NUM_CHAINS-1:0] s_rb_ack;
+  logic [   NUM_CHAINS-1:0] s_rb_refused;
+  logic [   NUM_CHAINS-1:0] s_dpd_live;
+  logic [   NUM_CHAINS-1:0] s_in_flight;
+  logic [   NUM_CHAINS-1:0] s_faulted;
+  logic [      NUM_OBS-1:0] s_obs_done;
+  logic [      NUM_OBS-1:0] s_obs_abort;
+  logic [      NUM_OBS-1:0] s_ovr_fault;
+  logic [    6*NUM_OBS-1:0] s_obs_chain;
+  logic                     s_res_valid;
+  logic [              5:0] s_res_chain;
+  logic [              2:0] s_res_code;
+  logic                     s_job_valid;
+  logic [              5:0] s_job_chain;
+  logic [              1:0] s_job_kind;
+  logic                     s_job_ok;
+  logic                     s_cmd_valid;
+  logic [              5:0] s_cmd_chain;
+  logic [              3:0] s_cmd_bits;
+  wire  [   NUM_CHAINS-1:0] m_mute;
+  wire  [   NUM_CHAINS-1:0] m_rollback_req;
+  wire  [   NUM_CHAINS-1:0] m_judge;
+  wire  [   NUM_CHAINS-1:0] m_flag;
+  wire  [   NUM_CHAINS-1:0] m_release;
+  wire  [   NUM_CHAINS-1:0] m_probation;
+  wire  [              6:0] m_irq_event;
+  wire  [   NUM_CHAINS-1:0] m_fault_vec;
+  logic                     s_stat_req;
+  logic                     s_stat_clear;
+  logic [              5:0] s_stat_chain;
+  logic [              3:0] s_stat_word;
+  wire                      m_stat_ack;
+  wire  [             31:0] m_stat_data;
+  logic                     s_met_req;
+  logic [              5:0] s_met_chain;
+  wire                      m_met_ack;
+  wire  [            127:0] m_met_data;
+
+  always #5 clk = ~clk;
+
+  gd_guard #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NUM_OBS   (NUM_OBS)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_bnd          (s_bnd),
+      .s_margin       (s_margin),
+      .s_pwr_limit    (s_pwr_limit),
+      .s_sat_limit    (s_sat_limit),
+      .s_clip_limit   (s_clip_limit),
+      .s_clip_hit     (s_clip_hit),
+      .s_sat_hit      (s_sat_hit),
+      .s_ovf          (s_ovf),
+      .s_pwr          (s_pwr),
+      .s_vrd_valid    (s_vrd_valid),
+      .s_vrd_chain    (s_vrd_chain),
+      .s_vrd_gen      (s_vrd_gen),
+      .s_vrd_err      (s_vrd_err),
+      .m_vrd_ack      (m_vrd_ack),
+      .m_vrd_go       (m_vrd_go),
+      .s_ch_gen       (s_ch_gen),
+      .s_roles        (s_roles),
+      .s_role_valid   (s_role_valid),
+      .s_judged       (s_judged),
+      .s_shadow_state (s_shadow_state),
+      .s_rb_pending   (s_rb_pending),
+      .s_swap         (s_swap),
+      .s_rollback_done(s_rollback_done),
+      .s_rb_ack       (s_rb_ack),
+      .s_rb_refused   (s_rb_refused),
+      .s_dpd_live     (s_dpd_live),
+      .s_in_flight    (s_in_flight),
+      .s_faulted      (s_faulted),
+      .s_obs_done     (s_obs_done),
+      .s_obs_abort    (s_obs_abort),
+      .s_ovr_fault    (s_ovr_fault),
+      .s_obs_chain    (s_obs_chain),
+      .s_res_valid    (s_res_valid),
+      .s_res_chain    (s_res_chain),
+      .s_res_code     (s_res_code),
+      .s_job_valid    (s_job_valid),
+      .s_job_chain    (s_job_chain),
+      .s_job_kind     (s_job_kind),
+      .s_job_ok       (s_job_ok),
+      .s_cmd_valid    (s_cmd_valid),
+      .s_cmd_chain    (s_cmd_chain),
+      .s_cmd_bits     (s_cmd_bits),
+      .m_mute         (m_mute),
+      .m_rollback_req (m_rollback_req),
+      .m_judge        (m_judge),
+      .m_flag         (m_flag),
+      .m_release      (m_release),
+      .m_probation    (m_probation),
+      .m_irq_event    (m_irq_event),
+      .m_fault_vec    (m_fault_vec),
+      .s_stat_req     (s_stat_req),
+      .s_stat_clear   (s_stat_clear),
+      .s_stat_chain   (s_stat_chain),
+      .s_stat_word    (s_stat_word),
+      .m_stat_ack     (m_stat_ack),
+      .m_stat_data    (m_stat_data),
+      .s_met_req      (s_met_req),
+      .s_met_chain    (s_met_chain),
+      .m_met_ack      (m_met_ack),
+      .m_met_data     (m_met_data)
+  );
+
+  int cyc = 0;
+  int errors = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  int unsigned rng_state = 32'h9e37_79b9 ^ $urandom();
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % (high - low + 1));
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("%0d: %s", cyc, what);
+  endtask
+
+  task automatic tick(int count = 1);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // four chains spread over the array, split between the observation inputs
+  function automatic int chain_of(int slot);
+    return slot * (NUM_CHAINS - 1) / 3;
+  endfunction
+
+  function automatic int obs_of(int chain);
+    return (NUM_OBS == 2 && chain >= NUM_CHAINS / 2) ? 1 : 0;
+  endfunction
+
+  // bank model: rollback accepted when last-good is valid and none is pending
+  logic [7:0] gen[NUM_CHAINS];
+  bit lg_valid[NUM_CHAINS];
+  bit rb_pending[NUM_CHAINS];
+  bit swap_ready[NUM_CHAINS];
+  bit refuse_all = 1'b0;
+
+  // decision pulse counts
+  int rollback_reqs[NUM_CHAINS];
+  int judges[NUM_CHAINS];
+  int flags[NUM_CHAINS];
+  int releases[NUM_CHAINS];
+  int fault_events = 0;
+  int rollback_events = 0;
+  int swap_events = 0;
+  int withheld_events = 0;
+  int foreign_events = 0;
+  int refusals[NUM_CHAINS];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      s_rb_ack = '0;
+      s_rb_refused = '0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (m_rollback_req[c]) begin
+          rollback_reqs[c]++;
+          if (lg_valid[c] && !rb_pending[c] && !refuse_all) begin
+            s_rb_ack[c]   = 1'b1;
+            rb_pending[c] = 1'b1;
+          end else begin
+            s_rb_refused[c] = 1'b1;
+            refusals[c]++;
+          end
+        end
+        if (m_judge[c]) judges[c]++;
+        if (m_flag[c]) flags[c]++;
+        if (m_release[c]) releases[c]++;
+        s_rb_pending[c]  = rb_pending[c];
+        s_ch_gen[8*c+:8] = gen[c];
+      end
+      if (m_irq_event[0]) fault_events++;
+      if (m_irq_event[3]) rollback_events++;
+      if (m_irq_event[5]) swap_events++;
+      if (m_irq_event[6]) withheld_events++;
+      if (m_irq_event[1] || m_irq_event[2] || m_irq_event[4]) foreign_events++;
+    end
+  end
+
+  task automatic clear_counts();
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      rollback_reqs[c] = 0;
+      judges[c] = 0;
+      flags[c] = 0;
+      releases[c] = 0;
+      refusals[c] = 0;
+    end
+    fault_events = 0;
+    rollback_events = 0;
+    swap_events = 0;
+    withheld_events = 0;
+  endtask
+
+  // slot boundary: a pending rollback wins, otherwise a ready shadow swaps in
+  task automatic boundary();
+    logic [NUM_CHAINS-1:0] swap;
+    logic [NUM_CHAINS-1:0] done;
+    swap  = '0;
+    done  = '0;
+    s_bnd = 1'b1;
+    tick();
+    s_bnd = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      if (rb_pending[c]) begin
+        done[c] = 1'b1;
+        rb_pending[c] = 1'b0;
+        lg_valid[c] = 1'b0;
+        swap_ready[c] = 1'b0;
+        gen[c] = gen[c] + 8'd1;
+      end else if (swap_ready[c]) begin
+        swap[c] = 1'b1;
+        swap_ready[c] = 1'b0;
+        lg_valid[c] = 1'b1;
+        gen[c] = gen[c] + 8'd1;
+      end
+    end
+    tick();
+    s_swap = swap;
+    s_rollback_done = done;
+    tick();
+    s_swap = '0;
+    s_rollback_done = '0;
+  endtask
+
+  task automatic swap_in(int chain);
+    swap_ready[chain] = 1'b1;
+    boundary();
+    tick(2);
+  endtask
+
+  // aligner model: valid held until the ack
+  task automatic verdict(int chain, logic [7:0] vrd_gen, logic [15:0] err, output bit go,
+                         input int step_after = -1);
+    int port = obs_of(chain);
+    int waited = 0;
+    s_vrd_valid[port] = 1'b1;
+    s_vrd_chain[6*port+:6] = 6'(chain);
+    s_vrd_gen[8*port+:8] = vrd_gen;
+    s_vrd_err[16*port+:16] = err;
+    tick();
+    while (!m_vrd_ack[port]) begin
+      if (waited == step_after) begin
+        gen[chain] = gen[chain] + 8'd1;
+        s_ch_gen[8*chain+:8] = gen[chain];
+      end
+      tick();
+      waited++;
+      if (waited > VERDICT_DELAY_MAX) begin
+        fail("verdict not answered");
+        break;
+      end
+    end
+    go = m_vrd_go[port];
+    s_vrd_valid[port] = 1'b0;
+    tick(3);
+  endtask
+
+  // a passing verdict, so that a later swap has a metric to be judged against
+  task automatic store_metric(int chain, logic [15:0] err);
+    int judged = judges[chain];
+    bit go;
+    verdict(chain, gen[chain], err, go);
+    if (!go || judges[chain] != judged + 1) fail("verdict storing the metric");
+  endtask
+
+  task automatic command(int chain, logic [3:0] bits);
+    s_cmd_valid = 1'b1;
+    s_cmd_chain = 6'(chain);
+    s_cmd_bits  = bits;
+    tick();
+    s_cmd_valid = 1'b0;
+    tick(2);
+  endtask
+
+  // status port read, answered within the limit
+  task automatic stat_read(int chain, int word, output logic [31:0] data);
+    int waited = 0;
+    s_stat_req   = 1'b1;
+    s_stat_chain = 6'(chain);
+    s_stat_word  = 4'(word);
+    tick();
+    s_stat_req = 1'b0;
+    while (!m_stat_ack) begin
+      tick();
+      waited++;
+      if (waited > READ_DELAY_MAX) begin
+        fail("status read not answered");
+        break;
+      end
+    end
+    data = m_stat_data;
+  endtask
+
+  task automatic stat_clear(int chain, int word);
+    int waited = 0;
+    s_stat_clear = 1'b1;
+    s_stat_chain = 6'(chain);
+    s_stat_word  = 4'(word);
+    tick();
+    s_stat_clear = 1'b0;
+    while (!m_stat_ack) begin
+      tick();
+      waited++;
+      if (waited > READ_DELAY_MAX) begin
+        fail("counter clear not answered");
+        break;
+      end
+    end
+  endtask
+
+  task automatic expect_word(int chain, int word, logic [31:0] value, logic [31:0] mask = '1);
+    logic [31:0] data;
+    stat_read(chain, word, data);
+    if ((data & mask) !== (value & mask)) begin
+      fail($sformatf("chain %0d word %0d: %h, expected %h mask %h", chain, word, data, value, mask
+           ));
+    end
+  endtask
+
+  task automatic expect_result(int chain, logic [2:0] code);
+    expect_word(chain, CH_STATUS, {9'h0, code, 20'h0}, 32'h0070_0000);
+  endtask
+
+  // a slot with the given events on one chain, then the boundary check
+  task automatic slot_with(int chain, int clips, int sats, int power_cycles, logic [15:0] power,
+                           output bit muted);
+    int length = clips > sats ? clips : sats;
+    int at;
+    if (power_cycles > length) length = power_cycles;
+    for (int i = 0; i < length; i++) begin
+      s_clip_hit[chain] = i < clips;
+      s_sat_hit[chain] = i < sats;
+      s_pwr[16*chain+:16] = i < power_cycles ? power : 16'h0;
+      tick();
+    end
+    s_clip_hit = '0;
+    s_sat_hit = '0;
+    s_pwr = '0;
+    tick(2);
+    boundary();
+    at = cyc;
+    while (!m_mute[chain] && cyc < at + MUTE_DELAY_MAX) tick();
+    muted = m_mute[chain];
+    tick(2);
+  endtask
+
+  task automatic check_first_after_init();
+    int chain = chain_of(0);
+    bit go;
+    clear_counts();
+
+    // init swap after reset, no stored metric
+    swap_in(chain);
+    lg_valid[chain] = 1'b0;
+    if (m_probation[chain]) fail("swap without a stored metric started probation");
+    expect_word(chain, CH_STATUS, 32'h0, 32'h1 << ST_PROBATION);
+    verdict(chain, gen[chain], 16'ha000, go);
+    if (!go || judges[chain] != 1 || rollback_reqs[chain] != 0 || flags[chain] != 0)
+      fail("first verdict after an init");
+    expect_word(chain, CH_ERR, 32'ha000_a000);
+
+    // update swap, one step above the margin fails
+    swap_in(chain);
+    if (!m_probation[chain]) fail("update swap did not start probation");
+    verdict(chain, gen[chain], 16'hf001, go);
+    if (go || judges[chain] != 1 || rollback_reqs[chain] != 1 || flags[chain] != 1)
+      fail("worse verdict after the update");
+    if (!rb_pending[chain]) fail("rollback after the update not accepted by the bank model");
+    expect_word(chain, CH_ERR, 32'hf001_a000);
+    expect_result(chain, RES_SKIPPED);
+    boundary();
+    tick(3);
+    if (flags[chain] != 2 || m_probation[chain]) fail("rollback after the update");
+
+    // invalidation drops the metric, so E above the old threshold passes after the next init
+    s_role_valid[3*chain+:3] = 3'b000;
+    lg_valid[chain] = 1'b0;
+    gen[chain] = gen[chain] + 8'd1;
+    tick(4);
+    s_role_valid[3*chain+:3] = 3'b111;
+    swap_in(chain);
+    lg_valid[chain] = 1'b0;
+    if (m_probation[chain]) fail("init swap after an invalidation started probation");
+    verdict(chain, gen[chain], 16'hff00, go);
+    if (!go || judges[chain] != 2 || rollback_reqs[chain] != 1)
+      fail("first verdict after an invalidation");
+    expect_word(chain, CH_ERR, 32'hff00_ff00);
+
+    // margin 1.0 on the update after that init
+    s_margin = 8'h40;
+    swap_in(chain);
+    if (!m_probation[chain]) fail("update swap after the init did not start probation");
+    verdict(chain, gen[chain], 16'hff01, go);
+    if (go || judges[chain] != 2 || rollback_reqs[chain] != 2 || !rb_pending[chain])
+      fail("worse verdict with margin 1.0");
+    s_margin = 8'h60;
+    boundary();
+    tick(3);
+    expect_word(chain, CH_UPDATES, 32'h0002_0004);
+    if (swap_events != 4 || rollback_events != 2) fail("swap and rollback events");
+  endtask
+
+  task automatic check_verdicts();
+    int chain = chain_of(1);
+    bit go;
+    clear_counts();
+
+    // first verdict after reset: stored, judged and go
+    if (m_probation[chain]) fail("probation before any swap");
+    verdict(chain, gen[chain], 16'h1000, go);
+    if (!go || judges[chain] != 1 || rollback_reqs[chain] != 0) fail("plain verdict");
+    expect_word(chain, CH_ERR, 32'h1000_1000);
+
+    // on probation, E equal to the stored value times the margin passes and judges
+    swap_in(chain);
+    if (!m_probation[chain]) fail("swap did not start probation");
+    expect_word(chain, CH_STATUS, 32'h1 << ST_PROBATION, 32'h1 << ST_PROBATION);
+    verdict(chain, gen[chain], 16'h1800, go);
+    if (!go || judges[chain] != 2 || rollback_reqs[chain] != 0) fail("passing verdict");
+    if (m_probation[chain]) fail("probation kept after the verdict");
+    expect_word(chain, CH_ERR, 32'h1800_1800);
+
+    // a later verdict is off probation again, and still judges
+    verdict(chain, gen[chain], 16'h7000, go);
+    if (!go || judges[chain] != 3 || rollback_reqs[chain] != 0) fail("verdict after probation");
+    expect_word(chain, CH_ERR, 32'h7000_7000);
+
+    // on probation, one step above the margin fails: rollback, recheck, no go
+    swap_in(chain);
+    verdict(chain, gen[chain], 16'ha801, go);
+    if (go || rollback_reqs[chain] != 1 || flags[chain] != 1 || judges[chain] != 3)
+      fail("failing verdict");
+    if (m_probation[chain]) fail("probation kept after a failed verdict");
+    expect_word(chain, CH_ERR, 32'ha801_7000);
+    expect_result(chain, RES_SKIPPED);
+    if (!rb_pending[chain]) fail("rollback not accepted by the bank model");
+    boundary();
+    tick(3);
+    if (rollback_events != 1) fail("rollback event");
+    if (flags[chain] != 2) fail("rollback taking effect did not flag the chain");
+    expect_word(chain, CH_UPDATES, 32'h0001_0002);
+
+    // stale: generation differs, or steps while the verdict is made
+    verdict(chain, gen[chain] - 8'd1, 16'h0100, go);
+    if (go || releases[chain] != 1) fail("stale verdict");
+    expect_word(chain, CH_ERR, 32'ha801_7000);
+    expect_result(chain, RES_STALE);
+    for (int step = 0; step < 4; step++) begin
+      verdict(chain, gen[chain], 16'h0100, go, step);
+      if (go || releases[chain] != 2 + step)
+        fail($sformatf("generation step %0d during verdict", step));
+    end
+    expect_word(chain, CH_ERR, 32'ha801_7000);
+    if (judges[chain] != 3) fail("stale verdict judged");
+
+    // margin of 2.0 on a chain on probation
+    s_margin = 8'h80;
+    swap_in(chain);
+    if (!m_probation[chain]) fail("swap after a rollback did not start probation");
+    verdict(chain, gen[chain], 16'he000, go);
+    if (!go || judges[chain] != 4) fail("verdict with margin 2.0");
+    s_margin = 8'h60;
+    if (swap_events != 3) fail($sformatf("swap events %0d", swap_events));
+  endtask
+
+  // a count above its limit mutes, the limit itself does not
+  task automatic check_limits();
+    int chain = chain_of(2);
+    bit muted;
+    logic [31:0] data;
+    clear_counts();
+
+    // allocator overflows have no limit
+    s_clip_limit = 16'd0;
+    s_sat_limit = 16'd0;
+    s_pwr_limit = 32'd0;
+    s_ovf[2*chain+:2] = 2'b11;
+    tick(300);
+    s_ovf = '0;
+    slot_with(chain, 0, 0, 0, 16'h0, muted);
+    if (muted || fault_events != 0) fail("allocator overflows muted the chain");
+    expect_word(chain, CH_OVF, 32'd600);
+
+    s_clip_limit = 16'd20;
+    s_sat_limit  = 16'd30;
+    s_pwr_limit  = 32'd200000;
+
+    slot_with(chain, 20, 30, 0, 16'h0, muted);
+    if (muted) fail("mute at the clip and saturation limits");
+    slot_with(chain, 21, 0, 0, 16'h0, muted);
+    if (!muted || fault_events != 1 || !m_fault_vec[chain]) fail("clip limit");
+    expect_word(chain, CH_STATUS, 32'h1 << ST_MUTED, 32'h1 << ST_MUTED);
+    command(chain, 4'h8);
+    if (m_mute[chain]) fail("clear fault did not unmute");
+
+    slot_with(chain, 0, 31, 0, 16'h0, muted);
+    if (!muted || fault_events != 2) fail("saturation limit");
+    command(chain, 4'h8);
+
+    // 200000 exactly over four cycles, carried across the 16-bit halves
+    slot_with(chain, 0, 0, 4, 16'd50000, muted);
+    if (muted) fail("mute at the power limit");
+    expect_word(chain, CH_POWER, 32'd200000);
+    slot_with(chain, 0, 0, 5, 16'd40001, muted);
+    if (!muted || fault_events != 3) fail("power limit");
+    expect_word(chain, CH_POWER, 32'd200005);
+    command(chain, 4'h8);
+    tick(2);
+
+    // the power sum saturates
+    s_pwr_limit = 32'hfffffffe;
+    slot_with(chain, 0, 0, 65540, 16'hffff, muted);
+    expect_word(chain, CH_POWER, 32'hffffffff);
+    if (!muted) fail("saturated power sum did not mute");
+    command(chain, 4'h8);
+    s_pwr_limit = 32'hffffffff;
+    slot_with(chain, 0, 0, 65540, 16'hffff, muted);
+    if (muted) fail("mute with the limit at full scale");
+    s_clip_limit = 16'hffff;
+    s_sat_limit  = 16'hffff;
+
+    // counters of the last slots
+    expect_word(chain, CH_CLIP, 32'd41);
+    expect_word(chain, CH_SAT, 32'd61);
+    stat_clear(chain, CH_CLIP);
+    expect_word(chain, CH_CLIP, 32'd0);
+    expect_word(chain, CH_SAT, 32'd61);
+    if (rollback_reqs[chain] != 0) fail("mute off probation requested a rollback");
+  endtask
+
+  // a mute on probation rolls back and holds until the rollback took effect
+  task automatic check_probation_mute();
+    int chain = chain_of(3);
+    bit muted;
+    clear_counts();
+    lg_valid[chain] = 1'b1;
+    store_metric(chain, 16'h2000);
+    swap_in(chain);
+    if (!m_probation[chain]) fail("probation");
+    s_clip_limit = 16'd5;
+    slot_with(chain, 6, 0, 0, 16'h0, muted);
+    if (!muted || rollback_reqs[chain] != 1 || !rb_pending[chain]) fail("probation mute rollback");
+    command(chain, 4'h8);
+    tick(4);
+    if (!m_mute[chain]) fail("clear fault unmuted before the rollback took effect");
+    s_clip_limit = 16'hffff;
+    boundary();
+    if (!m_mute[chain]) fail("unmuted without a clear");
+    command(chain, 4'h8);
+    if (m_mute[chain]) fail("clear fault after the rollback did not unmute");
+    if (rollback_events != 1) fail("rollback event missing");
+    if (rollback_reqs[chain] != 1) fail("extra rollback requests");
+  endtask
+
+  // overrange fault on probation counts as a failed verdict
+  task automatic check_overrange();
+    int chain = chain_of(0);
+    int port = obs_of(chain);
+    clear_counts();
+    lg_valid[chain] = 1'b1;
+    store_metric(chain, 16'h2000);
+    s_ovr_fault[port] = 1'b1;
+    s_obs_chain[6*port+:6] = 6'(chain);
+    tick();
+    s_ovr_fault[port] = 1'b0;
+    tick(3);
+    if (rollback_reqs[chain] != 0 || fault_events != 1) fail("overrange off probation");
+    swap_in(chain);
+    s_ovr_fault[port] = 1'b1;
+    tick();
+    s_ovr_fault[port] = 1'b0;
+    tick(3);
+    if (rollback_reqs[chain] != 1 || flags[chain] != 1 || fault_events != 2)
+      fail("overrange on probation");
+    if (m_probation[chain]) fail("probation kept after overrange");
+    expect_result(chain, RES_SKIPPED);
+    boundary();
+    tick(2);
+
+    // software and guard rollback in one cycle make one request
+    swap_in(chain);
+    s_ovr_fault[port] = 1'b1;
+    s_cmd_valid = 1'b1;
+    s_cmd_chain = 6'(chain);
+    s_cmd_bits = 4'h2;
+    tick();
+    s_ovr_fault[port] = 1'b0;
+    s_cmd_valid = 1'b0;
+    tick(4);
+    if (rollback_reqs[chain] != 2) fail("coinciding rollbacks");
+    boundary();
+
+    // a refused rollback releases the chain and stays flagged until a clear
+    command(chain, 4'h2);
+    if (refusals[chain] != 1 || releases[chain] != 1) fail("refused rollback");
+    expect_word(chain, CH_STATUS, 32'h1 << ST_RB_REFUSED, 32'h1 << ST_RB_REFUSED);
+    command(chain, 4'h8);
+    expect_word(chain, CH_STATUS, 32'h0, 32'h1 << ST_RB_REFUSED);
+  endtask
+
+  // a probation mute whose rollback is refused does not hold the mute for ever
+  task automatic check_refused_probation_mute();
+    int chain = chain_of(2);
+    bit muted;
+    clear_counts();
+    store_metric(chain, 16'h2000);
+    swap_in(chain);
+    if (!m_probation[chain]) fail("probation before the refused rollback");
+    refuse_all  = 1'b1;
+    s_sat_limit = 16'd0;
+    slot_with(chain, 0, 1, 0, 16'h0, muted);
+    refuse_all  = 1'b0;
+    s_sat_limit = 16'hffff;
+    if (!muted || refusals[chain] != 1) fail("refused probation rollback");
+    command(chain, 4'h8);
+    if (m_mute[chain]) fail("chain left muted after its rollback was refused");
+  endtask
+
+  // results, counters and status fields
+  task automatic check_counters();
+    int chain = chain_of(1);
+    int other = chain_of(2);
+    int port = obs_of(chain);
+    logic [31:0] data;
+    logic [127:0] metrics;
+    int waited;
+
+    s_res_valid = 1'b1;
+    s_res_chain = 6'(chain);
+    s_res_code  = RES_RANK;
+    tick();
+    s_res_valid = 1'b0;
+    tick(3);
+    expect_result(chain, RES_RANK);
+    if (withheld_events != 1) fail("withheld event");
+    s_job_valid = 1'b1;
+    s_job_chain = 6'(chain);
+    s_job_kind = 2'd0;
+    s_job_ok = 1'b0;
+    tick();
+    s_job_valid = 1'b0;
+    tick(2);
+    expect_result(chain, RES_SUPERSEDED);
+    expect_result(other, RES_NONE);
+
+    for (int c = 0; c < NUM_CHAINS; c++) stat_clear(c, CH_OVF);
+    for (int i = 0; i < 10; i++) begin
+      s_ovf[2*chain+:2] = (i < 4) ? 2'b11 : 2'b01;
+      s_obs_done[port] = i < 3;
+      s_obs_abort[port] = i < 7;
+      s_obs_chain[6*port+:6] = 6'(chain);
+      tick();
+    end
+    s_ovf = '0;
+    s_obs_done = '0;
+    s_obs_abort = '0;
+    tick(3);
+    expect_word(chain, CH_OVF, 32'd14);
+    expect_word(other, CH_OVF, 32'd0);
+    stat_clear(chain, CH_OBS);
+    expect_word(chain, CH_OBS, 32'd0);
+    stat_clear(chain, CH_UPDATES);
+    expect_word(chain, CH_UPDATES, 32'd0);
+
+    // 16-bit counters saturate
+    s_obs_done[port] = 1'b1;
+    s_obs_chain[6*port+:6] = 6'(chain);
+    tick(65540);
+    s_obs_done[port] = 1'b0;
+    tick(3);
+    expect_word(chain, CH_OBS, 32'h0000_ffff);
+
+    // status fields from the bank and scheduler
+    for (int i = 0; i < 20; i++) begin
+      int c = rnd_range(0, NUM_CHAINS - 1);
+      logic [31:0] expect_status;
+      s_roles[6*c+:6] = 6'(rnd());
+      s_role_valid[3*c+:3] = 3'(rnd());
+      s_judged[c] = rnd_range(0, 1) == 1;
+      s_shadow_state[2*c+:2] = 2'(rnd_range(0, 2));
+      s_dpd_live[c] = rnd_range(0, 1) == 1;
+      s_in_flight[c] = rnd_range(0, 1) == 1;
+      s_faulted[c] = rnd_range(0, 1) == 1;
+      tick(2);
+      expect_status = {
+        gen[c],
+        6'h0,
+        s_roles[6*c+:6],
+        s_judged[c],
+        s_role_valid[3*c+:3],
+        s_shadow_state[2*c+:2],
+        rb_pending[c],
+        s_in_flight[c],
+        m_probation[c],
+        s_faulted[c],
+        m_mute[c],
+        s_dpd_live[c]
+      };
+      expect_word(c, CH_STATUS, expect_status, 32'hff03_ffff);
+      if (m_fault_vec[c] !== (s_faulted[c] | m_mute[c])) fail("fault vector");
+    end
+    s_faulted   = '0;
+
+    // metrics word
+    s_met_req   = 1'b1;
+    s_met_chain = 6'(chain);
+    tick();
+    s_met_req = 1'b0;
+    waited = 0;
+    while (!m_met_ack && waited < READ_DELAY_MAX) begin
+      tick();
+      waited++;
+    end
+    if (!m_met_ack) fail("metrics read not answered");
+    metrics = m_met_data;
+    stat_read(chain, CH_ERR, data);
+    if (metrics[31:0] !== data) fail("metrics error word");
+    stat_read(chain, CH_OBS, data);
+    if (metrics[127:96] !== data) fail("metrics observation word");
+    stat_read(chain, CH_UPDATES, data);
+    if (metrics[95:64] !== data) fail("metrics update word");
+    stat_read(chain, CH_POWER, data);
+    if (metrics[63:32] !== data) fail("metrics power word");
+  endtask
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ seed;
+    if (rng_state == 0) rng_state = 1;
+    rst_n = 1'b0;
+    s_bnd = 1'b0;
+    s_margin = 8'h60;
+    s_pwr_limit = 32'hffffffff;
+    s_sat_limit = 16'hffff;
+    s_clip_limit = 16'hffff;
+    s_clip_hit = '0;
+    s_sat_hit = '0;
+    s_ovf = '0;
+    s_pwr = '0;
+    s_vrd_valid = '0;
+    s_vrd_chain = '0;
+    s_vrd_gen = '0;
+    s_vrd_err = '0;
+    s_ch_gen = '0;
+    s_roles = '0;
+    s_role_valid = '1;
+    s_judged = '0;
+    s_shadow_state = '0;
+    s_rb_pending = '0;
+    s_swap = '0;
+    s_rollback_done = '0;
+    s_rb_ack = '0;
+    s_rb_refused = '0;
+    s_dpd_live = '0;
+    s_in_flight = '0;
+    s_faulted = '0;
+    s_obs_done = '0;
+    s_obs_abort = '0;
+    s_ovr_fault = '0;
+    s_obs_chain = '0;
+    s_res_valid = 1'b0;
+    s_res_chain = '0;
+    s_res_code = '0;
+    s_job_valid = 1'b0;
+    s_job_chain = '0;
+    s_job_kind = '0;
+    s_job_ok = 1'b1;
+    s_cmd_valid = 1'b0;
+    s_cmd_chain = '0;
+    s_cmd_bits = '0;
+    s_stat_req = 1'b0;
+    s_stat_clear = 1'b0;
+    s_stat_chain = '0;
+    s_stat_word = '0;
+    s_met_req = 1'b0;
+    s_met_chain = '0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      gen[c] = 8'(c * 3);
+      lg_valid[c] = 1'b1;
+      rb_pending[c] = 1'b0;
+      swap_ready[c] = 1'b0;
+    end
+    tick(4);
+    rst_n = 1'b1;
+    tick(2);
+
+    // reset state
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      expect_word(c, CH_ERR, 32'h0);
+      expect_word(c, CH_CLIP, 32'h0);
+      expect_word(c, CH_POWER, 32'h0);
+      expect_word(c, CH_OBS, 32'h0);
+    end
+    if (m_mute !== '0 || m_probation !== '0 || m_fault_vec !== '0) fail("reset state");
+
+    check_first_after_init();
+    check_verdicts();
+    check_limits();
+    check_probation_mute();
+    check_overrange();
+    check_refused_probation_mute();
+    check_counters();
+    if (foreign_events != 0) fail("dma or commit event bits driven");
+    tick(4);
+
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
