@@ -1,0 +1,6 @@
++incdir+rtl
+-f rtl/lib/gd_lib.f
+-f rtl/sim/models.f
+rtl/bank/gd_bank.v
+dv/sva/gd_bank_sva.sv
+dv/unit/bank/tb_gd_bank.sv

@@ -1,0 +1,323 @@
+`include "gd_defs.vh"
+
+module gd_bank (
+    input wire clk,
+    input wire rst_n,
+
+    // read side
+    input  wire                                     s_rd_en,
+    input  wire [ `GD_NUM_BRANCH*`GD_LUT_IDX_W-1:0] s_rd_idx,
+    input  wire                                     s_rd_bnd,
+    output wire [`GD_NUM_BRANCH*`GD_LUT_WORD_W-1:0] m_rd_data,
+    output wire                                     m_rd_valid,
+    output wire [               `GD_BANK_GEN_W-1:0] m_rd_gen,
+
+    // build side
+    input  wire                      s_build_start,
+    output wire                      m_build_started,
+    output wire                      m_build_refused,
+    input  wire                      s_wr_en,
+    input  wire [  `GD_BRANCH_W-1:0] s_wr_branch,
+    input  wire [ `GD_LUT_IDX_W-1:0] s_wr_entry,
+    input  wire [`GD_LUT_WORD_W-1:0] s_wr_data,
+    input  wire                      s_build_done,
+    output wire                      m_build_abort,
+
+    // control
+    input  wire s_rollback_req,
+    output wire m_rollback_ack,
+    output wire m_rollback_refused,
+    input  wire s_judge,
+    input  wire s_invalidate,
+
+    // boundary events
+    output wire m_swap,
+    output wire m_rollback_done,
+
+    // state
+    output wire [   `GD_ROLES_W-1:0] m_roles,
+    output wire [               2:0] m_role_valid,
+    output wire                      m_judged,
+    output wire [               1:0] m_shadow_state,
+    output wire                      m_rb_pending,
+    output wire [`GD_BANK_GEN_W-1:0] m_gen
+);
+
+  localparam NUM_BRANCH = `GD_NUM_BRANCH;
+  localparam BANK_W = `GD_BANK_W;
+  localparam IDX_W = `GD_LUT_IDX_W;
+  localparam WORD_W = `GD_LUT_WORD_W;
+  localparam ADDR_W = `GD_BANK_ADDR_W;
+  localparam GEN_W = `GD_BANK_GEN_W;
+
+  localparam [1:0] SHADOW_EMPTY = `GD_SHADOW_EMPTY;
+  localparam [1:0] SHADOW_BUILDING = `GD_SHADOW_BUILDING;
+  localparam [1:0] SHADOW_READY = `GD_SHADOW_READY;
+
+  localparam [BANK_W-1:0] RESET_ACTIVE = 2'd0;
+  localparam [BANK_W-1:0] RESET_SHADOW = 2'd1;
+  localparam [BANK_W-1:0] RESET_LAST_GOOD = 2'd2;
+
+  // role table
+  reg  [BANK_W-1:0] active_reg;
+  reg  [BANK_W-1:0] shadow_reg;
+  reg  [BANK_W-1:0] last_good_reg;
+  reg               active_valid_reg;
+  reg               shadow_valid_reg;
+  reg               last_good_valid_reg;
+  reg               judged_reg;
+  reg  [       1:0] shadow_state_reg;
+  reg               rb_pending_reg;
+  reg  [ GEN_W-1:0] gen_reg;
+  reg               start_wait_reg;
+
+  reg  [BANK_W-1:0] active_next;
+  reg  [BANK_W-1:0] shadow_next;
+  reg  [BANK_W-1:0] last_good_next;
+  reg               active_valid_next;
+  reg               shadow_valid_next;
+  reg               last_good_valid_next;
+  reg               judged_next;
+  reg  [       1:0] shadow_state_next;
+  reg               rb_pending_next;
+  reg  [ GEN_W-1:0] gen_next;
+
+  // boundary event, decided from the registered table
+  wire              boundary;
+  wire              rollback_now;
+  wire              swap_now;
+  wire              swap_keeps_active;
+
+  assign boundary = s_rd_en && s_rd_bnd;
+  assign rollback_now = boundary && rb_pending_reg;
+  assign swap_now = boundary && !rb_pending_reg && (shadow_state_reg == SHADOW_READY);
+  assign swap_keeps_active = active_valid_reg && judged_reg;
+
+  // table as seen by the boundary read
+  reg [BANK_W-1:0] read_active;
+  reg [BANK_W-1:0] read_shadow;
+  reg [BANK_W-1:0] read_last_good;
+  reg              read_active_valid;
+  reg              read_last_good_valid;
+  reg [ GEN_W-1:0] read_gen;
+
+  always @(*) begin
+    read_active          = active_reg;
+    read_shadow          = shadow_reg;
+    read_last_good       = last_good_reg;
+    read_active_valid    = active_valid_reg;
+    read_last_good_valid = last_good_valid_reg;
+    read_gen             = gen_reg;
+
+    if (rollback_now) begin
+      read_active          = last_good_reg;
+      read_last_good       = active_reg;
+      read_active_valid    = 1'b1;
+      read_last_good_valid = 1'b0;
+      read_gen             = gen_reg + 1'b1;
+    end else if (swap_now) begin
+      read_active       = shadow_reg;
+      read_active_valid = 1'b1;
+      read_gen          = gen_reg + 1'b1;
+      if (swap_keeps_active) begin
+        read_shadow          = last_good_reg;
+        read_last_good       = active_reg;
+        read_last_good_valid = 1'b1;
+      end else begin
+        read_shadow = active_reg;
+      end
+    end
+  end
+
+  // rollback request, judged against the table after the boundary and any invalidation
+  wire rollback_accept;
+  wire rollback_refuse;
+  wire rollback_held;
+  wire build_aborted;
+
+  assign rollback_accept = s_rollback_req && !s_invalidate && read_last_good_valid &&
+      !(rb_pending_reg && !rollback_now);
+  assign rollback_refuse = s_rollback_req && !rollback_accept;
+  assign rollback_held = rollback_accept || (rb_pending_reg && !s_invalidate);
+  assign build_aborted = (shadow_state_reg == SHADOW_BUILDING) && (s_invalidate || rollback_accept);
+
+  // build start, held over a boundary read
+  wire start_request;
+  wire start_take;
+  wire start_go;
+  wire start_refuse;
+  wire done_take;
+  wire write_take;
+
+  assign start_request = s_build_start || start_wait_reg;
+  assign start_take = start_request && !boundary;
+  assign start_refuse = start_take && rollback_held;
+  assign start_go = start_take && !rollback_held;
+  assign done_take = s_build_done && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted &&
+      !start_go;
+  assign write_take = rst_n && s_wr_en && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted;
+
+  // next table
+  always @(*) begin
+    active_next          = read_active;
+    shadow_next          = read_shadow;
+    last_good_next       = read_last_good;
+    active_valid_next    = read_active_valid;
+    shadow_valid_next    = shadow_valid_reg;
+    last_good_valid_next = read_last_good_valid;
+    judged_next          = judged_reg;
+    shadow_state_next    = shadow_state_reg;
+    rb_pending_next      = rb_pending_reg;
+    gen_next             = read_gen;
+
+    // boundary
+    if (rollback_now) begin
+      shadow_valid_next = 1'b0;
+      judged_next       = 1'b1;
+      shadow_state_next = SHADOW_EMPTY;
+      rb_pending_next   = 1'b0;
+    end else if (swap_now) begin
+      shadow_valid_next = 1'b0;
+      judged_next       = 1'b0;
+      shadow_state_next = SHADOW_EMPTY;
+    end else if (s_judge) begin
+      judged_next = 1'b1;
+    end
+
+    // invalidation
+    if (s_invalidate) begin
+      active_valid_next    = 1'b0;
+      shadow_valid_next    = 1'b0;
+      last_good_valid_next = 1'b0;
+      shadow_state_next    = SHADOW_EMPTY;
+      rb_pending_next      = 1'b0;
+      gen_next             = read_gen + 1'b1;
+    end
+
+    // rollback acceptance drops a ready shadow and ends a build
+    if (rollback_accept) begin
+      shadow_valid_next = 1'b0;
+      shadow_state_next = SHADOW_EMPTY;
+      rb_pending_next   = 1'b1;
+    end
+
+    // build
+    if (start_go) begin
+      shadow_valid_next = 1'b0;
+      shadow_state_next = SHADOW_BUILDING;
+    end else if (done_take) begin
+      shadow_valid_next = 1'b1;
+      shadow_state_next = SHADOW_READY;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg          <= RESET_ACTIVE;
+      shadow_reg          <= RESET_SHADOW;
+      last_good_reg       <= RESET_LAST_GOOD;
+      active_valid_reg    <= 1'b0;
+      shadow_valid_reg    <= 1'b0;
+      last_good_valid_reg <= 1'b0;
+      judged_reg          <= 1'b0;
+      shadow_state_reg    <= SHADOW_EMPTY;
+      rb_pending_reg      <= 1'b0;
+      gen_reg             <= {GEN_W{1'b0}};
+      start_wait_reg      <= 1'b0;
+    end else begin
+      active_reg          <= active_next;
+      shadow_reg          <= shadow_next;
+      last_good_reg       <= last_good_next;
+      active_valid_reg    <= active_valid_next;
+      shadow_valid_reg    <= shadow_valid_next;
+      last_good_valid_reg <= last_good_valid_next;
+      judged_reg          <= judged_next;
+      shadow_state_reg    <= shadow_state_next;
+      rb_pending_reg      <= rb_pending_next;
+      gen_reg             <= gen_next;
+      start_wait_reg      <= start_request && boundary;
+    end
+  end
+
+  // answers and events
+  reg rd_valid_reg;
+  reg [GEN_W-1:0] rd_gen_reg;
+  reg started_reg;
+  reg refused_reg;
+  reg abort_reg;
+  reg rb_ack_reg;
+  reg rb_refused_reg;
+  reg swap_reg;
+  reg rb_done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg   <= 1'b0;
+      rd_gen_reg     <= {GEN_W{1'b0}};
+      started_reg    <= 1'b0;
+      refused_reg    <= 1'b0;
+      abort_reg      <= 1'b0;
+      rb_ack_reg     <= 1'b0;
+      rb_refused_reg <= 1'b0;
+      swap_reg       <= 1'b0;
+      rb_done_reg    <= 1'b0;
+    end else begin
+      rd_valid_reg   <= s_rd_en && read_active_valid;
+      rd_gen_reg     <= read_gen;
+      started_reg    <= start_go;
+      refused_reg    <= start_refuse;
+      abort_reg      <= build_aborted;
+      rb_ack_reg     <= rollback_accept;
+      rb_refused_reg <= rollback_refuse;
+      swap_reg       <= swap_now;
+      rb_done_reg    <= rollback_now;
+    end
+  end
+
+  assign m_rd_valid = rd_valid_reg;
+  assign m_rd_gen = rd_gen_reg;
+  assign m_build_started = started_reg;
+  assign m_build_refused = refused_reg;
+  assign m_build_abort = abort_reg;
+  assign m_rollback_ack = rb_ack_reg;
+  assign m_rollback_refused = rb_refused_reg;
+  assign m_swap = swap_reg;
+  assign m_rollback_done = rb_done_reg;
+
+  assign m_roles = {last_good_reg, shadow_reg, active_reg};
+  assign m_role_valid = {last_good_valid_reg, shadow_valid_reg, active_valid_reg};
+  assign m_judged = judged_reg;
+  assign m_shadow_state = shadow_state_reg;
+  assign m_rb_pending = rb_pending_reg;
+  assign m_gen = gen_reg;
+
+  // branch arrays, bank in the upper address bits
+  wire [NUM_BRANCH*ADDR_W-1:0] ram_rd_addr;
+  wire [       NUM_BRANCH-1:0] ram_wr_en;
+  wire [           ADDR_W-1:0] ram_wr_addr;
+
+  assign ram_wr_addr = {shadow_reg, s_wr_entry};
+
+  genvar branch;
+  generate
+    for (branch = 0; branch < NUM_BRANCH; branch = branch + 1) begin : g_branch
+      assign ram_rd_addr[branch*ADDR_W+:ADDR_W] = {read_active, s_rd_idx[branch*IDX_W+:IDX_W]};
+      assign ram_wr_en[branch] = write_take && (s_wr_branch == branch);
+
+      gd_ram_1r1w #(
+          .WIDTH (WORD_W),
+          .DEPTH (`GD_BANK_DEPTH),
+          .ADDR_W(ADDR_W)
+      ) u_ram (
+          .clk      (clk),
+          .s_wr_en  (ram_wr_en[branch]),
+          .s_wr_addr(ram_wr_addr),
+          .s_wr_data(s_wr_data),
+          .s_rd_en  (s_rd_en),
+          .s_rd_addr(ram_rd_addr[branch*ADDR_W+:ADDR_W]),
+          .m_rd_data(m_rd_data[branch*WORD_W+:WORD_W])
+      );
+    end
+  endgenerate
+
+endmodule
