@@ -181,7 +181,10 @@ Transmit path
 A sample entering ``s_tx_data`` in cycle ``k`` leaves ``m_tx_data`` in cycle
 ``k + 96``, on every chain, in every setting and in both variants. The path
 never stalls. A cycle with ``s_tx_valid`` low carries a zero sample on every
-chain, and ``m_tx_valid`` repeats ``s_tx_valid`` 96 cycles later.
+chain, and ``m_tx_valid`` repeats ``s_tx_valid`` 96 cycles later. The output
+of such a sample is not sent: ``m_tx_data`` is zero in every cycle in which
+``m_tx_valid`` is low, although the zero sample still enters the memory taps
+and the CFR of the samples around it.
 
 .. list-table:: Latency segments
    :header-rows: 1

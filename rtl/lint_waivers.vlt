@@ -7,3 +7,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/gd_delay.v" -match "*'rst_n'*"
 // gd_ram_1r1w_block: the last macro column is wider than the data, and its top bits are not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/gd_ram_1r1w_block.v" -match "*'rd_data'*"
 
+
+// gd_top: measurement and status outputs of the units that no logic reads; the testbench reads them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'regs_pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'out_gen'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'probation'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'obs_pick'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'lag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'gain'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'busy_acc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'busy_fact'*"
