@@ -317,7 +317,8 @@ output, if ``p > C*C``::
    z_q  = (y_q * s) >> 15
 
 and the chain's clip count (``CH_CLIP``) increments. Otherwise ``z = y``. The
-clipper also produces the envelope ``u = min(p, C*C)`` for the actuator.
+clipper also produces the envelope ``u = min(p, C*C, 2^31 - 1)`` for the
+actuator.
 
 CFR bypass
 ~~~~~~~~~~

@@ -1,0 +1,155 @@
+`include "gd_defs.vh"
+
+module gd_cfr_peak #(
+    parameter FILL_W = 6
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // stage input and cycles since reset
+    input wire [`GD_IQ_W-1:0] s_data,
+    input wire [  FILL_W-1:0] s_fill,
+
+    // working settings
+    input wire        s_cfr_en,
+    input wire [15:0] s_thr,
+    input wire [31:0] s_thr_sq,
+    input wire [ 1:0] s_win,
+
+    // peak flag and input sample at depth 5, amplitude at depth 6
+    output wire                m_peak,
+    output wire [`GD_IQ_W-1:0] m_data,
+    output wire [`GD_IQ_W-1:0] m_amp
+);
+
+  localparam SAMPLE_W = `GD_SAMPLE_W;
+  localparam POWER_W = 32;
+  localparam MANT_W = `GD_RSQRT_MANT_W;
+  localparam EXP_W = `GD_RSQRT_EXP_W;
+  localparam SCALE_W = 16 + MANT_W;
+  localparam UNITY_SHIFT = 15;
+  localparam [4:0] SCALE_SHIFT = 5'd17;
+  localparam [15:0] UNITY = 16'h8000;
+
+  // pipeline depths, in cycles after s_data
+  localparam [FILL_W-1:0] DEPTH_POWER = 2;
+  localparam [FILL_W-1:0] DEPTH_POWER_D3 = 3;
+  localparam [FILL_W-1:0] DEPTH_DECIDE = 4;
+  localparam AMP_DEPTH = 5;
+
+  wire signed [  SAMPLE_W-1:0] in_i = $signed(s_data[SAMPLE_W-1:0]);
+  wire signed [  SAMPLE_W-1:0] in_q = $signed(s_data[2*SAMPLE_W-1:SAMPLE_W]);
+  // a square fits 31 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*SAMPLE_W-1:0] square_i = in_i * in_i;
+  wire signed [2*SAMPLE_W-1:0] square_q = in_q * in_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg         [   POWER_W-2:0] square_i_reg;
+  reg         [   POWER_W-2:0] square_q_reg;
+  reg         [   POWER_W-1:0] power_reg;
+  reg         [   POWER_W-1:0] power_d3_reg;
+  reg         [   POWER_W-1:0] power_d4_reg;
+  reg                          rise_d3_reg;
+  reg                          rise_d4_reg;
+  reg                          rise2_d3_reg;
+  reg                          rise2_d4_reg;
+  reg                          peak_reg;
+  reg         [          15:0] reduce_reg;
+  reg         [  SAMPLE_W-1:0] amp_i_reg;
+  reg         [  SAMPLE_W-1:0] amp_q_reg;
+
+  wire        [    MANT_W-1:0] rsqrt_mant;
+  wire        [     EXP_W-1:0] rsqrt_exp;
+  wire        [  `GD_IQ_W-1:0] data_late;
+
+  // power
+  always @(posedge clk) begin
+    square_i_reg <= square_i[POWER_W-2:0];
+    square_q_reg <= square_q[POWER_W-2:0];
+    power_reg    <= {1'b0, square_i_reg} + {1'b0, square_q_reg};
+    power_d3_reg <= power_reg;
+    power_d4_reg <= power_d3_reg;
+  end
+
+  // Powers still holding data from before reset are read as zero, so the
+  // first samples after reset see only zeros behind them.
+  wire [POWER_W-1:0] power_d2 = (s_fill >= DEPTH_POWER) ? power_reg : {POWER_W{1'b0}};
+  wire [POWER_W-1:0] power_d3 = (s_fill >= DEPTH_POWER_D3) ? power_d3_reg : {POWER_W{1'b0}};
+  wire [POWER_W-1:0] power_d4 = (s_fill >= DEPTH_DECIDE) ? power_d4_reg : {POWER_W{1'b0}};
+
+  // neighbor compares, made once per sample and delayed
+  wire rise = power_d2 > power_d3;
+  wire rise2 = power_d2 > power_d4;
+
+  always @(posedge clk) begin
+    rise_d3_reg  <= rise;
+    rise_d4_reg  <= rise_d3_reg;
+    rise2_d3_reg <= rise2;
+    rise2_d4_reg <= rise2_d3_reg;
+  end
+
+  // peak decision for the sample at depth 4
+  wire window3 = s_win != `GD_WIN_1;
+  wire window5 = s_win[1];
+  wire above = power_d4 > s_thr_sq;
+  wire max3 = rise_d4_reg && !rise_d3_reg;
+  wire max5 = rise2_d4_reg && !rise2;
+  wire peak = s_cfr_en && above && (!window3 || max3) && (!window5 || max5);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_reg <= 1'b0;
+    end else begin
+      peak_reg <= peak;
+    end
+  end
+
+  // speculative amplitude, one reciprocal square root per sample
+  gd_rsqrt u_rsqrt (
+      .clk    (clk),
+      .s_value(power_reg),
+      .m_mant (rsqrt_mant),
+      .m_exp  (rsqrt_exp)
+  );
+
+  wire [SCALE_W-1:0] scale = s_thr * rsqrt_mant;
+  wire [SCALE_W-1:0] scale_shifted = scale >> (SCALE_SHIFT - {1'b0, rsqrt_exp});
+  wire               scale_full = |scale_shifted[SCALE_W-1:UNITY_SHIFT];
+
+  always @(posedge clk) begin
+    reduce_reg <= scale_full ? UNITY : {1'b0, scale_shifted[UNITY_SHIFT-1:0]};
+  end
+
+  gd_delay #(
+      .WIDTH(`GD_IQ_W),
+      .DELAY(AMP_DEPTH),
+      .RESET(0)
+  ) u_data_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (s_data),
+      .q    (data_late)
+  );
+
+  wire signed [SAMPLE_W-1:0] late_i = $signed(data_late[SAMPLE_W-1:0]);
+  wire signed [SAMPLE_W-1:0] late_q = $signed(data_late[2*SAMPLE_W-1:SAMPLE_W]);
+  wire        [        15:0] gain = UNITY - reduce_reg;
+  wire signed [        16:0] gain_signed = $signed({1'b0, gain});
+  // The gain is at most one, so the amplitude fits the sample width once the
+  // fraction is dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*SAMPLE_W:0] amp_i = late_i * gain_signed;
+  wire signed [2*SAMPLE_W:0] amp_q = late_q * gain_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    amp_i_reg <= amp_i[UNITY_SHIFT+SAMPLE_W-1:UNITY_SHIFT];
+    amp_q_reg <= amp_q[UNITY_SHIFT+SAMPLE_W-1:UNITY_SHIFT];
+  end
+
+  assign m_peak = peak_reg;
+  assign m_data = data_late;
+  assign m_amp  = {amp_q_reg, amp_i_reg};
+
+endmodule
