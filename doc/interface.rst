@@ -40,7 +40,7 @@ Clock and reset
 
 Everything runs on ``clk`` at 368.64 MHz. ``rst_n`` is the only reset. It is
 synchronous and active low, and every port belongs to this one domain. While
-``rst_n`` is low:
+``rst_n`` is low, from the first rising edge of ``clk`` on:
 
 * ``PREADY`` is low and no APB transfer completes,
 * no AXI valid or ready output is high,
@@ -595,7 +595,8 @@ the capture:
 * a commit boundary B enters the actuator,
 * the chain's bank roles change.
 
-A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row is
+A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row (any
+other outcome of its observation restarts the count) is
 faulted (``CH_STATUS.FAULTED``), reported in ``IRQ_STATUS.FAULT`` and left out
 until ``CH_CMD.CLEAR_FAULT``. If that chain is on probation, the fault counts
 as a failed verdict and its rollback is requested.

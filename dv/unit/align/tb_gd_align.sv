@@ -1,0 +1,732 @@
+`include "gd_defs.vh"
+
+module tb_gd_align;
+
+  localparam int CAP_LEN = `GD_CAP_LEN;
+  localparam int WIN_START = `GD_ALIGN_START;
+  localparam int WIN_LEN = `GD_ALIGN_LEN;
+  localparam int LAGS = `GD_NUM_LAGS;
+  localparam int TONES = 24;
+  localparam real FULL_SCALE = 32768.0;
+  localparam real PI = 3.14159265358979;
+
+  // tolerances against the real-arithmetic model
+  localparam real GAIN_TOL = 4.0 / 16384.0;
+  localparam int ERR_TOL_LSB = 4;
+  localparam real ERR_TOL_REL = 0.01;
+  localparam int E_STREAM_TOL = 4;
+  localparam real DELAY_TOL = 0.1;
+  localparam int PASS_BUDGET = 2 * 4300;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // capture side
+  logic                      cap_done;
+  logic [   `GD_CHAIN_W-1:0] cap_chain;
+  logic [`GD_BANK_GEN_W-1:0] cap_gen;
+  logic [               1:0] cap_nbr_live;
+  logic [     `GD_ENV_W-1:0] cap_env_max;
+  logic                      rd_en;
+  logic [`GD_CAP_ADDR_W-1:0] rd_ref_addr;
+  logic [`GD_CAP_ADDR_W-1:0] rd_obs_addr;
+  logic [    4*`GD_IQ_W-1:0] rd_ref;
+  logic [      `GD_IQ_W-1:0] rd_obs;
+  logic                      cap_release;
+
+  // verdict and stream
+  logic                      vrd_valid;
+  logic [   `GD_CHAIN_W-1:0] vrd_chain;
+  logic [`GD_BANK_GEN_W-1:0] vrd_gen;
+  logic [     `GD_ERR_W-1:0] vrd_err;
+  logic                      vrd_ack;
+  logic                      vrd_go;
+  logic [               7:0] lag;
+  logic [              31:0] gain;
+  logic                      sv_valid;
+  logic                      sv_ready;
+  logic [      `GD_IQ_W-1:0] sv_x;
+  logic [      `GD_IQ_W-1:0] sv_a;
+  logic [      `GD_IQ_W-1:0] sv_b;
+  logic [      `GD_IQ_W-1:0] sv_e;
+  logic                      sv_last;
+  logic [   `GD_CHAIN_W-1:0] sv_chain;
+  logic [`GD_BANK_GEN_W-1:0] sv_gen;
+  logic [               1:0] sv_nbr_live;
+  logic [     `GD_ENV_W-1:0] sv_env_max;
+  logic [              31:0] sv_drive;
+  logic [   4*`GD_EXP_W-1:0] sv_exp;
+
+  gd_align u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cap_done    (cap_done),
+      .s_cap_chain   (cap_chain),
+      .s_cap_gen     (cap_gen),
+      .s_cap_nbr_live(cap_nbr_live),
+      .s_cap_env_max (cap_env_max),
+      .m_rd_en       (rd_en),
+      .m_rd_ref_addr (rd_ref_addr),
+      .m_rd_obs_addr (rd_obs_addr),
+      .s_rd_ref      (rd_ref),
+      .s_rd_obs      (rd_obs),
+      .m_cap_release (cap_release),
+      .m_vrd_valid   (vrd_valid),
+      .m_vrd_chain   (vrd_chain),
+      .m_vrd_gen     (vrd_gen),
+      .m_vrd_err     (vrd_err),
+      .s_vrd_ack     (vrd_ack),
+      .s_vrd_go      (vrd_go),
+      .m_lag         (lag),
+      .m_gain        (gain),
+      .m_sv_valid    (sv_valid),
+      .s_sv_ready    (sv_ready),
+      .m_sv_x        (sv_x),
+      .m_sv_a        (sv_a),
+      .m_sv_b        (sv_b),
+      .m_sv_e        (sv_e),
+      .m_sv_last     (sv_last),
+      .m_sv_chain    (sv_chain),
+      .m_sv_gen      (sv_gen),
+      .m_sv_nbr_live (sv_nbr_live),
+      .m_sv_env_max  (sv_env_max),
+      .m_sv_drive    (sv_drive),
+      .m_sv_exp      (sv_exp)
+  );
+
+  // capture memory with one cycle of read latency, unknown data when not read
+  logic [4*`GD_IQ_W-1:0] ref_mem[CAP_LEN];
+  logic [  `GD_IQ_W-1:0] obs_mem[CAP_LEN];
+  bit                    held;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_ref <= ref_mem[rd_ref_addr];
+      rd_obs <= obs_mem[rd_obs_addr];
+    end else begin
+      rd_ref <= 'x;
+      rd_obs <= 'x;
+    end
+  end
+
+  int errors;
+  int cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  function automatic real uniform();
+    return real'($urandom) / 4294967296.0;
+  endfunction
+
+  function automatic int sat16(input real value);
+    longint rounded;
+    rounded = longint'($floor(value + 0.5));
+    if (rounded > 32767) return 32767;
+    if (rounded < -32768) return -32768;
+    return int'(rounded);
+  endfunction
+
+  function automatic int lo16(input logic [31:0] word);
+    return int'($signed(word[15:0]));
+  endfunction
+
+  function automatic int hi16(input logic [31:0] word);
+    return int'($signed(word[31:16]));
+  endfunction
+
+  function automatic logic [31:0] pack(input int i, input int q);
+    logic [15:0] ii;
+    logic [15:0] qq;
+    ii = i[15:0];
+    qq = q[15:0];
+    return {qq, ii};
+  endfunction
+
+  // band-limited test signal, a sum of tones within +-0.15 cycles per sample
+  class tone_set;
+    real freq[TONES];
+    real amp[TONES];
+    real phase[TONES];
+    real scale;
+
+    function new(real rms_dbfs);
+      real power;
+      power = 0.0;
+      for (int k = 0; k < TONES; k++) begin
+        freq[k]  = (uniform() - 0.5) * 0.3;
+        amp[k]   = 0.3 + 0.7 * uniform();
+        phase[k] = 2.0 * PI * uniform();
+        power += amp[k] * amp[k];
+      end
+      scale = FULL_SCALE * $pow(10.0, rms_dbfs / 20.0) / $sqrt(power);
+    endfunction
+
+    function void at(input real t, output real i, output real q);
+      i = 0.0;
+      q = 0.0;
+      for (int k = 0; k < TONES; k++) begin
+        i += amp[k] * $cos(2.0 * PI * freq[k] * t + phase[k]);
+        q += amp[k] * $sin(2.0 * PI * freq[k] * t + phase[k]);
+      end
+      i *= scale;
+      q *= scale;
+    endfunction
+  endclass
+
+  // one capture with its true delay and gain
+  typedef struct {
+    string name;
+    real   delay;
+    real   gain_i;
+    real   gain_q;
+    real   compress;
+    real   expand;
+    bit    go;
+    int    ready_pct;
+    int    chain;
+    int    gen;
+    real   x_dbfs;
+    real   a_dbfs;
+    real   b_dbfs;
+  } case_t;
+
+  function automatic void build(input case_t c);
+    tone_set x_tones;
+    tone_set a_tones;
+    tone_set b_tones;
+    real xi, xq, yi, yq, ai, aq, bi, bq, oi, oq, p, g;
+    x_tones = new(c.x_dbfs);
+    a_tones = new(c.a_dbfs);
+    b_tones = new(c.b_dbfs);
+    for (int n = 0; n < CAP_LEN; n++) begin
+      x_tones.at(real'(n), xi, xq);
+      a_tones.at(real'(n), ai, aq);
+      b_tones.at(real'(n), bi, bq);
+      p = (xi * xi + xq * xq) / (FULL_SCALE * FULL_SCALE);
+      yi = xi * (1.0 + c.expand * p);
+      yq = xq * (1.0 + c.expand * p);
+      ref_mem[n][127:96] = pack(sat16(bi), sat16(bq));
+      ref_mem[n][95:64] = pack(sat16(ai), sat16(aq));
+      ref_mem[n][63:32] = pack(sat16(yi), sat16(yq));
+      ref_mem[n][31:0] = pack(sat16(xi), sat16(xq));
+
+      // the receiver sees the actuator output delayed, scaled and compressed, with a little noise
+      x_tones.at(real'(n) - c.delay, xi, xq);
+      p  = (xi * xi + xq * xq) / (FULL_SCALE * FULL_SCALE);
+      yi = xi * (1.0 + c.expand * p);
+      yq = xq * (1.0 + c.expand * p);
+      p  = (yi * yi + yq * yq) / (FULL_SCALE * FULL_SCALE);
+      g  = 1.0 - c.compress * p;
+      oi = g * (c.gain_i * yi - c.gain_q * yq) + (uniform() - 0.5);
+      oq = g * (c.gain_i * yq + c.gain_q * yi) + (uniform() - 0.5);
+      if (oi > 32000.0 || oi < -32000.0 || oq > 32000.0 || oq < -32000.0) begin
+        $fatal(1, "test signal too large");
+      end
+      obs_mem[n] = pack(sat16(oi), sat16(oq));
+    end
+  endfunction
+
+  // real-arithmetic model of the alignment
+  int model_lag;
+  real model_delay;
+  real model_gain_i;
+  real model_gain_q;
+  real model_err;
+  real model_drive;
+  real model_e_i[WIN_LEN];
+  real model_e_q[WIN_LEN];
+  int model_exp[4];
+  int model_exp_bound;
+
+  function automatic int exponent_of(input real peak);
+    int shift;
+    if (peak <= 0.0) return 31;
+    shift = 0;
+    while (shift < 31 && peak * $pow(4.0, shift + 1) < 1073741824.0) shift++;
+    return shift;
+  endfunction
+
+  function automatic real lagrange(input int k, input real mu);
+    real value;
+    value = 1.0;
+    for (int m = -3; m <= 4; m++) begin
+      if (m != k) value *= (mu - m) / real'(k - m);
+    end
+    return value;
+  endfunction
+
+  function automatic void model();
+    real re[LAGS];
+    real im[LAGS];
+    real pw[LAGS];
+    real best, left, right, delta, mu, sxx, syy, sr, si, g2;
+    real yi[WIN_LEN];
+    real yq[WIN_LEN];
+    real h[8];
+    real peak_x, peak_a, peak_b, peak_e, peak_y, v;
+    int best_index, base, n;
+
+    for (int lane = 0; lane < LAGS; lane++) begin
+      re[lane] = 0.0;
+      im[lane] = 0.0;
+      for (int w = 0; w < WIN_LEN; w++) begin
+        n = WIN_START + w;
+        re[lane] += lo16(
+            obs_mem[n]
+        ) * lo16(
+            ref_mem[n-lane+64][63:32]
+        ) + hi16(
+            obs_mem[n]
+        ) * hi16(
+            ref_mem[n-lane+64][63:32]
+        );
+        im[lane] += hi16(
+            obs_mem[n]
+        ) * lo16(
+            ref_mem[n-lane+64][63:32]
+        ) - lo16(
+            obs_mem[n]
+        ) * hi16(
+            ref_mem[n-lane+64][63:32]
+        );
+      end
+    end
+
+    // lane i correlates obs(n) with y(n + 64 - i), so it holds lag i - 64
+    best = -1.0;
+    best_index = 0;
+    for (int lane = 0; lane < LAGS; lane++) begin
+      pw[lane] = re[lane] * re[lane] + im[lane] * im[lane];
+    end
+    for (int index = 0; index < LAGS; index++) begin
+      if (pw[index] > best) begin
+        best = pw[index];
+        best_index = index;
+      end
+    end
+    model_lag = best_index - 64;
+    delta = 0.0;
+    if (best_index > 0 && best_index < LAGS - 1) begin
+      left  = pw[best_index-1];
+      right = pw[best_index+1];
+      if (2.0 * best - left - right > 0.0)
+        delta = (right - left) / (2.0 * (2.0 * best - left - right));
+    end
+    model_delay = model_lag + delta;
+
+    base = int'($floor(model_delay));
+    mu = model_delay - base;
+    for (int k = 0; k < 8; k++) h[k] = lagrange(k - 3, mu);
+
+    sxx = 0.0;
+    syy = 0.0;
+    sr = 0.0;
+    si = 0.0;
+    peak_x = 0.0;
+    peak_a = 0.0;
+    peak_b = 0.0;
+    for (int w = 0; w < WIN_LEN; w++) begin
+      n = WIN_START + w;
+      yi[w] = 0.0;
+      yq[w] = 0.0;
+      for (int k = 0; k < 8; k++) begin
+        yi[w] += h[k] * lo16(obs_mem[n+base+k-3]);
+        yq[w] += h[k] * hi16(obs_mem[n+base+k-3]);
+      end
+      syy += yi[w] * yi[w] + yq[w] * yq[w];
+      sxx += lo16(ref_mem[n][31:0]) ** 2 + hi16(ref_mem[n][31:0]) ** 2;
+      sr += yi[w] * lo16(ref_mem[n][31:0]) + yq[w] * hi16(ref_mem[n][31:0]);
+      si += yq[w] * lo16(ref_mem[n][31:0]) - yi[w] * hi16(ref_mem[n][31:0]);
+      v = lo16(ref_mem[n][31:0]) ** 2 + hi16(ref_mem[n][31:0]) ** 2;
+      if (v > peak_x) peak_x = v;
+      v = lo16(ref_mem[n][95:64]) ** 2 + hi16(ref_mem[n][95:64]) ** 2;
+      if (v > peak_a) peak_a = v;
+      v = lo16(ref_mem[n][127:96]) ** 2 + hi16(ref_mem[n][127:96]) ** 2;
+      if (v > peak_b) peak_b = v;
+    end
+    model_gain_i = sr / sxx;
+    model_gain_q = si / sxx;
+    model_err = 1.0 - (sr * sr + si * si) / (syy * sxx);
+    model_drive = sxx / real'(WIN_LEN);
+
+    // e = x - y~ / G
+    g2 = model_gain_i * model_gain_i + model_gain_q * model_gain_q;
+    peak_e = 0.0;
+    for (int w = 0; w < WIN_LEN; w++) begin
+      n = WIN_START + w;
+      model_e_i[w] = lo16(ref_mem[n][31:0]) - (yi[w] * model_gain_i + yq[w] * model_gain_q) / g2;
+      model_e_q[w] = hi16(ref_mem[n][31:0]) - (yq[w] * model_gain_i - yi[w] * model_gain_q) / g2;
+      v = model_e_i[w] ** 2 + model_e_q[w] ** 2;
+      if (v > peak_e) peak_e = v;
+    end
+    model_exp[0] = exponent_of(peak_x);
+    model_exp[1] = exponent_of(peak_a);
+    model_exp[2] = exponent_of(peak_b);
+    model_exp[3] = exponent_of(peak_e);
+
+    // the error shift may rest on |e| <= |x| + |y~| / |G| instead of the error peak
+    peak_y = 0.0;
+    for (int w = 0; w < WIN_LEN; w++) begin
+      v = yi[w] * yi[w] + yq[w] * yq[w];
+      if (v > peak_y) peak_y = v;
+    end
+    model_exp_bound = exponent_of(peak_y / g2);
+    if (model_exp[0] < model_exp_bound) model_exp_bound = model_exp[0];
+    model_exp_bound = (model_exp_bound > 0) ? model_exp_bound - 1 : 0;
+  endfunction
+
+  // verdict responder
+  int verdict_delay;
+  bit verdict_go;
+  int verdict_seen;
+  int verdict_cycle;
+  bit ack_seen;
+  logic [`GD_ERR_W-1:0] verdict_err;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vrd_ack <= 1'b0;
+      vrd_go <= 1'b0;
+      verdict_seen <= 0;
+    end else begin
+      vrd_ack <= 1'b0;
+      if (!vrd_valid) verdict_seen <= 0;
+      if (vrd_valid && !vrd_ack) begin
+        if (verdict_seen == 0) begin
+          verdict_cycle <= cycle;
+          verdict_err   <= vrd_err;
+        end else if (vrd_err != verdict_err || vrd_chain != cap_chain || vrd_gen != cap_gen) begin
+          fail("verdict request changed while waiting");
+        end
+        verdict_seen <= verdict_seen + 1;
+        if (verdict_seen == verdict_delay) begin
+          vrd_ack <= 1'b1;
+          vrd_go  <= verdict_go;
+        end
+      end
+      if (vrd_valid && ack_seen) fail("verdict request still valid after the ack");
+      ack_seen <= vrd_valid && vrd_ack;
+    end
+  end
+
+  // stream checker with backpressure
+  int ready_pct;
+  int beats;
+  int releases;
+  int last_seen;
+  int stalls;
+  logic [31:0] held_x, held_e;
+  bit held_valid;
+  int e_max_diff;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sv_ready <= 1'b0;
+    end else begin
+      sv_ready <= ($urandom_range(99) < ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held_valid && !(sv_valid && sv_x == held_x && sv_e == held_e)) begin
+        fail("stream beat changed or dropped under backpressure");
+      end
+      held_valid <= sv_valid && !sv_ready;
+      held_x <= sv_x;
+      held_e <= sv_e;
+      if (sv_valid && !sv_ready) stalls++;
+      if (cap_release) begin
+        releases++;
+        if (!held) fail("release without a held capture");
+        held = 1'b0;
+      end
+      if (sv_valid && sv_ready) begin
+        int n;
+        int di, dq;
+        n = WIN_START + beats;
+        if (beats >= WIN_LEN) begin
+          fail("more than one window of beats");
+        end else begin
+          if (sv_x != ref_mem[n][31:0] || sv_a != ref_mem[n][95:64] || sv_b != ref_mem[n][127:96]) begin
+            fail($sformatf("beat %0d: reference words differ", beats));
+          end
+          di = lo16(sv_e) - sat16(model_e_i[beats]);
+          dq = hi16(sv_e) - sat16(model_e_q[beats]);
+          if (di < 0) di = -di;
+          if (dq < 0) dq = -dq;
+          if (di > e_max_diff) e_max_diff = di;
+          if (dq > e_max_diff) e_max_diff = dq;
+          if (di > E_STREAM_TOL || dq > E_STREAM_TOL) begin
+            fail($sformatf(
+                 "beat %0d: e %0d %0d, model %0.1f %0.1f",
+                 beats,
+                 lo16(
+                     sv_e
+                 ),
+                 hi16(
+                     sv_e
+                 ),
+                 model_e_i[beats],
+                 model_e_q[beats]
+                 ));
+          end
+          if (sv_last != (beats == WIN_LEN - 1))
+            fail($sformatf("beat %0d: last %b", beats, sv_last));
+        end
+        if (sv_chain != cap_chain || sv_gen != cap_gen || sv_nbr_live != cap_nbr_live ||
+            sv_env_max != cap_env_max) begin
+          fail("stream header differs from the capture");
+        end
+        beats++;
+      end
+    end
+  end
+
+  // header fields must hold from the first beat to the last
+  logic [31:0] header_drive;
+  logic [4*`GD_EXP_W-1:0] header_exp;
+  bit stream_open;
+  always @(posedge clk) begin
+    if (rst_n && sv_valid) begin
+      if (!stream_open) begin
+        header_drive <= sv_drive;
+        header_exp   <= sv_exp;
+        stream_open  <= 1'b1;
+      end else if (sv_drive != header_drive || sv_exp != header_exp) begin
+        fail("stream header moved during the stream");
+      end
+    end
+    if (cap_release) stream_open <= 1'b0;
+  end
+
+  task automatic run_case(input case_t c);
+    int start_cycle;
+    int rtl_lag;
+    real rtl_gain_i, rtl_gain_q, e_model_lsb, diff;
+    int release_before;
+    int exp_rtl;
+
+    build(c);
+    model();
+    $display("%s: true delay %0.3f, model delay %0.3f, lag %0d, E %0.6f", c.name, c.delay,
+             model_delay, model_lag, model_err);
+    if ((model_delay - c.delay) > DELAY_TOL || (c.delay - model_delay) > DELAY_TOL) begin
+      fail($sformatf("%s: model delay %0.3f far from the true %0.3f", c.name, model_delay, c.delay
+           ));
+    end
+
+    verdict_go = c.go;
+    verdict_delay = $urandom_range(20);
+    ready_pct = c.ready_pct;
+    beats = 0;
+    e_max_diff = 0;
+    stalls = 0;
+    release_before = releases;
+    cap_chain = c.chain[`GD_CHAIN_W-1:0];
+    cap_gen = c.gen[`GD_BANK_GEN_W-1:0];
+    cap_nbr_live = 2'(c.chain);
+    cap_env_max = 31'(c.gen * 1000 + 7);
+
+    @(posedge clk);
+    held = 1'b1;
+    cap_done <= 1'b1;
+    start_cycle = cycle + 1;
+    @(posedge clk);
+    cap_done <= 1'b0;
+    wait (vrd_valid);
+    $display("%s: verdict request after %0d cycles", c.name, cycle - start_cycle);
+    if (cycle - start_cycle > PASS_BUDGET) begin
+      fail(
+          $sformatf(
+          "%s: passes 1 and 2 took %0d cycles, budget %0d", c.name, cycle - start_cycle, PASS_BUDGET
+          ));
+    end
+    wait (releases != release_before);
+    repeat (3) @(posedge clk);
+
+    // lag and gain
+    rtl_lag = int'($signed(lag));
+    if (rtl_lag != model_lag) fail($sformatf("%s: lag %0d, model %0d", c.name, rtl_lag, model_lag));
+    rtl_gain_i = real'($signed(gain[15:0])) / 16384.0;
+    rtl_gain_q = real'($signed(gain[31:16])) / 16384.0;
+    diff = rtl_gain_i - model_gain_i;
+    if (diff < 0.0) diff = -diff;
+    if (diff > GAIN_TOL)
+      fail($sformatf("%s: gain I %0.5f, model %0.5f", c.name, rtl_gain_i, model_gain_i));
+    diff = rtl_gain_q - model_gain_q;
+    if (diff < 0.0) diff = -diff;
+    if (diff > GAIN_TOL)
+      fail($sformatf("%s: gain Q %0.5f, model %0.5f", c.name, rtl_gain_q, model_gain_q));
+
+    // error metric
+    e_model_lsb = model_err * 65536.0;
+    diff = real'(verdict_err) - e_model_lsb;
+    if (diff < 0.0) diff = -diff;
+    if (diff > ERR_TOL_LSB + ERR_TOL_REL * e_model_lsb) begin
+      fail($sformatf("%s: E %0d, model %0.1f", c.name, verdict_err, e_model_lsb));
+    end
+    $display("%s: E %0d (model %0.2f), gain %0.5f %0.5f (model %0.5f %0.5f)", c.name, verdict_err,
+             e_model_lsb, rtl_gain_i, rtl_gain_q, model_gain_i, model_gain_q);
+
+    if (c.go) begin
+      if (beats != WIN_LEN) fail($sformatf("%s: %0d beats", c.name, beats));
+      $display("%s: %0d beats, %0d stalls, largest e difference %0d", c.name, beats, stalls,
+               e_max_diff);
+      diff = real'(header_drive) - model_drive;
+      if (diff < 0.0) diff = -diff;
+      if (diff > 1.0 + 2.0e-5 * model_drive) begin
+        fail($sformatf("%s: drive %0d, model %0.1f", c.name, header_drive, model_drive));
+      end
+      for (int s = 0; s < 3; s++) begin
+        exp_rtl = int'(header_exp[s*`GD_EXP_W+:`GD_EXP_W]);
+        if (exp_rtl != model_exp[s])
+          fail($sformatf("%s: exponent %0d is %0d, model %0d", c.name, s, exp_rtl, model_exp[s]));
+      end
+      exp_rtl = int'(header_exp[3*`GD_EXP_W+:`GD_EXP_W]);
+      if (exp_rtl > model_exp[3] || exp_rtl < model_exp_bound - 2) begin
+        fail($sformatf(
+             "%s: error exponent %0d, error peak allows %0d, bound %0d",
+             c.name,
+             exp_rtl,
+             model_exp[3],
+             model_exp_bound
+             ));
+      end
+      $display("%s: exponents %0d %0d %0d %0d, error peak allows %0d", c.name,
+               header_exp[0+:`GD_EXP_W], header_exp[`GD_EXP_W+:`GD_EXP_W],
+               header_exp[2*`GD_EXP_W+:`GD_EXP_W], exp_rtl, model_exp[3]);
+    end else if (beats != 0) begin
+      fail($sformatf("%s: %0d beats after a refused verdict", c.name, beats));
+    end
+  endtask
+
+  case_t cases[$];
+  int linear_err;
+
+  initial begin
+    case_t c;
+    rst_n = 1'b0;
+    cap_done = 1'b0;
+    cap_chain = '0;
+    cap_gen = '0;
+    cap_nbr_live = '0;
+    cap_env_max = '0;
+    ready_pct = 100;
+    held = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (40) @(posedge clk);
+
+    c = '{
+        name: "linear",
+        delay: -17.37,
+        gain_i: 0.66,
+        gain_q: 0.45,
+        compress: 0.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 100,
+        chain: 5,
+        gen: 17,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+    linear_err = int'(verdict_err);
+    if (verdict_err > 65) fail($sformatf("linear observation gives E %0d", verdict_err));
+
+    c = '{
+        name: "distorted",
+        delay: 41.62,
+        gain_i: -0.65,
+        gain_q: -1.12,
+        compress: 1.2,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 60,
+        chain: 62,
+        gen: 200,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+    if (int'(verdict_err) < 20 * (linear_err + 1) || int'(verdict_err) < 300) begin
+      fail($sformatf("distorted observation gives E %0d against %0d", verdict_err, linear_err));
+    end
+
+    c = '{
+        name: "refused",
+        delay: 3.5,
+        gain_i: 1.2,
+        gain_q: -0.3,
+        compress: 0.3,
+        expand: 0.2,
+        go: 1'b0,
+        ready_pct: 100,
+        chain: 1,
+        gen: 3,
+        x_dbfs: -12.0,
+        a_dbfs: -14.0,
+        b_dbfs: -16.0
+    };
+    run_case(c);
+
+    c = '{
+        name: "expanded",
+        delay: -60.81,
+        gain_i: 0.2,
+        gain_q: 0.31,
+        compress: 0.5,
+        expand: 0.4,
+        go: 1'b1,
+        ready_pct: 25,
+        chain: 33,
+        gen: 99,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+
+    // quiet streams give exponents above zero and a low drive
+    c = '{
+        name: "quiet",
+        delay: 12.2,
+        gain_i: 0.9,
+        gain_q: -0.2,
+        compress: 0.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 80,
+        chain: 40,
+        gen: 41,
+        x_dbfs: -36.0,
+        a_dbfs: -30.0,
+        b_dbfs: -45.0
+    };
+    run_case(c);
+
+    if (releases != 5) fail($sformatf("%0d releases for 5 captures", releases));
+    if (errors != 0) begin
+      $error("%0d errors", errors);
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    $error("timeout");
+    $finish;
+  end
+
+endmodule

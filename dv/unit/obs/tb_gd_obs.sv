@@ -1,0 +1,673 @@
+`include "gd_defs.vh"
+
+module tb_gd_obs #(
+    parameter int NUM_CHAINS = 8,
+    parameter int BASE       = 0,
+    parameter int COUNT      = 8
+);
+
+  localparam int CAP_LEN = `GD_CAP_LEN;
+  localparam int PICK_WAIT = 16;
+  localparam logic [15:0] FULL_POS = 16'h7fff;
+  localparam logic [15:0] FULL_NEG = 16'h8000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // settings and requests
+  logic                  enable;
+  logic [           4:0] share;
+  logic [           3:0] ovr_limit;
+  logic [          15:0] settle;
+  logic [           7:0] cdelay;
+  logic [NUM_CHAINS-1:0] elig;
+  logic [NUM_CHAINS-1:0] flag;
+  logic [NUM_CHAINS-1:0] force_pick;
+  logic [NUM_CHAINS-1:0] release_chain;
+  logic [NUM_CHAINS-1:0] clear_fault;
+  logic                  dl_gate;
+  logic [          31:0] obs_data;
+  logic                  cap_live;
+  logic                  cap_commit;
+  logic                  cap_roles;
+
+  // outputs
+  logic [           5:0] obs_sel;
+  logic                  obs_en;
+  logic                  cap_start;
+  logic [           5:0] cap_chain;
+  logic                  cap_abort;
+  logic                  cap_free;
+  logic                  cap_done;
+  logic [NUM_CHAINS-1:0] in_flight;
+  logic [NUM_CHAINS-1:0] faulted;
+  logic                  pick;
+  logic                  abort;
+  logic                  ovr_fault;
+  logic [           5:0] event_chain;
+
+  gd_obs #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .BASE      (BASE),
+      .COUNT     (COUNT)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_enable          (enable),
+      .s_share           (share),
+      .s_ovr_limit       (ovr_limit),
+      .s_settle          (settle),
+      .s_cdelay          (cdelay),
+      .s_elig            (elig),
+      .s_flag            (flag),
+      .s_force           (force_pick),
+      .s_release         (release_chain),
+      .s_clear_fault     (clear_fault),
+      .s_dl_gate         (dl_gate),
+      .s_obs_data        (obs_data),
+      .s_cap_live        (cap_live),
+      .s_cap_commit      (cap_commit),
+      .s_cap_roles_change(cap_roles),
+      .m_obs_sel         (obs_sel),
+      .m_obs_en          (obs_en),
+      .m_cap_start       (cap_start),
+      .m_cap_chain       (cap_chain),
+      .m_cap_abort       (cap_abort),
+      .s_cap_free        (cap_free),
+      .s_cap_done        (cap_done),
+      .m_in_flight       (in_flight),
+      .m_faulted         (faulted),
+      .m_pick            (pick),
+      .m_abort           (abort),
+      .m_ovr_fault       (ovr_fault),
+      .m_event_chain     (event_chain)
+  );
+
+  int errors;
+  int cycle = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+  endtask
+
+  // capture buffer stand-in, done once the observation is written and then held for a while
+  int buffer_busy_until;
+  int done_at;
+  bit buffer_busy;
+  bit export_lock;
+  int hold_cycles;
+
+  assign cap_free = !buffer_busy && !export_lock;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      buffer_busy <= 1'b0;
+      cap_done <= 1'b0;
+      done_at <= -1;
+    end else begin
+      cap_done <= 1'b0;
+      if (cap_start && cap_free) begin
+        buffer_busy <= 1'b1;
+        done_at <= cycle + int'(cdelay) + CAP_LEN + 1;
+        buffer_busy_until <= -1;
+      end else if (buffer_busy && cap_abort) begin
+        buffer_busy <= 1'b0;
+        done_at <= -1;
+      end
+      if (cycle + 1 == done_at) begin
+        cap_done <= 1'b1;
+        buffer_busy_until <= cycle + 2 + hold_cycles;
+      end
+      if (buffer_busy && cycle == buffer_busy_until) buffer_busy <= 1'b0;
+    end
+  end
+
+  // scheduler model with ages as pick order, in flight, faults, overrange counts and the share credit
+  int                    stamp           [COUNT];
+  bit                    model_flight    [COUNT];
+  bit                    model_fault     [COUNT];
+  int                    ovr_count       [COUNT];
+  int                    sequence_number;
+  int                    share_count;
+  int                    picks_total;
+  int                    priority_picks;
+  int                    done_total;
+  int                    abort_total;
+  int                    fault_total;
+  int                    pick_log        [    $];
+
+  // a pick seen in one cycle was decided in the cycle before, so it is judged on those inputs
+  logic                  enable_prev;
+  logic [NUM_CHAINS-1:0] elig_prev;
+  logic [NUM_CHAINS-1:0] flag_prev;
+  logic [NUM_CHAINS-1:0] force_prev;
+  logic [           4:0] share_prev;
+
+  function automatic bit candidate(int local_index, bit use_prev);
+    int chain;
+    chain = BASE + local_index;
+    if (use_prev) begin
+      return enable_prev && elig_prev[chain] && !model_flight[local_index] && !model_fault[local_index];
+    end
+    return enable && elig[chain] && !model_flight[local_index] && !model_fault[local_index];
+  endfunction
+
+  function automatic int expected_pick(input bit use_prev, output bit priority_class);
+    int limit;
+    int best;
+    logic [NUM_CHAINS-1:0] flags;
+    logic [NUM_CHAINS-1:0] forces;
+    logic [4:0] share_value;
+    flags = use_prev ? flag_prev : flag;
+    forces = use_prev ? force_prev : force_pick;
+    share_value = use_prev ? share_prev : share;
+    limit = (share_value == 0) ? 1 : int'(share_value);
+    priority_class = 1'b0;
+    if (share_count >= limit) begin
+      for (int i = 0; i < COUNT; i++) begin
+        if (candidate(i, use_prev) && flags[BASE+i]) begin
+          priority_class = 1'b1;
+          return i;
+        end
+      end
+      for (int i = 0; i < COUNT; i++) begin
+        if (candidate(i, use_prev) && forces[BASE+i]) begin
+          priority_class = 1'b1;
+          return i;
+        end
+      end
+    end
+    best = -1;
+    for (int i = 0; i < COUNT; i++) begin
+      if (candidate(i, use_prev) && (best < 0 || stamp[i] < stamp[best])) best = i;
+    end
+    return best;
+  endfunction
+
+  // switch and capture model
+  typedef enum int {
+    SW_IDLE,
+    SW_RISE,
+    SW_SETTLE,
+    SW_CAPTURE,
+    SW_TAIL,
+    SW_ABORT
+  } switch_t;
+
+  switch_t       sw_state;
+
+  int            reset_edges = 0;
+  int            current;
+  int            rise_cycle;
+  int            settle_value;
+  int            start_cycle;
+  int            start_delay;
+  int            idle_ready;
+  int            last_pick_cycle;
+  bit            abort_ovr;
+  logic    [5:0] held_sel;
+
+  // condition that ends a capture in this cycle
+  function automatic bit abort_condition(output bit overrange);
+    int offset;
+    bit full;
+    offset = cycle - start_cycle;
+    full = obs_data[15:0] == FULL_POS || obs_data[15:0] == FULL_NEG ||
+           obs_data[31:16] == FULL_POS || obs_data[31:16] == FULL_NEG;
+    overrange = full && offset >= start_delay;
+    return !dl_gate || !cap_live || cap_commit || cap_roles || overrange;
+  endfunction
+
+  always @(posedge clk) begin
+    bit overrange;
+    bit priority_class;
+    int expect_local;
+    if (!rst_n) begin
+      sw_state   = SW_IDLE;
+      idle_ready = 0;
+
+      // a synchronous reset clears the enable from the first edge on
+      if (obs_en && reset_edges > 0) fail("switch enabled in reset");
+      reset_edges++;
+    end else begin
+      // events seen at the outputs
+      if (pick) begin
+        expect_local = expected_pick(1'b1, priority_class);
+        if (sw_state != SW_IDLE) fail("pick while the switch is busy");
+        if (expect_local < 0) begin
+          fail($sformatf("pick of %0d with no eligible chain", event_chain));
+        end else if (event_chain != 6'(BASE + expect_local)) begin
+          fail($sformatf("picked %0d, model %0d", event_chain, BASE + expect_local));
+        end
+        if (obs_sel != event_chain) fail("select is not the picked chain");
+        if (obs_en) fail("enable high in the pick cycle");
+        current = int'(event_chain) - BASE;
+        model_flight[current] = 1'b1;
+        if (priority_class) begin
+          share_count = 0;
+          priority_picks++;
+        end else if (share_count < 31) begin
+          share_count++;
+        end
+        picks_total++;
+        pick_log.push_back(int'(event_chain));
+        settle_value = int'(settle);
+        sw_state = SW_RISE;
+        held_sel = obs_sel;
+      end else if (sw_state == SW_RISE) begin
+        if (!obs_en) fail("enable did not rise the cycle after the select changed");
+        rise_cycle = cycle;
+        sw_state   = SW_SETTLE;
+      end
+
+      if (sw_state == SW_SETTLE || sw_state == SW_CAPTURE || sw_state == SW_TAIL) begin
+        if (!obs_en) fail("enable low during settle or capture");
+        if (obs_sel != held_sel) fail("select moved while enabled");
+      end
+
+      if (sw_state == SW_SETTLE) begin
+        if ((cycle - rise_cycle >= settle_value) && dl_gate && cap_free) begin
+          if (!cap_start) fail("capture did not start when settle, gate and buffer allowed");
+          start_cycle = cycle;
+          start_delay = int'(cdelay);
+          sw_state = SW_CAPTURE;
+          if (cap_chain != held_sel) fail("capture chain is not the selected chain");
+        end else if (cap_start) begin
+          fail($sformatf(
+               "capture started early: %0d after the rise, settle %0d, gate %b, free %b",
+               cycle - rise_cycle,
+               settle_value,
+               dl_gate,
+               cap_free
+               ));
+        end
+      end else if (cap_start) begin
+        fail("capture start outside settle");
+      end
+
+      // an abort shows one cycle after its condition
+      if (sw_state == SW_ABORT) begin
+        if (!cap_abort || !abort || event_chain != 6'(BASE + current))
+          fail("abort missing or wrong chain");
+        if (obs_en) fail("enable still high after the abort");
+        model_flight[current] = 1'b0;
+        abort_total++;
+        if (abort_ovr) begin
+          ovr_count[current]++;
+          if (ovr_count[current] >= ovr_limit) begin
+            ovr_count[current]   = 0;
+            model_fault[current] = 1'b1;
+            if (!ovr_fault) fail("overrange limit reached without a fault");
+            fault_total++;
+          end else if (ovr_fault) begin
+            fail("fault before the overrange limit");
+          end
+        end else begin
+          ovr_count[current] = 0;
+          if (ovr_fault) fail("fault on an abort that was not an overrange");
+        end
+        sw_state = SW_IDLE;
+      end else if (cap_abort || abort || ovr_fault) begin
+        fail("abort without a condition");
+      end
+
+      if (sw_state == SW_CAPTURE) begin
+        if (abort_condition(overrange)) begin
+          abort_ovr = overrange;
+          sw_state  = SW_ABORT;
+        end else if (cycle - start_cycle == start_delay + CAP_LEN - 1) begin
+          sw_state = SW_TAIL;
+        end
+      end else if (sw_state == SW_TAIL) begin
+        if (cap_done) begin
+          stamp[current] = ++sequence_number;
+          ovr_count[current] = 0;
+          done_total++;
+          sw_state   = SW_IDLE;
+          idle_ready = cycle + 1;
+        end
+      end else if (sw_state == SW_IDLE && obs_en && !pick) begin
+        fail("enable high while idle");
+      end
+
+      // flags and state bits
+      for (int i = 0; i < COUNT; i++) begin
+        if (in_flight[BASE+i] != model_flight[i])
+          fail($sformatf("in flight %0d is %b", BASE + i, in_flight[BASE+i]));
+        if (faulted[BASE+i] != model_fault[i])
+          fail($sformatf("faulted %0d is %b", BASE + i, faulted[BASE+i]));
+      end
+      for (int i = 0; i < NUM_CHAINS; i++) begin
+        if ((i < BASE || i >= BASE + COUNT) && (in_flight[i] || faulted[i]))
+          fail("state bit outside the served chains");
+      end
+
+      enable_prev = enable;
+      elig_prev   = elig;
+      flag_prev   = flag;
+      force_prev  = force_pick;
+      share_prev  = share;
+
+      // requests of this cycle take effect in the next
+      for (int i = 0; i < COUNT; i++) begin
+        if (release_chain[BASE+i]) model_flight[i] = 1'b0;
+        if (clear_fault[BASE+i]) begin
+          model_fault[i] = 1'b0;
+          ovr_count[i]   = 0;
+        end
+      end
+    end
+  end
+
+  // a pick must come soon once the switch is idle and some chain is eligible
+  int waiting;
+  always @(posedge clk) begin
+    bit priority_class;
+    if (!rst_n || sw_state != SW_IDLE || obs_en) begin
+      waiting <= 0;
+    end else if (expected_pick(1'b0, priority_class) >= 0 && !pick) begin
+      waiting <= waiting + 1;
+      if (waiting == PICK_WAIT) fail("no pick although a chain is eligible");
+    end else begin
+      waiting <= 0;
+    end
+  end
+
+  // stimulus helpers
+  task automatic step(input int count = 1);
+    repeat (count) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_pick(output int chain);
+    int limit;
+    limit = 0;
+    while (!pick) begin
+      step();
+      if (++limit > 2000 + int'(settle)) begin
+        fail("timeout waiting for a pick");
+        chain = -1;
+        return;
+      end
+    end
+    chain = int'(event_chain);
+  endtask
+
+  task automatic wait_start();
+    int limit;
+    limit = 0;
+    while (!cap_start) begin
+      step();
+      if (++limit > 70000) begin
+        fail("timeout waiting for a start");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_idle();
+    int limit;
+    limit = 0;
+    while (sw_state != SW_IDLE || obs_en) begin
+      step();
+      if (++limit > 70000) begin
+        fail("timeout waiting for the end of a capture");
+        return;
+      end
+    end
+  endtask
+
+  task automatic release_local(input int local_index);
+    release_chain[BASE+local_index] = 1'b1;
+    step();
+    release_chain = '0;
+  endtask
+
+  task automatic release_all();
+    for (int i = 0; i < COUNT; i++) release_chain[BASE+i] = model_flight[i];
+    step();
+    release_chain = '0;
+  endtask
+
+  // run captures to completion, releasing each chain after its capture
+  task automatic run_plain(input int captures, input bit release_each);
+    int chain;
+    for (int n = 0; n < captures; n++) begin
+      wait_pick(chain);
+      if (chain < 0) return;
+      flag[chain] = 1'b0;
+      force_pick[chain] = 1'b0;
+      wait_start();
+      step($urandom_range(CAP_LEN - 1, 1));
+      wait_idle();
+      if (release_each) release_local(chain - BASE);
+    end
+  endtask
+
+  // inject one abort cause at a cycle offset from the start and check that the chain comes back
+  task automatic abort_case(input string cause, input int offset);
+    int chain;
+    int again;
+    int aborts_before;
+    int done_before;
+    aborts_before = abort_total;
+    done_before   = done_total;
+    wait_pick(chain);
+    wait_start();
+    step(offset);
+    case (cause)
+      "gate": dl_gate = 1'b0;
+      "live": cap_live = 1'b0;
+      "commit": cap_commit = 1'b1;
+      "roles": cap_roles = 1'b1;
+      "overrange": obs_data = {16'h1234, FULL_NEG};
+      default: fail("unknown cause");
+    endcase
+    step();
+    dl_gate = 1'b1;
+    cap_live = 1'b1;
+    cap_commit = 1'b0;
+    cap_roles = 1'b0;
+    obs_data = 32'h0100_0200;
+    wait_idle();
+    if (cause == "overrange" && offset < cdelay) begin
+      if (abort_total != aborts_before || done_total != done_before + 1) begin
+        fail("overrange before the observation window ended the capture");
+      end
+      release_local(chain - BASE);
+      return;
+    end
+    if (abort_total != aborts_before + 1) fail($sformatf("no abort on %s at +%0d", cause, offset));
+    if (in_flight[chain]) fail($sformatf("%s: aborted chain still in flight", cause));
+    wait_pick(again);
+    if (again != chain)
+      fail($sformatf("%s: chain %0d not requeued with its age, %0d picked", cause, chain, again));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+  endtask
+
+  initial begin
+    int chain;
+    int first;
+    int done_before;
+    int abort_before;
+    rst_n = 1'b0;
+    enable = 1'b0;
+    share = 5'd16;
+    ovr_limit = 4'd4;
+    settle = 16'd20;
+    cdelay = 8'd10;
+    elig = '0;
+    flag = '0;
+    force_pick = '0;
+    release_chain = '0;
+    clear_fault = '0;
+    dl_gate = 1'b1;
+    obs_data = 32'h0100_0200;
+    cap_live = 1'b1;
+    cap_commit = 1'b0;
+    cap_roles = 1'b0;
+    export_lock = 1'b0;
+    hold_cycles = 5;
+    sequence_number = 0;
+    share_count = 31;
+    foreach (stamp[i]) begin
+      stamp[i] = 0;
+      model_flight[i] = 1'b0;
+      model_fault[i] = 1'b0;
+      ovr_count[i] = 0;
+    end
+    step(5);
+    rst_n = 1'b1;
+    step(5);
+
+    // nothing is picked while the scheduler is disabled
+    elig = '1;
+    step(50);
+    if (picks_total != 0) fail("pick while disabled");
+
+    // oldest first in chain order, then a chain left in flight is skipped until released
+    enable = 1'b1;
+    run_plain(COUNT, 1'b1);
+    for (int i = 0; i < COUNT; i++) begin
+      if (pick_log[i] != BASE + i) fail($sformatf("pick %0d was %0d", i, pick_log[i]));
+    end
+    run_plain(2, 1'b0);
+    run_plain(COUNT - 2, 1'b1);
+    if (!in_flight[BASE] || !in_flight[BASE+1]) fail("chains without release left flight");
+    release_local(0);
+    release_local(1);
+    run_plain(COUNT, 1'b1);
+
+    // settle counted from the rise, delayed start on a low gate and a taken buffer
+    settle = 16'd300;
+    wait_pick(chain);
+    dl_gate = 1'b0;
+    step(400);
+    if (cap_start || sw_state == SW_CAPTURE) fail("capture started with the gate low");
+    dl_gate = 1'b1;
+    wait_idle();
+    release_local(chain - BASE);
+    settle = 16'd0;
+    wait_pick(chain);
+    export_lock = 1'b1;
+    step(200);
+    if (sw_state == SW_CAPTURE) fail("capture started while the buffer was taken");
+    export_lock = 1'b0;
+    wait_idle();
+    release_local(chain - BASE);
+    settle = 16'd1;
+    run_plain(3, 1'b1);
+    settle = 16'd37;
+    hold_cycles = 300;
+    run_plain(3, 1'b1);
+    hold_cycles = 5;
+
+    // flagged and forced picks share one pick in every SHARE oldest picks
+    share = 5'd2;
+    step();
+    flag[BASE+COUNT-1] = 1'b1;
+    flag[BASE+COUNT-2] = 1'b1;
+    force_pick[BASE+1] = 1'b1;
+    first = priority_picks;
+    run_plain(9, 1'b1);
+    if (priority_picks - first < 2 || priority_picks - first > 3) begin
+      fail($sformatf("%0d priority picks in 9 with share 2", priority_picks - first));
+    end
+    share = 5'd0;
+    force_pick[BASE+2] = 1'b1;
+    force_pick[BASE+3] = 1'b1;
+    run_plain(4, 1'b1);
+    share = 5'd16;
+    flag = '0;
+    force_pick = '0;
+
+    // every abort cause, the chain keeps its age and is picked again
+    abort_case("gate", 5);
+    abort_case("gate", 1);
+    abort_case("live", 0);
+    abort_case("live", 2000);
+    abort_case("commit", 100);
+    abort_case("roles", CAP_LEN + 9);
+    cdelay = 8'd255;
+    abort_case("overrange", 255);
+    abort_case("overrange", 255 + CAP_LEN - 1);
+    done_before = done_total;
+    abort_case("overrange", 100);
+    abort_case("gate", 255 + CAP_LEN - 1);
+    cdelay = 8'd0;
+    abort_case("overrange", 0);
+
+    // overrange faults a chain after the limit in a row, a clear brings it back
+    ovr_limit = 4'd2;
+    abort_before = fault_total;
+    wait_pick(chain);
+    wait_start();
+    step(50);
+    obs_data = {FULL_POS, 16'h0001};
+    step();
+    obs_data = 32'h0100_0200;
+    wait_idle();
+    wait_pick(first);
+    if (first != chain) fail("overrange abort not requeued");
+    wait_start();
+    step(50);
+    obs_data = {FULL_POS, 16'h0001};
+    step();
+    obs_data = 32'h0100_0200;
+    wait_idle();
+    if (fault_total != abort_before + 1) fail("no fault after two overrange aborts in a row");
+    if (!faulted[chain]) fail("faulted chain not reported");
+    run_plain(COUNT - 1, 1'b1);
+    if (pick_log[$] == chain) fail("faulted chain picked");
+    clear_fault[chain] = 1'b1;
+    step();
+    clear_fault = '0;
+    wait_pick(first);
+    if (first != chain) fail("cleared chain is not the oldest pick");
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+    ovr_limit = 4'd4;
+
+    // disabling the scheduler lets a running capture complete and stops picks
+    wait_pick(chain);
+    wait_start();
+    step(100);
+    enable = 1'b0;
+    done_before = done_total;
+    wait_idle();
+    if (done_total != done_before + 1)
+      fail("capture did not complete after the scheduler was disabled");
+    release_local(chain - BASE);
+    first = picks_total;
+    step(200);
+    if (picks_total != first) fail("pick while disabled");
+    enable = 1'b1;
+    run_plain(COUNT, 1'b1);
+
+    release_all();
+    step(20);
+    $display("%0d picks, %0d priority, %0d completed, %0d aborts, %0d faults", picks_total,
+             priority_picks, done_total, abort_total, fault_total);
+    if (errors != 0) begin
+      $error("%0d errors", errors);
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+  initial begin
+    #100_000_000;
+    $error("timeout");
+    $finish;
+  end
+
+endmodule
