@@ -134,8 +134,10 @@ module gd_ram_1rw #(
         if (s_en) begin
           if (s_we) begin
             mem_reg[s_addr] <= s_wdata;
-          end else begin
+          end else if (s_addr < DEPTH) begin
             rdata_reg <= mem_reg[s_addr];
+          end else begin
+            rdata_reg <= {WIDTH{1'b0}};
           end
         end
       end

@@ -38,22 +38,21 @@ module gd_top_capmux #(
   localparam ROW_W = STREAM_W + STATE_W;
   localparam ACT_DELAY = `GD_LAT_ACT;
 
-  wire [ROW_W*NUM_CHAINS-1:0] rows;
-  reg  [ROW_W*NUM_GROUPS-1:0] group_reg;
-  reg  [           ROW_W-1:0] pick_reg;
-  reg  [     `GD_CHAIN_W-1:0] sel_reg;
-  reg  [     `GD_CHAIN_W-4:0] sel_hi_reg;
+  wire [           ROW_W*NUM_CHAINS-1:0] rows;
+  wire [ROW_W*NUM_GROUPS*GROUP_SIZE-1:0] rows_padded;
+  reg  [           ROW_W*NUM_GROUPS-1:0] group_reg;
+  reg  [                      ROW_W-1:0] pick_reg;
+  reg  [                `GD_CHAIN_W-1:0] sel_reg;
+  reg  [                `GD_CHAIN_W-4:0] sel_hi_reg;
 
-  function [ROW_W-1:0] row_at;
-    input integer position;
-    begin
-      if (position < NUM_CHAINS) begin
-        row_at = rows[ROW_W*position+:ROW_W];
-      end else begin
-        row_at = {ROW_W{1'b0}};
-      end
+
+  generate
+    if (NUM_GROUPS * GROUP_SIZE > NUM_CHAINS) begin : g_pad
+      assign rows_padded = {{(ROW_W * (NUM_GROUPS * GROUP_SIZE - NUM_CHAINS)) {1'b0}}, rows};
+    end else begin : g_no_pad
+      assign rows_padded = rows;
     end
-  endfunction
+  endgenerate
 
   genvar chain;
   generate
@@ -91,14 +90,14 @@ module gd_top_capmux #(
       always @(*) begin
         pick = {ROW_W{1'b0}};
         case (sel_reg[2:0])
-          3'd0: pick = row_at(group_gen * GROUP_SIZE + 0);
-          3'd1: pick = row_at(group_gen * GROUP_SIZE + 1);
-          3'd2: pick = row_at(group_gen * GROUP_SIZE + 2);
-          3'd3: pick = row_at(group_gen * GROUP_SIZE + 3);
-          3'd4: pick = row_at(group_gen * GROUP_SIZE + 4);
-          3'd5: pick = row_at(group_gen * GROUP_SIZE + 5);
-          3'd6: pick = row_at(group_gen * GROUP_SIZE + 6);
-          default: pick = row_at(group_gen * GROUP_SIZE + 7);
+          3'd0: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+0)+:ROW_W];
+          3'd1: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+1)+:ROW_W];
+          3'd2: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+2)+:ROW_W];
+          3'd3: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+3)+:ROW_W];
+          3'd4: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+4)+:ROW_W];
+          3'd5: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+5)+:ROW_W];
+          3'd6: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+6)+:ROW_W];
+          default: pick = rows_padded[ROW_W*(group_gen*GROUP_SIZE+7)+:ROW_W];
         endcase
       end
       always @(posedge clk) begin
