@@ -158,3 +158,143 @@ gd_guard
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
   at the verdict, rollback refused). The top adds bank swaps, rollbacks taking
   effect, withheld or stale solver results and failed builder jobs.
+
+Solver
+------
+
+``gd_solve`` takes one aligned stream at a time, accumulates the Gram matrix
+and the cross-correlation of the 40 basis columns against ``e``, factors and
+solves while the next stream accumulates, and hands the new set to the
+builder. The files are in ``rtl/solve``.
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Contains
+   * - ``gd_solve_arb``
+     - stream arbiter, oldest request first, lowest input on a tie
+   * - ``gd_solve_basis``
+     - delay lines, envelope, interpolated powers, column values
+   * - ``gd_solve_lanes``, ``gd_solve_lane``
+     - 128 complex MAC lanes with seven accumulators each
+   * - ``gd_solve_store``
+     - factorization store, eight banks of 112 sums
+   * - ``gd_solve_prep``
+     - largest diagonal, Tikhonov term, row exponents, pivot thresholds
+   * - ``gd_solve_fetch``
+     - scaled sums from the store into the queues of the MAC units
+   * - ``gd_solve_chol``, ``gd_solve_mac``
+     - both factorizations and the back substitution on eight MAC units
+   * - ``gd_solve_post``
+     - pivots, rank test, scaling by the reciprocal square root, solution
+   * - ``gd_solve_rsqrt``, ``gd_solve_rsqrt_step``
+     - reciprocal square root, table seed and two Newton steps
+   * - ``gd_solve_update``
+     - scaling of ``dw``, damped update, bound check
+   * - ``gd_solve_coef``
+     - two coefficient slots, the active-set read and the update job queue
+   * - ``gd_solve_mul``
+     - signed multiplier in three stages
+
+Stream handling
+~~~~~~~~~~~~~~~
+
+A granted stream is checked first. When its generation differs from
+``s_ch_gen`` of its chain the result is 5 (stale), and when ``s_sv_drive`` is
+below ``s_min_drive`` the result is 2 (low drive). Either result is reported
+at once and the rest of the stream is taken at one beat per cycle and dropped.
+Otherwise ``m_crd_req`` pulses for one cycle and the 40 beats of the active
+set are kept in one of two coefficient slots, and the samples are taken at
+one beat every seven cycles.
+
+The solver relies on two header fields of the aligner.
+
+* ``s_sv_drive`` is the mean ``p(x)`` over the window.
+* Field ``i`` of ``s_sv_exp`` (``x``, ``xA``, ``xB``) is a left shift after
+  which every I and Q of that stream over the window still fits Q1.15. The
+  field of ``e`` is not used, because ``e`` enters the lanes without rounding.
+
+Basis and accumulation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Samples 0 to 4 of the window only fill the delay lines. Samples 5 to 3839 are
+accumulated, so every lagged term comes from the same stream. Before the
+first sample a header item passes the envelope pipeline with the bound
+``min(2^(31 - 2 s_x), env_max)``, and from its interpolated power ``P_k`` the
+shift ``h_k`` of each order is chosen as the largest value up to 17 that keeps
+``P_k << h_k`` within 1.0. Column ``j`` of branch ``b`` and order ``k`` is then
+``round((d_b << s_b) * (P_k << h_k) / 2^9)``, a signed 24-bit mantissa with
+the column exponent ``E_j = s_b + h_k``, and ``e`` is ``e << 8``.
+
+Lane ``l`` at step ``t`` holds entry ``n = 128 t + l`` of the 861 sums, taken
+row by row from the lower triangle of the 41 by 41 matrix whose last row and
+column are ``e``. The entry ``(i, j)`` with ``i >= j`` is
+``sum conj(c_i) c_j``, exact in 61 bits. After the last sample the lanes are
+chained 16 at a time and shift their sums into the store in 112 cycles, so
+sum ``n`` lands in bank ``n[6:4]`` at word ``7 (15 - n[3:0]) + n[9:7]``. The
+drain waits until the factorization side is idle.
+
+Number format of the factorization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both factorizations work on the matrix scaled by a power of two per row and
+column, chosen so that every diagonal entry lies in [1, 4). Every entry of
+the scaled matrix and of its factor is then below 4 in magnitude, and is held
+as a signed Q3.30 word with the row exponent kept beside it. Dot products
+accumulate with 38 fraction bits and are rounded once. The diagonal of the
+unregularized pass is the diagonal of the sums, and that of the regularized
+pass is the diagonal plus ``maxdiag * 2^-TIKH``, where ``maxdiag`` is taken
+over ``A_jj * 2^(-2 E_j)`` of the live columns. The pivot is the diagonal of
+the Schur complement before the square root. The reciprocal square root of
+every pivot comes from ``gd_rsqrt`` followed by two Newton steps, which leaves
+a relative error near ``2^-27``, and no divide is used.
+
+The ``e`` row is the 41st row of the regularized pass, so forward substitution
+comes out of the factorization. Back substitution runs on one MAC unit with
+the solution scaled by ``2^-g``, where ``g`` is set from the smallest scaled
+Tikhonov term so that the scaled solution stays below 1/2. Columns of a
+neighbor that was not live get a unit diagonal and zero entries, so their
+``dw`` is exactly zero, and they are left out of ``maxdiag`` and of the rank
+test.
+
+Rounding noise of the column values reaches ``dw`` amplified by up to
+``2^TIKH``, so the lane mantissa sets most of the error. In the unit test the
+difference between ``dw`` and a double-precision solution of the same
+regularized system stays below ``2^-10.6`` of ``max |dw|``.
+
+Note that the smallest unregularized pivot of the 40-column basis was about
+``2^-25`` of ``maxdiag`` for every drive tried, so the rank test at the reset
+value of ``SOLVE_CTRL.PIVOT`` (20) withholds every update. The unit test runs
+its full-rank cases at ``PIVOT = 28``.
+
+Results and timing
+~~~~~~~~~~~~~~~~~~
+
+Every granted stream ends with exactly one pulse on ``m_res_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reported
+   * - 1 updated
+     - with the handshake of the last beat of the update job
+   * - 2 low drive
+     - when the stream is granted
+   * - 3 rank
+     - after both factorizations, when a live pivot of the unregularized pass
+       is below ``maxdiag * 2^-PIVOT`` or a pivot of either pass is not
+       positive
+   * - 4 bound
+     - after the update, when ``|I|`` or ``|Q|`` of a new coefficient is
+       above ``s_coef_bound``
+   * - 5 stale
+     - when the stream is granted, or when the generation has changed by the
+       time the update would be sent
+
+The step is ``2^-s_mu``, or 1 when ``s_full_first`` is set and the active set
+was the identity of an init. ``m_busy_acc`` is high from the grant of an
+accumulated stream to the end of its drain (27,030 cycles per stream in the
+unit test), and ``m_busy_fact`` from the hand-over to the result (about
+5,400 cycles, of which about 4,400 are the two factorizations).

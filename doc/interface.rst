@@ -776,7 +776,7 @@ Global registers
    * - 0x030
      - ``SOLVE_CTRL``
      - RW
-     - 0x01141001
+     - 0x011c1001
      - [1:0] MU (1 for 1/2, 2 for 1/4, 3 for 1/8; 0 refused), [12:8] TIKH,
        [20:16] PIVOT, [24] FULL_FIRST
    * - 0x034

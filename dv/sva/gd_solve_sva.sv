@@ -1,0 +1,102 @@
+module gd_solve_sva #(
+    parameter int NUM_OBS = 1
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               acc_take,
+    input logic [NUM_OBS-1:0] s_sv_valid,
+    input logic [NUM_OBS-1:0] s_sv_ready,
+    input logic [NUM_OBS-1:0] s_sv_last,
+    input logic               m_crd_req,
+    input logic               m_upd_valid,
+    input logic               m_upd_ready,
+    input logic [        5:0] m_upd_chain,
+    input logic [       63:0] m_upd_coef,
+    input logic               m_upd_last,
+    input logic               m_res_valid,
+    input logic [        2:0] m_res_code
+);
+
+  // streams granted against results reported
+  int granted;
+  int reported;
+  int beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      granted  <= 0;
+      reported <= 0;
+      beats    <= 0;
+    end else begin
+      granted  <= granted + int'(acc_take);
+      reported <= reported + int'(m_res_valid);
+      if (m_upd_valid && m_upd_ready) beats <= m_upd_last ? 0 : beats + 1;
+    end
+  end
+
+  a_result_has_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) reported <= granted);
+
+  a_results_keep_up :
+  assert property (@(posedge clk) disable iff (!rst_n) granted - reported <= 2);
+
+  a_result_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_res_valid |-> m_res_code inside {3'd1, 3'd2, 3'd3, 3'd4, 3'd5});
+
+  // one input served at a time
+  a_ready_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_sv_ready));
+
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |=> s_sv_ready == '0 && !m_upd_valid && !m_res_valid);
+
+  // update job handshake
+  a_upd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_upd_valid && !m_upd_ready |=> m_upd_valid && $stable(
+      m_upd_coef
+  ) && $stable(
+      m_upd_last
+  ) && $stable(
+      m_upd_chain
+  ));
+
+  a_upd_chain_job :
+  assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid && beats != 0 |-> $stable(
+      m_upd_chain
+  ));
+
+  a_upd_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_upd_valid && m_upd_ready |-> m_upd_last == (beats == 39));
+
+  a_crd_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_crd_req |=> !m_crd_req);
+
+  c_upd_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_upd_valid && !m_upd_ready);
+
+  c_two_inputs :
+  cover property (@(posedge clk) disable iff (!rst_n) s_sv_valid == '1 && s_sv_ready != '0);
+
+endmodule
+
+bind gd_solve gd_solve_sva #(
+    .NUM_OBS(NUM_OBS)
+) u_gd_solve_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .acc_take   (acc_take),
+    .s_sv_valid (s_sv_valid),
+    .s_sv_ready (s_sv_ready),
+    .s_sv_last  (s_sv_last),
+    .m_crd_req  (m_crd_req),
+    .m_upd_valid(m_upd_valid),
+    .m_upd_ready(m_upd_ready),
+    .m_upd_chain(m_upd_chain),
+    .m_upd_coef (m_upd_coef),
+    .m_upd_last (m_upd_last),
+    .m_res_valid(m_res_valid),
+    .m_res_code (m_res_code)
+);

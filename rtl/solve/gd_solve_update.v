@@ -1,0 +1,180 @@
+`include "gd_defs.vh"
+
+module gd_solve_update #(
+    parameter NUM_COLS = 41,
+    parameter FX_W     = 34
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire s_start,
+    output wire m_done,
+    output wire m_bound_fail,
+
+    // solution and its scaling
+    input wire [(NUM_COLS-1)*2*FX_W-1:0] s_y,
+    input wire [                    4:0] s_guard,
+    input wire [         NUM_COLS*8-1:0] s_shift_r,
+    input wire [         NUM_COLS*6-1:0] s_col_exp,
+    input wire [           NUM_COLS-2:0] s_keep,
+    input wire [                    1:0] s_mu_shift,
+    input wire [                   31:0] s_bound,
+
+    // active set in, new set out, same slot
+    output wire                       m_rd_en,
+    output wire [ `GD_COEF_IDX_W-1:0] m_rd_addr,
+    input  wire [`GD_COEF_CPLX_W-1:0] s_rd_data,
+    output wire                       m_wr_en,
+    output wire [ `GD_COEF_IDX_W-1:0] m_wr_addr,
+    output wire [`GD_COEF_CPLX_W-1:0] m_wr_data
+);
+
+  localparam NUM_COEF = NUM_COLS - 1;
+  localparam CPX_W = 2 * FX_W;
+  localparam SHIFT_W = 10;
+  localparam DW_W = 44;
+  localparam W_W = DW_W + 1;
+  localparam [DW_W-1:0] DW_MAX = {1'b0, {(DW_W - 1) {1'b1}}};
+  localparam [DW_W-1:0] DW_MIN = {1'b1, {(DW_W - 1) {1'b0}}};
+
+  // y * 2^shift as a Q8.24 step, saturated
+  function [DW_W-1:0] scale_step;
+    input [FX_W-1:0] value;
+    input signed [SHIFT_W-1:0] shift;
+    reg signed [DW_W+FX_W+63:0] wide;
+    begin
+      if (shift > 63) begin
+        wide = (value == {FX_W{1'b0}}) ? {(DW_W + FX_W + 64) {1'b0}} :
+            value[FX_W-1] ? {1'b1, {(DW_W + FX_W + 63) {1'b0}}} :
+            {1'b0, {(DW_W + FX_W + 63) {1'b1}}};
+      end else if (shift >= 0) begin
+        wide = $signed({{(DW_W + 64) {value[FX_W-1]}}, value}) <<< shift[5:0];
+      end else if (shift < -63) begin
+        wide = {(DW_W + FX_W + 64) {value[FX_W-1]}};
+      end else begin
+        wide = $signed({{(DW_W + 64) {value[FX_W-1]}}, value}) >>> (-shift);
+      end
+      if (wide > $signed({{(FX_W + 64) {1'b0}}, DW_MAX})) scale_step = DW_MAX;
+      else if (wide < $signed({{(FX_W + 64) {1'b1}}, DW_MIN})) scale_step = DW_MIN;
+      else scale_step = wide[DW_W-1:0];
+    end
+  endfunction
+
+  function above_bound;
+    input signed [W_W-1:0] value;
+    input [31:0] bound;
+    reg [W_W-1:0] magnitude;
+    begin
+      magnitude   = value[W_W-1] ? -value : value;
+      above_bound = magnitude > {{(W_W - 32) {1'b0}}, bound};
+    end
+  endfunction
+
+  // index space padded to 64 columns
+  wire [64*8-1:0] shift_r_pad = {{((64 - NUM_COLS) * 8) {1'b0}}, s_shift_r};
+  wire [64*6-1:0] col_exp_pad = {{((64 - NUM_COLS) * 6) {1'b0}}, s_col_exp};
+  wire [64*CPX_W-1:0] y_pad = {{((65 - NUM_COLS) * CPX_W) {1'b0}}, s_y};
+  wire [63:0] keep_pad = {{(65 - NUM_COLS) {1'b0}}, s_keep};
+
+  reg run_reg;
+  reg [5:0] col_reg;
+  reg bound_fail_reg;
+
+  // stage 1: read the active coefficient, select y and its shift
+  wire signed [SHIFT_W-1:0] shift_col = $signed(
+      {{2{shift_r_pad[col_reg*8+7]}}, shift_r_pad[col_reg*8+:8]}
+  );
+  wire signed [SHIFT_W-1:0] shift_e = $signed(
+      {{2{s_shift_r[NUM_COEF*8+7]}}, s_shift_r[NUM_COEF*8+:8]}
+  );
+  wire signed [SHIFT_W-1:0] exp_col = $signed({4'd0, col_exp_pad[col_reg*6+:6]});
+  wire signed [SHIFT_W-1:0] exp_e = $signed({4'd0, s_col_exp[NUM_COEF*6+:6]});
+  wire signed [SHIFT_W-1:0] step_shift = $signed(
+      {5'd0, s_guard}
+  ) + shift_col + exp_col - shift_e - exp_e - $signed(
+      {8'd0, s_mu_shift}
+  ) - 6;
+
+  reg s1_valid_reg;
+  reg [5:0] s1_col_reg;
+  reg [CPX_W-1:0] s1_y_reg;
+  reg signed [SHIFT_W-1:0] s1_shift_reg;
+  reg s1_keep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      run_reg <= 1'b0;
+      col_reg <= 6'd0;
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= run_reg;
+      if (s_start) begin
+        run_reg <= 1'b1;
+        col_reg <= 6'd0;
+      end else if (run_reg) begin
+        col_reg <= col_reg + 6'd1;
+        if (col_reg == NUM_COEF - 1) run_reg <= 1'b0;
+      end
+    end
+    s1_col_reg <= col_reg;
+    s1_y_reg <= y_pad[col_reg*CPX_W+:CPX_W];
+    s1_shift_reg <= step_shift;
+    s1_keep_reg <= keep_pad[col_reg];
+  end
+
+  // stage 2: new coefficient
+  reg s2_valid_reg;
+  reg [5:0] s2_col_reg;
+  reg signed [W_W-1:0] s2_w_i_reg;
+  reg signed [W_W-1:0] s2_w_q_reg;
+
+  wire [DW_W-1:0] step_i = s1_keep_reg ? scale_step(
+      s1_y_reg[FX_W-1:0], s1_shift_reg
+  ) : {DW_W{1'b0}};
+  wire [DW_W-1:0] step_q = s1_keep_reg ? scale_step(
+      s1_y_reg[CPX_W-1:FX_W], s1_shift_reg
+  ) : {DW_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) s2_valid_reg <= 1'b0;
+    else s2_valid_reg <= s1_valid_reg;
+    s2_col_reg <= s1_col_reg;
+    s2_w_i_reg <= $signed(
+        {{(W_W - 32) {s_rd_data[31]}}, s_rd_data[31:0]}
+    ) + $signed(
+        {step_i[DW_W-1], step_i}
+    );
+    s2_w_q_reg <= $signed(
+        {{(W_W - 32) {s_rd_data[63]}}, s_rd_data[63:32]}
+    ) + $signed(
+        {step_q[DW_W-1], step_q}
+    );
+  end
+
+  // stage 3: bound check and write back
+  reg done_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_fail_reg <= 1'b0;
+      done_reg <= 1'b0;
+    end else begin
+      done_reg <= s2_valid_reg && s2_col_reg == NUM_COEF - 1;
+      if (s_start) bound_fail_reg <= 1'b0;
+      else if (s2_valid_reg && (above_bound(
+              s2_w_i_reg, s_bound
+          ) || above_bound(
+              s2_w_q_reg, s_bound
+          )))
+        bound_fail_reg <= 1'b1;
+    end
+  end
+
+  assign m_rd_en = run_reg;
+  assign m_rd_addr = col_reg;
+  assign m_wr_en = s2_valid_reg;
+  assign m_wr_addr = s2_col_reg;
+  assign m_wr_data = {s2_w_q_reg[31:0], s2_w_i_reg[31:0]};
+  assign m_done = done_reg;
+  assign m_bound_fail = bound_fail_reg;
+
+endmodule
