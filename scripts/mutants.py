@@ -1,0 +1,205 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv, or run them against their tests.
+
+draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
+source) and the first lines that one of the fixed operators applies to are
+taken, half of them control lines. Rows are only appended.
+run: each row is applied to a copy of rtl/ and dv/ and its test is run there.
+A row is killed when its test does not pass. A mutant that does not build is
+reported as such, never as killed.
+"""
+
+import argparse
+import os
+import pathlib
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import concurrent.futures
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+UNITS = ["regs", "cfr", "act", "bank", "lutb", "obs", "cap", "align", "solve", "guard", "dma"]
+GENERATED = {"gd_power_table.v"}
+
+# fixed operator list: (class, pattern, replacement)
+OPERATORS = [
+    ("control", r"==", "!="),
+    ("control", r"!=", "=="),
+    ("control", r"&&", "||"),
+    ("control", r"\|\|", "&&"),
+    ("control", r"1'b1", "1'b0"),
+    ("control", r"1'b0", "1'b1"),
+    ("control", r"\bif \(!", "if ("),
+    ("data", r" \+ ", " - "),
+    ("data", r" - ", " + "),
+    ("data", r">>>", ">>"),
+    ("data", r"\+ 1'b1", "+ 1'b0"),
+    ("data", r"~", ""),
+]
+
+HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
+
+
+def candidates(cls):
+    rows = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+            if path.name in GENERATED:
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                code = text.split("//", 1)[0]
+                if not code.strip() or code.strip().startswith(("input", "output", "`", "parameter",
+                                                                 "localparam")):
+                    continue
+                for op_class, pattern, _ in OPERATORS:
+                    if op_class == cls and re.search(pattern, code):
+                        rows.append(f"{path.relative_to(ROOT)}:{number}")
+                        break
+    return rows
+
+
+def unit_test(path, tests):
+    unit = pathlib.Path(path).parts[1]
+    for name in tests:
+        if name.startswith(unit + "_"):
+            return name
+    return "-"
+
+
+def read_tests():
+    tests = {}
+    for line in (ROOT / "dv" / "tests.list").read_text().splitlines():
+        words = shlex.split(line, comments=True)
+        if len(words) >= 4:
+            tests[words[0]] = words
+    return tests
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines()[1:]:
+        if line.strip():
+            fields = line.split("\t")
+            rows.append(dict(zip(HEADER.strip().split("\t"), fields)))
+    return rows
+
+
+def draw(count, seed):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    tests = read_tests()
+    added = []
+    for cls in ("control", "data"):
+        pool = [c for c in candidates(cls) if tuple(c.split(":")) not in taken]
+        source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}{cls}",
+                                 "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
+                                stdout=subprocess.PIPE, check=True).stdout
+        random_file = ROOT / "build" / f"shuf_{cls}.bin"
+        random_file.parent.mkdir(parents=True, exist_ok=True)
+        random_file.write_bytes(source)
+        shuffled = subprocess.run(["shuf", f"--random-source={random_file}"],
+                                  input="\n".join(pool) + "\n", text=True,
+                                  stdout=subprocess.PIPE, check=True).stdout.split()
+        for place in shuffled[:count // 2]:
+            file_name, number = place.split(":")
+            code = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            for op_class, pattern, replacement in OPERATORS:
+                if op_class == cls and re.search(pattern, code.split("//", 1)[0]):
+                    new = re.sub(pattern, replacement, code, count=1)
+                    added.append({"file": file_name, "line": number, "class": cls,
+                                  "old": code.strip(), "new": new.strip(),
+                                  "test": unit_test(file_name, tests)})
+                    break
+    start = len(rows)
+    with TABLE.open("a") as table:
+        if start == 0:
+            table.write(HEADER)
+        for offset, row in enumerate(added):
+            table.write("\t".join([f"m{start + offset + 1:02d}", row["file"], row["line"],
+                                   row["class"], row["old"], row["new"], row["test"]]) + "\n")
+    print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row, tests, out):
+    work = out / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for folder in ("rtl", "dv", "tools"):
+        shutil.copytree(ROOT / folder, work / folder)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    if row["test"] not in tests:
+        return row["id"], "no test", ""
+    words = tests[row["test"]]
+    command = ["tools/sim_run.sh", words[1], words[2], words[3].split(",")[0]] + words[4:]
+    result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, errors="replace", timeout=3600)
+    log = work / "run.log"
+    log.write_text(result.stdout)
+    output = [line.strip() for line in result.stdout.splitlines() if line.strip()]
+    if re.search(r"(syntax error|not found|unknown module|Cannot find|compile failed)",
+                 result.stdout, re.IGNORECASE) and "PASS" not in output:
+        return row["id"], "no build", str(log)
+    if result.returncode == 0 and output and output[-1] == "PASS":
+        return row["id"], "survived", str(log)
+    return row["id"], "killed", str(log)
+
+
+def run(only_tests, jobs):
+    rows = read_table()
+    tests = read_tests()
+    known = set()
+    known_path = ROOT / "dv" / "known_failing.list"
+    if known_path.exists():
+        known = {line.split()[0] for line in known_path.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
+    joined = [row for row in rows if row["test"] in tests and row["test"] not in known]
+    if only_tests:
+        joined = [row for row in joined if row["test"] in only_tests]
+    if not joined:
+        print("no mutant has a passing unit test to run against")
+        return 1
+    out = ROOT / "build" / "mutants"
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for mutant, status, log in pool.map(lambda row: run_one(row, tests, out), joined):
+            results[mutant] = status
+            print(f"{mutant}  {status:<9} {log}", flush=True)
+    survivors = [m for m, s in results.items() if s != "killed"]
+    waived = {line.split()[0] for line in (ROOT / "dv" / "mutants_waived.list").read_text()
+              .splitlines() if line.strip() and not line.startswith("#")} \
+        if (ROOT / "dv" / "mutants_waived.list").exists() else set()
+    failing = [m for m in survivors if m not in waived]
+    print(f"{len(results) - len(survivors)} killed, {len(survivors)} not killed "
+          f"({len(failing)} unwaived), {len(rows) - len(joined)} not yet joined")
+    return 1 if failing else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="gorontalo")
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.action == "draw":
+        draw(args.count, args.seed)
+        return 0
+    return run(set(filter(None, args.tests.split(","))), args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
