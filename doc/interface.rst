@@ -901,7 +901,7 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
    * - 0x0C
      - ``CH_STATUS``
      - RO
-     - 0
+     - 0x00024000
      - [0] DPD_LIVE, [1] MUTED, [2] FAULTED, [3] PROBATION, [4] IN_FLIGHT,
        [5] RB_PENDING, [7:6] SHADOW (0 empty, 1 building, 2 ready),
        [8] ACTIVE_VALID, [9] SHADOW_VALID, [10] LG_VALID, [11] JUDGED,

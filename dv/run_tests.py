@@ -59,7 +59,8 @@ def run_test(test, sim, out_dir, timeout):
             log.flush()
             try:
                 result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                        text=True, errors="replace", timeout=timeout)
+                                        text=True, errors="replace", timeout=timeout,
+                                        env=dict(os.environ, TMPDIR=str(run_dir)))
                 output, code = result.stdout, result.returncode
             except subprocess.TimeoutExpired as expired:
                 output = expired.stdout or ""

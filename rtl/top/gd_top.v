@@ -397,10 +397,13 @@ module gd_top #(
   wire [N-1:0] enable_nbr = commit_nbr ? enable_reg : enable_nbr_reg;
   wire [N-1:0] enable_out = commit_out ? enable_reg : enable_out_reg;
 
+  // reset value of CH_CTRL.ENABLE
+  localparam ENABLE_RESET = 1'b1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      enable_nbr_reg <= enable_reg;
-      enable_out_reg <= enable_reg;
+      enable_nbr_reg <= {N{ENABLE_RESET}};
+      enable_out_reg <= {N{ENABLE_RESET}};
     end else begin
       enable_nbr_reg <= enable_nbr;
       enable_out_reg <= enable_out;
@@ -769,6 +772,7 @@ module gd_top #(
       wire sel_roles_change;
       wire [GEN_W-1:0] sel_gen;
       reg [1:0] start_nbr_live_reg;
+      reg cap_running_reg;
       reg cap_live_reg;
       reg cap_commit_reg;
       reg cap_roles_reg;
@@ -802,6 +806,7 @@ module gd_top #(
       always @(posedge clk) begin
         if (!rst_n) begin
           start_nbr_live_reg <= 2'b00;
+          cap_running_reg <= 1'b0;
           cap_live_reg <= 1'b0;
           cap_commit_reg <= 1'b0;
           cap_roles_reg <= 1'b0;
@@ -809,9 +814,15 @@ module gd_top #(
           if (cap_start) begin
             start_nbr_live_reg <= sel_nbr_live;
           end
-          cap_live_reg   <= sel_live && (cap_start || sel_nbr_live == start_nbr_live_reg);
+          if (cap_start) begin
+            cap_running_reg <= 1'b1;
+          end else if (cap_done[obs] || cap_abort) begin
+            cap_running_reg <= 1'b0;
+          end
+          cap_live_reg <= sel_live &&
+              (cap_start || !cap_running_reg || sel_nbr_live == start_nbr_live_reg);
           cap_commit_reg <= commit_env;
-          cap_roles_reg  <= sel_roles_change;
+          cap_roles_reg <= sel_roles_change;
         end
       end
 

@@ -1,0 +1,1075 @@
+#include "gd_model.h"
+
+#include <math.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#define HIST 512
+#define HMASK (HIST - 1)
+#define MAX_EPOCHS 32
+#define MAX_CLAIMS 32
+#define MAX_BOUNDS 32
+#define NUM_ALLOC 8
+#define PULSE_TAPS 33
+#define NUM_BRANCH 16
+#define LUT_ENTRIES 64
+#define NUM_COEF 40
+
+#define CTRL_ENABLE 0x1u
+#define CTRL_CFR_EN 0x2u
+#define CTRL_DPD_EN 0x4u
+#define ENV_FIELDS 0x001f1f07u
+
+#define ROLE_ACT 0
+#define ROLE_SHD 1
+#define ROLE_LG 2
+
+#define SHADOW_EMPTY 0
+#define SHADOW_BUILDING 1
+#define SHADOW_READY 2
+
+#define COMMIT_IDLE 0
+#define COMMIT_WAITING 1
+#define COMMIT_APPLIED 2
+
+#define ERR_UNKNOWN (-1)
+
+typedef struct {
+  int32_t i;
+  int32_t q;
+} iq_t;
+
+typedef struct {
+  uint32_t thr[2];
+  uint32_t win;
+  uint32_t clip;
+  int32_t pulse[2][PULSE_TAPS];
+  uint32_t ch_ctrl[GD_MODEL_MAX_CHAINS];
+  uint32_t ch_env[GD_MODEL_MAX_CHAINS];
+} settings_t;
+
+typedef struct {
+  int64_t b;
+  int commit;
+  settings_t s;
+} epoch_t;
+
+typedef struct {
+  int used;
+  int64_t n;
+  int32_t ci;
+  int32_t cq;
+  int32_t h[PULSE_TAPS];
+} claim_t;
+
+typedef struct {
+  int64_t b;
+  int commit;
+  int env_changed[GD_MODEL_MAX_CHAINS];
+} bound_t;
+
+typedef struct {
+  int role[3];
+  int valid[3];
+  int judged;
+  int shadow;
+  int rb_pending;
+  int rb_refused;
+  uint32_t gen;
+  int32_t coef[3][NUM_COEF][2];
+  int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
+  int32_t build_coef[NUM_COEF][2];
+  uint32_t swaps;
+  uint32_t rollbacks;
+} bank_t;
+
+typedef struct {
+  iq_t x[HIST];
+  iq_t y[2][HIST];
+  iq_t z[HIST];
+  uint32_t u[HIST];
+  iq_t out[HIST];
+  claim_t claim[2][MAX_CLAIMS];
+  uint32_t cnt_clip;
+  uint32_t cnt_sat;
+  uint32_t cnt_ovf;
+  bank_t bank;
+} chain_t;
+
+typedef struct {
+  int n_chains;
+  int n_obs;
+  int64_t t;
+
+  settings_t shadow;
+  epoch_t epoch[MAX_EPOCHS];
+  int n_epochs;
+  bound_t bound[MAX_BOUNDS];
+  int n_bounds;
+
+  int commit_state;
+  int64_t commit_cycle;
+  int64_t apply_cycle;
+  uint32_t commit_reg;
+  uint32_t active_gen;
+  int64_t pending_change;
+  int64_t active_change;
+  int irq_commit;
+
+  uint32_t obs_ctrl;
+  uint32_t obs_settle;
+  uint32_t obs_cdelay;
+  uint32_t solve_ctrl;
+  uint32_t solve_min_drive;
+  uint32_t solve_coef_bound;
+  uint32_t guard_margin;
+  uint32_t guard_pwr_limit;
+  uint32_t guard_sat_limit;
+  uint32_t guard_clip_limit;
+  uint32_t dma_addr;
+  uint32_t dma_len;
+  uint32_t irq_enable;
+
+  int obs_running;
+  int valid[HIST];
+  iq_t input[GD_MODEL_MAX_CHAINS];
+  int32_t staged_coef[NUM_COEF][2];
+  int expected_out[GD_MODEL_MAX_CHAINS];
+} model_t;
+
+static model_t model;
+static chain_t chains[GD_MODEL_MAX_CHAINS];
+
+static uint32_t rsqrt_table[128];
+static uint32_t power_table[8][LUT_ENTRIES + 1];
+static int32_t power_delta[8][LUT_ENTRIES];
+static int tables_ready;
+
+static const int column_branch[NUM_COEF] = {
+    0, 0, 0, 0, 0, 0, 0, 3, 3, 3, 3, 3, 6, 6, 6, 6, 6, 9, 9, 9,
+    9, 9, 1, 1, 4, 4, 7, 7, 10, 10, 2, 5, 8, 11, 12, 12, 13, 14, 14, 15};
+static const int column_order[NUM_COEF] = {
+    1, 2, 3, 4, 5, 6, 7, 1, 2, 3, 4, 5, 1, 2, 3, 4, 5, 1, 2, 3,
+    4, 5, 3, 5, 3, 5, 3, 5, 3, 5, 3, 3, 3, 3, 1, 3, 1, 1, 3, 1};
+
+/* arithmetic helpers */
+
+static int64_t asr(int64_t value, int shift) {
+  if (value >= 0) return value >> shift;
+  return -((-(value + 1)) >> shift) - 1;
+}
+
+static int32_t sat16(int64_t value) {
+  if (value > 32767) return 32767;
+  if (value < -32768) return -32768;
+  return (int32_t)value;
+}
+
+static int32_t sext(uint32_t value, int bits) {
+  uint32_t sign = 1u << (bits - 1);
+  value &= (1u << bits) - 1u;
+  return (int32_t)(value ^ sign) - (int32_t)sign;
+}
+
+static uint32_t power_of(iq_t s) {
+  return (uint32_t)((int64_t)s.i * s.i + (int64_t)s.q * s.q);
+}
+
+static iq_t unpack(uint32_t word) {
+  iq_t s;
+  s.i = sext(word & 0xffffu, 16);
+  s.q = sext(word >> 16, 16);
+  return s;
+}
+
+static uint32_t pack(iq_t s) {
+  return ((uint32_t)s.i & 0xffffu) | (((uint32_t)s.q & 0xffffu) << 16);
+}
+
+static int clz32(uint32_t value) {
+  int count = 0;
+  if (value == 0) return 32;
+  while (!(value & 0x80000000u)) {
+    value <<= 1;
+    count++;
+  }
+  return count;
+}
+
+static uint32_t merge_strobes(uint32_t old_value, uint32_t wdata, int strb) {
+  uint32_t result = old_value;
+  int lane;
+  for (lane = 0; lane < 4; lane++) {
+    if (strb & (1 << lane)) {
+      result &= ~(0xffu << (8 * lane));
+      result |= wdata & (0xffu << (8 * lane));
+    }
+  }
+  return result;
+}
+
+/* generated tables */
+
+static void build_tables(void) {
+  int idx, order, entry;
+  if (tables_ready) return;
+  for (idx = 0; idx < 128; idx++) {
+    double r = 1048576.0 / sqrt(2.0 * idx + 1.0);
+    rsqrt_table[idx] = (uint32_t)floor(r + 0.5);
+  }
+  /* odd orders are exact integers or exact halves, so they are computed without pow */
+  for (order = 1; order <= 7; order++) {
+    for (entry = 0; entry <= LUT_ENTRIES; entry++) {
+      int half_exponent = order - 1;
+      long double value;
+      if ((half_exponent & 1) == 0) {
+        int64_t num = 1;
+        int e;
+        for (e = 0; e < half_exponent / 2; e++) num *= entry;
+        value = ldexpl((long double)num, 17 - 6 * (half_exponent / 2));
+      } else {
+        value = 131072.0L * powl((long double)entry / 64.0L, (long double)half_exponent / 2.0L);
+      }
+      if (order == 1) value = 131072.0L;
+      power_table[order][entry] = (uint32_t)floorl(value + 0.5L);
+    }
+    for (entry = 0; entry < LUT_ENTRIES; entry++)
+      power_delta[order][entry] =
+          (int32_t)power_table[order][entry + 1] - (int32_t)power_table[order][entry];
+  }
+  tables_ready = 1;
+}
+
+static void rsqrt_of(uint32_t p, uint32_t *r, int *e) {
+  int exponent = clz32(p) / 2;
+  uint32_t mantissa = p << (2 * exponent);
+  *r = rsqrt_table[mantissa >> 25];
+  *e = exponent;
+}
+
+/* settings and boundaries */
+
+static void reset_settings(settings_t *s) {
+  int c;
+  memset(s, 0, sizeof(*s));
+  s->thr[0] = 0x7fff;
+  s->thr[1] = 0x7fff;
+  s->win = 0x5;
+  s->clip = 0x7fff;
+  for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
+    s->ch_ctrl[c] = 0x1;
+    s->ch_env[c] = 0x001f0100;
+  }
+}
+
+static const settings_t *settings_at(int64_t n) {
+  int i;
+  for (i = model.n_epochs - 1; i > 0; i--)
+    if (model.epoch[i].b <= n) return &model.epoch[i].s;
+  return &model.epoch[0].s;
+}
+
+static const settings_t *active_copy(void) { return &model.epoch[model.n_epochs - 1].s; }
+
+static const settings_t *previous_active_copy(void) {
+  return &model.epoch[model.n_epochs > 1 ? model.n_epochs - 2 : 0].s;
+}
+
+static int in_blackout(int64_t n) {
+  int i;
+  for (i = 0; i < model.n_epochs; i++) {
+    int64_t d = n - model.epoch[i].b;
+    if (model.epoch[i].commit && d >= -31 && d <= 31) return 1;
+  }
+  return 0;
+}
+
+static void add_epoch(int64_t b) {
+  int i;
+  if (model.n_epochs == MAX_EPOCHS) {
+    for (i = 1; i < MAX_EPOCHS; i++) model.epoch[i - 1] = model.epoch[i];
+    model.n_epochs--;
+  }
+  model.epoch[model.n_epochs].b = b;
+  model.epoch[model.n_epochs].commit = 1;
+  model.epoch[model.n_epochs].s = model.shadow;
+  model.n_epochs++;
+}
+
+static void prune_epochs(void) {
+  int i;
+  while (model.n_epochs > 1 && model.epoch[1].b <= model.t - 400) {
+    for (i = 1; i < model.n_epochs; i++) model.epoch[i - 1] = model.epoch[i];
+    model.n_epochs--;
+  }
+}
+
+/* banks and the builder */
+
+static void bank_reset(bank_t *bank) {
+  memset(bank, 0, sizeof(*bank));
+  bank->role[ROLE_ACT] = 0;
+  bank->role[ROLE_SHD] = 1;
+  bank->role[ROLE_LG] = 2;
+}
+
+static void build_lut(const int32_t coef[NUM_COEF][2], int16_t lut[NUM_BRANCH][LUT_ENTRIES][4]) {
+  int branch, entry, col;
+  for (branch = 0; branch < NUM_BRANCH; branch++) {
+    for (entry = 0; entry < LUT_ENTRIES; entry++) {
+      int64_t level_i = 0, level_q = 0, slope_i = 0, slope_q = 0;
+      int has_column = 0;
+      for (col = 0; col < NUM_COEF; col++) {
+        int order = column_order[col];
+        if (column_branch[col] != branch) continue;
+        has_column = 1;
+        level_i += (int64_t)coef[col][0] * power_table[order][entry];
+        level_q += (int64_t)coef[col][1] * power_table[order][entry];
+        slope_i += (int64_t)coef[col][0] * power_delta[order][entry];
+        slope_q += (int64_t)coef[col][1] * power_delta[order][entry];
+      }
+      if (!has_column) {
+        lut[branch][entry][0] = lut[branch][entry][1] = 0;
+        lut[branch][entry][2] = lut[branch][entry][3] = 0;
+        continue;
+      }
+      lut[branch][entry][0] = (int16_t)sat16(asr(level_i + (1ll << 26), 27));
+      lut[branch][entry][1] = (int16_t)sat16(asr(level_q + (1ll << 26), 27));
+      lut[branch][entry][2] = (int16_t)sat16(asr(slope_i + (1ll << 26), 27));
+      lut[branch][entry][3] = (int16_t)sat16(asr(slope_q + (1ll << 26), 27));
+    }
+  }
+}
+
+static void request_build(int c, const int32_t coef[NUM_COEF][2]) {
+  bank_t *bank = &chains[c].bank;
+  memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
+  bank->shadow = SHADOW_BUILDING;
+  bank->valid[ROLE_SHD] = 0;
+}
+
+static void request_init(int c) {
+  int32_t identity[NUM_COEF][2];
+  memset(identity, 0, sizeof(identity));
+  identity[0][0] = 0x01000000;
+  request_build(c, (const int32_t(*)[2])identity);
+}
+
+static void request_rollback(int c) {
+  bank_t *bank = &chains[c].bank;
+  if (!bank->valid[ROLE_LG] || bank->rb_pending) {
+    bank->rb_refused = 1;
+    return;
+  }
+  bank->rb_pending = 1;
+  bank->shadow = SHADOW_EMPTY;
+  bank->valid[ROLE_SHD] = 0;
+}
+
+static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
+  int old[3];
+  memcpy(old, bank->role, sizeof(old));
+  bank->role[ROLE_ACT] = old[active];
+  bank->role[ROLE_SHD] = old[shadow];
+  bank->role[ROLE_LG] = old[last_good];
+}
+
+static void bank_boundary(int c, int env_changed) {
+  bank_t *bank = &chains[c].bank;
+  if (env_changed) {
+    bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
+    bank->judged = 0;
+    bank->shadow = SHADOW_EMPTY;
+    bank->rb_pending = 0;
+    bank->gen = (bank->gen + 1) & 0xff;
+  }
+  if (bank->rb_pending) {
+    rotate_roles(bank, ROLE_LG, ROLE_SHD, ROLE_ACT);
+    bank->valid[ROLE_ACT] = 1;
+    bank->valid[ROLE_SHD] = 0;
+    bank->valid[ROLE_LG] = 0;
+    bank->judged = 1;
+    bank->rb_pending = 0;
+    bank->shadow = SHADOW_EMPTY;
+    bank->gen = (bank->gen + 1) & 0xff;
+    if (bank->rollbacks < 0xffff) bank->rollbacks++;
+  } else if (bank->shadow == SHADOW_READY) {
+    if (bank->valid[ROLE_ACT] && bank->judged) {
+      rotate_roles(bank, ROLE_SHD, ROLE_LG, ROLE_ACT);
+      bank->valid[ROLE_LG] = 1;
+    } else {
+      int last_good_valid = bank->valid[ROLE_LG];
+      rotate_roles(bank, ROLE_SHD, ROLE_ACT, ROLE_LG);
+      bank->valid[ROLE_LG] = last_good_valid;
+    }
+    bank->valid[ROLE_ACT] = 1;
+    bank->valid[ROLE_SHD] = 0;
+    bank->judged = 0;
+    bank->shadow = SHADOW_EMPTY;
+    bank->gen = (bank->gen + 1) & 0xff;
+    if (bank->swaps < 0xffff) bank->swaps++;
+  }
+}
+
+/* cfr */
+
+static iq_t stage_input(int c, int stage, int64_t n) {
+  if (stage == 0) return chains[c].x[n & HMASK];
+  return chains[c].y[0][n & HMASK];
+}
+
+static int window_length(const settings_t *s, int stage) {
+  int code = (s->win >> (2 * stage)) & 3;
+  return code == 0 ? 1 : code == 1 ? 3 : 5;
+}
+
+static void stage_peak(int c, int stage, int64_t n) {
+  chain_t *ch = &chains[c];
+  const settings_t *s = settings_at(n);
+  uint64_t thr = s->thr[stage] & 0xffffu;
+  uint32_t p, r;
+  int w, e, busy, slot, oldest;
+  int64_t k, g;
+  iq_t x;
+
+  if (!(s->ch_ctrl[c] & CTRL_CFR_EN)) return;
+  x = stage_input(c, stage, n);
+  p = power_of(x);
+  if (!((uint64_t)p > thr * thr)) return;
+  w = window_length(s, stage);
+  if (w >= 3) {
+    if (!(p > power_of(stage_input(c, stage, n - 1)))) return;
+    if (!(p >= power_of(stage_input(c, stage, n + 1)))) return;
+  }
+  if (w == 5) {
+    if (!(p > power_of(stage_input(c, stage, n - 2)))) return;
+    if (!(p >= power_of(stage_input(c, stage, n + 2)))) return;
+  }
+  if (in_blackout(n)) return;
+
+  busy = 0;
+  for (slot = 0; slot < MAX_CLAIMS; slot++)
+    if (ch->claim[stage][slot].used && ch->claim[stage][slot].n >= n - 63) busy++;
+  if (busy >= NUM_ALLOC) {
+    if (ch->cnt_ovf != 0xffffffffu) ch->cnt_ovf++;
+    return;
+  }
+
+  rsqrt_of(p, &r, &e);
+  k = (int64_t)((thr * r) >> (17 - e));
+  g = 32768 - (k < 32768 ? k : 32768);
+  oldest = 0;
+  for (slot = 0; slot < MAX_CLAIMS; slot++) {
+    if (!ch->claim[stage][slot].used) {
+      oldest = slot;
+      break;
+    }
+    if (ch->claim[stage][slot].n < ch->claim[stage][oldest].n) oldest = slot;
+  }
+  ch->claim[stage][oldest].used = 1;
+  ch->claim[stage][oldest].n = n;
+  ch->claim[stage][oldest].ci = (int32_t)asr((int64_t)x.i * g, 15);
+  ch->claim[stage][oldest].cq = (int32_t)asr((int64_t)x.q * g, 15);
+  memcpy(ch->claim[stage][oldest].h, s->pulse[stage], sizeof(s->pulse[stage]));
+}
+
+static void stage_output(int c, int stage, int64_t m) {
+  chain_t *ch = &chains[c];
+  int64_t acc_i = 0, acc_q = 0;
+  int slot;
+  iq_t x = stage_input(c, stage, m);
+  iq_t y;
+  for (slot = 0; slot < MAX_CLAIMS; slot++) {
+    const claim_t *a = &ch->claim[stage][slot];
+    int64_t j;
+    if (!a->used) continue;
+    j = m - a->n;
+    if (j < -32 || j > 31) continue;
+    acc_i += (int64_t)a->ci * a->h[j < 0 ? -j : j];
+    acc_q += (int64_t)a->cq * a->h[j < 0 ? -j : j];
+  }
+  y.i = sat16(x.i - asr(acc_i + 16384, 15));
+  y.q = sat16(x.q - asr(acc_q + 16384, 15));
+  ch->y[stage][m & HMASK] = y;
+}
+
+static void clipper(int c, int64_t m) {
+  chain_t *ch = &chains[c];
+  const settings_t *s = settings_at(m);
+  iq_t z;
+  uint32_t u;
+  if (!(s->ch_ctrl[c] & CTRL_CFR_EN)) {
+    uint32_t p;
+    z = ch->x[m & HMASK];
+    p = power_of(z);
+    u = p > 0x7fffffffu ? 0x7fffffffu : p;
+  } else {
+    iq_t y = ch->y[1][m & HMASK];
+    uint32_t p = power_of(y);
+    uint64_t level = s->clip & 0xffffu;
+    uint64_t level_sq = level * level;
+    if ((uint64_t)p > level_sq) {
+      uint32_t r;
+      int e;
+      int64_t k, scale;
+      rsqrt_of(p, &r, &e);
+      k = (int64_t)((level * r) >> (17 - e));
+      scale = k < 32767 ? k : 32767;
+      z.i = (int32_t)asr((int64_t)y.i * scale, 15);
+      z.q = (int32_t)asr((int64_t)y.q * scale, 15);
+      if (ch->cnt_clip != 0xffffffffu) ch->cnt_clip++;
+      u = level_sq > 0x7fffffffu ? 0x7fffffffu : (uint32_t)level_sq;
+    } else {
+      z = y;
+      u = p > 0x7fffffffu ? 0x7fffffffu : p;
+    }
+  }
+  ch->z[m & HMASK] = z;
+  ch->u[m & HMASK] = u;
+}
+
+/* actuator and output gating */
+
+static int neighbor_of(int c, uint32_t env, int field_shift) {
+  int offset = sext((env >> field_shift) & 0x1fu, 5);
+  int n = model.n_chains;
+  return ((c + offset) % n + n) % n;
+}
+
+static iq_t neighbor_sample(int neighbor, int64_t n) {
+  iq_t zero = {0, 0};
+  if (!(settings_at(n)->ch_ctrl[neighbor] & CTRL_ENABLE)) return zero;
+  return chains[neighbor].z[n & HMASK];
+}
+
+static void lut_address(uint32_t u, int shift, int *idx, int *frac) {
+  uint64_t v = (uint64_t)u << shift;
+  if (v > 0x7fffffffu) v = 0x7fffffffu;
+  *idx = (int)((v >> 25) & 0x3f);
+  *frac = (int)((v >> 15) & 0x3ff);
+}
+
+static void actuator(int c, int64_t n) {
+  chain_t *ch = &chains[c];
+  bank_t *bank = &ch->bank;
+  const settings_t *s = settings_at(n);
+  iq_t x = ch->z[n & HMASK];
+  iq_t y;
+
+  if (!(s->ch_ctrl[c] & CTRL_DPD_EN) || !bank->valid[ROLE_ACT]) {
+    y = x;
+  } else {
+    uint32_t env = s->ch_env[c];
+    int shift = (int)(env & 7u);
+    int neighbor_a = neighbor_of(c, env, 8);
+    int neighbor_b = neighbor_of(c, env, 16);
+    int phys = bank->role[ROLE_ACT];
+    int64_t sum_i = 0, sum_q = 0, rounded_i, rounded_q;
+    int b;
+    for (b = 0; b < NUM_BRANCH; b++) {
+      iq_t d;
+      int64_t address_index;
+      int idx, frac;
+      int64_t gain_i, gain_q;
+      const int16_t *word;
+      if (b < 12) {
+        int q = b / 3, lag = b % 3;
+        d = ch->z[(n - q) & HMASK];
+        address_index = n - q - lag;
+      } else if (b == 12) {
+        d = neighbor_sample(neighbor_a, n);
+        address_index = n;
+      } else if (b == 13) {
+        d = neighbor_sample(neighbor_a, n - 1);
+        address_index = n - 1;
+      } else if (b == 14) {
+        d = neighbor_sample(neighbor_b, n);
+        address_index = n;
+      } else {
+        d = neighbor_sample(neighbor_b, n - 1);
+        address_index = n - 1;
+      }
+      lut_address(ch->u[address_index & HMASK], shift, &idx, &frac);
+      word = bank->lut[phys][b][idx];
+      gain_i = word[0] + asr((int64_t)word[2] * frac, 10);
+      gain_q = word[1] + asr((int64_t)word[3] * frac, 10);
+      sum_i += (int64_t)d.i * gain_i - (int64_t)d.q * gain_q;
+      sum_q += (int64_t)d.i * gain_q + (int64_t)d.q * gain_i;
+    }
+    rounded_i = asr(sum_i + 8192, 14);
+    rounded_q = asr(sum_q + 8192, 14);
+    y.i = sat16(rounded_i);
+    y.q = sat16(rounded_q);
+    if ((y.i != rounded_i || y.q != rounded_q) && ch->cnt_sat != 0xffffffffu) ch->cnt_sat++;
+  }
+  if (!(s->ch_ctrl[c] & CTRL_ENABLE) || !model.valid[n & HMASK]) y.i = y.q = 0;
+  ch->out[n & HMASK] = y;
+}
+
+/* register file */
+
+static void model_reset(void) {
+  int c;
+  int64_t t = model.t;
+  int n_chains = model.n_chains, n_obs = model.n_obs, obs_running = model.obs_running;
+  memset(&model, 0, sizeof(model));
+  memset(chains, 0, sizeof(chains));
+  model.t = t;
+  model.n_chains = n_chains;
+  model.n_obs = n_obs;
+  model.obs_running = obs_running;
+  reset_settings(&model.shadow);
+  model.epoch[0].b = INT64_MIN;
+  model.epoch[0].commit = 0;
+  model.epoch[0].s = model.shadow;
+  model.n_epochs = 1;
+  model.commit_state = COMMIT_IDLE;
+  model.pending_change = t;
+  model.active_change = t;
+  model.obs_ctrl = 0x00041000;
+  model.obs_settle = 1024;
+  model.solve_ctrl = 0x011c1001;
+  model.solve_min_drive = 0x00100000;
+  model.solve_coef_bound = 0x08000000;
+  model.guard_margin = 0x60;
+  model.guard_pwr_limit = 0xffffffffu;
+  model.guard_sat_limit = 0xffff;
+  model.guard_clip_limit = 0xffff;
+  for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) bank_reset(&chains[c].bank);
+}
+
+static int pending_now(void) { return model.commit_state != COMMIT_IDLE; }
+
+/* combine two possible answers into one expectation */
+static int expect_of(int answer_now, int answer_before, int changed) {
+  if (!changed || answer_now == answer_before) return answer_now;
+  return ERR_UNKNOWN;
+}
+
+static int env_write_refused(int c, uint32_t value, const settings_t *active) {
+  int n = model.n_chains;
+  int offset_a = sext((value >> 8) & 0x1fu, 5);
+  int offset_b = sext((value >> 16) & 0x1fu, 5);
+  int chain_a = ((c + offset_a) % n + n) % n;
+  int chain_b = ((c + offset_b) % n + n) % n;
+  if (model.shadow.ch_ctrl[c] & CTRL_DPD_EN) return 1;
+  if (active->ch_ctrl[c] & CTRL_DPD_EN) return 1;
+  if (offset_a < -8 || offset_a > 8 || offset_a == 0) return 1;
+  if (offset_b < -8 || offset_b > 8 || offset_b == 0) return 1;
+  if (chain_a == chain_b || chain_a == c || chain_b == c) return 1;
+  return 0;
+}
+
+static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
+  switch (addr) {
+    case 0x020: *field_mask = 0x000f1f01u; return &model.obs_ctrl;
+    case 0x024: *field_mask = 0x0000ffffu; return &model.obs_settle;
+    case 0x028: *field_mask = 0x000000ffu; return &model.obs_cdelay;
+    case 0x030: *field_mask = 0x011f1f03u; return &model.solve_ctrl;
+    case 0x034: *field_mask = 0xffffffffu; return &model.solve_min_drive;
+    case 0x038: *field_mask = 0xffffffffu; return &model.solve_coef_bound;
+    case 0x040: *field_mask = 0x000000ffu; return &model.guard_margin;
+    case 0x044: *field_mask = 0xffffffffu; return &model.guard_pwr_limit;
+    case 0x048: *field_mask = 0x0000ffffu; return &model.guard_sat_limit;
+    case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
+    case 0x060: *field_mask = 0xfffffff0u; return &model.dma_addr;
+    case 0x064: *field_mask = 0x00fffff0u; return &model.dma_len;
+    case 0x074: *field_mask = 0x0000007fu; return &model.irq_enable;
+    default: return NULL;
+  }
+}
+
+static uint32_t *shadow_global(uint32_t addr, uint32_t *field_mask) {
+  if (addr == 0x010) { *field_mask = 0xffffu; return &model.shadow.thr[0]; }
+  if (addr == 0x014) { *field_mask = 0xffffu; return &model.shadow.thr[1]; }
+  if (addr == 0x018) { *field_mask = 0xfu; return &model.shadow.win; }
+  if (addr == 0x01c) { *field_mask = 0xffffu; return &model.shadow.clip; }
+  return NULL;
+}
+
+static int32_t *pulse_entry(uint32_t addr) {
+  if (addr >= 0x400 && addr <= 0x480) return &model.shadow.pulse[0][(addr - 0x400) >> 2];
+  if (addr >= 0x500 && addr <= 0x580) return &model.shadow.pulse[1][(addr - 0x500) >> 2];
+  return NULL;
+}
+
+static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int strb, int err_seen,
+                      int *err_expected) {
+  int pending = pending_now();
+  int pending_changed = model.pending_change > setup;
+  int active_changed = model.active_change > setup;
+  int shadow_refusal = expect_of(pending, !pending, pending_changed);
+  uint32_t field_mask = 0;
+  uint32_t *reg;
+  int32_t *pulse;
+  int refused;
+
+  *err_expected = 0;
+
+  if (addr < 0x1000) {
+    if ((reg = shadow_global(addr, &field_mask)) != NULL) {
+      uint32_t value = merge_strobes(*reg, wdata, strb) & field_mask;
+      int bad = addr == 0x018 && (((value & 3u) == 3u) || (((value >> 2) & 3u) == 3u));
+      *err_expected = bad ? 1 : shadow_refusal;
+      refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+      if (!refused) *reg = value;
+      return;
+    }
+    if ((pulse = pulse_entry(addr)) != NULL) {
+      uint32_t value = merge_strobes((uint32_t)*pulse & 0xffffu, wdata, strb);
+      *err_expected = shadow_refusal;
+      refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+      if (!refused) *pulse = sext(value & 0xffffu, 16);
+      return;
+    }
+    if (addr == 0x008) {
+      uint32_t value = merge_strobes(model.commit_reg, wdata, strb) & 0xffffu;
+      *err_expected = shadow_refusal;
+      refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+      if (!refused) {
+        model.commit_reg = value;
+        model.commit_state = COMMIT_WAITING;
+        model.commit_cycle = model.t;
+        model.pending_change = model.t + 1;
+      }
+      return;
+    }
+    if ((reg = global_rw(addr, &field_mask)) != NULL) {
+      uint32_t value = merge_strobes(*reg, wdata, strb);
+      if (addr == 0x030 && (value & 3u) == 0) {
+        *err_expected = 1;
+        return;
+      }
+      *reg = value;
+      return;
+    }
+    if (addr == 0x068) {
+      uint32_t value = merge_strobes(0, wdata, strb);
+      *err_expected = (value & 3u) == 0 ? 1 : ERR_UNKNOWN;
+      return;
+    }
+    if (addr == 0x070) {
+      uint32_t value = merge_strobes(0, wdata, strb);
+      if (value & 0x10u) model.irq_commit = 0;
+      return;
+    }
+    *err_expected = 1;
+    return;
+  } else {
+    int c = (int)((addr - 0x1000) >> 6);
+    uint32_t offset = addr & 0x3fu;
+    chain_t *ch;
+    if (c >= model.n_chains) {
+      *err_expected = 1;
+      return;
+    }
+    ch = &chains[c];
+    switch (offset) {
+      case 0x00: {
+        uint32_t value = merge_strobes(model.shadow.ch_ctrl[c], wdata, strb) & 0xfu;
+        *err_expected = shadow_refusal;
+        refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+        if (!refused) model.shadow.ch_ctrl[c] = value;
+        return;
+      }
+      case 0x04: {
+        uint32_t value = merge_strobes(model.shadow.ch_env[c], wdata, strb) & ENV_FIELDS;
+        int now = pending || env_write_refused(c, value, active_copy());
+        int before = (pending_changed ? !pending : pending) ||
+                     env_write_refused(c, value, active_changed ? previous_active_copy() : active_copy());
+        *err_expected = expect_of(now, before, pending_changed || active_changed);
+        refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+        if (!refused) model.shadow.ch_env[c] = value;
+        return;
+      }
+      case 0x08: {
+        uint32_t value = merge_strobes(0, wdata, strb);
+        *err_expected = (value & 1u) ? ERR_UNKNOWN : 0;
+        refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+        if (refused) return;
+        if (value & 1u) request_init(c);
+        if (value & 2u) request_rollback(c);
+        if (value & 8u) ch->bank.rb_refused = 0;
+        return;
+      }
+      case 0x14: ch->cnt_clip = 0; return;
+      case 0x18: ch->cnt_sat = 0; return;
+      case 0x1c: ch->cnt_ovf = 0; return;
+      case 0x24: ch->bank.swaps = 0; ch->bank.rollbacks = 0; return;
+      case 0x28: return;
+      default: *err_expected = 1; return;
+    }
+  }
+}
+
+static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint32_t *rdata,
+                     uint32_t *rmask) {
+  int pending_changed = model.pending_change > setup;
+  int active_changed = model.active_change > setup;
+  uint32_t field_mask = 0;
+  uint32_t *reg;
+  int32_t *pulse;
+
+  *err_expected = 0;
+  *rdata = 0;
+  *rmask = 0;
+
+  if (addr < 0x1000) {
+    if ((reg = shadow_global(addr, &field_mask)) != NULL || (reg = global_rw(addr, &field_mask)) != NULL) {
+      *rdata = *reg & field_mask;
+      *rmask = field_mask;
+      if (addr == 0x060) *rmask = 0xffffffffu;
+      return;
+    }
+    if ((pulse = pulse_entry(addr)) != NULL) {
+      *rdata = (uint32_t)*pulse & 0xffffu;
+      *rmask = 0xffffu;
+      return;
+    }
+    switch (addr) {
+      case 0x000: *rdata = 0x47440001u; *rmask = 0xffffffffu; return;
+      case 0x004:
+        *rdata = (uint32_t)model.n_chains | ((uint32_t)model.n_obs << 8);
+        *rmask = 0x3ffu;
+        return;
+      case 0x008: *rdata = model.commit_reg; *rmask = 0xffffu; return;
+      case 0x00c:
+        *rdata = model.active_gen | ((uint32_t)pending_now() << 16);
+        *rmask = (active_changed ? 0 : 0xffffu) | (pending_changed ? 0 : 0x10000u);
+        return;
+      case 0x068: *rdata = 0; *rmask = 0xffffffffu; return;
+      case 0x06c: return;
+      case 0x070:
+        *rdata = (uint32_t)model.irq_commit << 4;
+        *rmask = pending_changed ? 0 : 0x10u;
+        return;
+      case 0x078: return;
+      case 0x080: return;
+      case 0x084: return;
+      default: *err_expected = 1; *rmask = 0xffffffffu; return;
+    }
+  } else {
+    int c = (int)((addr - 0x1000) >> 6);
+    uint32_t offset = addr & 0x3fu;
+    if (c >= model.n_chains) {
+      *err_expected = 1;
+      *rmask = 0xffffffffu;
+      return;
+    }
+    switch (offset) {
+      case 0x00: *rdata = model.shadow.ch_ctrl[c]; *rmask = 0xfu; return;
+      case 0x04: *rdata = model.shadow.ch_env[c]; *rmask = ENV_FIELDS; return;
+      case 0x08: *rdata = 0; *rmask = 0xffffffffu; return;
+      case 0x0c: case 0x10: case 0x14: case 0x18: case 0x1c:
+      case 0x20: case 0x24: case 0x28:
+        return;
+      default: *err_expected = 1; *rmask = 0xffffffffu; return;
+    }
+  }
+}
+
+/* strobe and commit */
+
+static void strobe(void) {
+  int c;
+  int64_t b = model.t + GD_MODEL_BND_ADVANCE;
+  bound_t *bound;
+  int apply = model.commit_state == COMMIT_WAITING && model.commit_cycle < model.t;
+
+  if (model.n_bounds == MAX_BOUNDS) {
+    fprintf(stderr, "gd_model: too many boundaries in flight\n");
+    return;
+  }
+  bound = &model.bound[model.n_bounds++];
+  memset(bound, 0, sizeof(*bound));
+  bound->b = b;
+  bound->commit = apply;
+  if (!apply) return;
+
+  for (c = 0; c < model.n_chains; c++)
+    bound->env_changed[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+  add_epoch(b);
+  model.active_gen = model.commit_reg & 0xffffu;
+  model.commit_state = COMMIT_APPLIED;
+  model.apply_cycle = model.t;
+  model.active_change = model.t + 1;
+}
+
+static void boundaries_at(int64_t n) {
+  int i, c;
+  while (model.n_bounds > 0 && model.bound[0].b <= n) {
+    if (model.bound[0].b == n)
+      for (c = 0; c < model.n_chains; c++) bank_boundary(c, model.bound[0].env_changed[c]);
+    for (i = 1; i < model.n_bounds; i++) model.bound[i - 1] = model.bound[i];
+    model.n_bounds--;
+  }
+}
+
+/* public interface */
+
+void gd_model_init(int num_chains, int num_obs) {
+  build_tables();
+  memset(&model, 0, sizeof(model));
+  model.n_chains = num_chains;
+  model.n_obs = num_obs;
+  model_reset();
+}
+
+void gd_model_set_input(int chain, int data) { model.input[chain] = unpack((uint32_t)data); }
+
+int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setup_cycle,
+                   int apb_write, int apb_addr, int apb_wdata, int apb_strb, int apb_err_seen,
+                   int *apb_err_expected, int *apb_rdata_expected, int *apb_rdata_mask) {
+  int64_t t = model.t;
+  int expected_valid = model.valid[(t - GD_MODEL_LATENCY) & HMASK];
+  int64_t setup;
+  int c;
+
+  for (c = 0; c < model.n_chains; c++)
+    model.expected_out[c] = (int)pack(chains[c].out[(t - GD_MODEL_LATENCY) & HMASK]);
+  *apb_err_expected = ERR_UNKNOWN;
+  *apb_rdata_expected = 0;
+  *apb_rdata_mask = 0;
+
+  if (rst) {
+    int held_out[GD_MODEL_MAX_CHAINS];
+    memcpy(held_out, model.expected_out, sizeof(held_out));
+    model_reset();
+    memcpy(model.expected_out, held_out, sizeof(held_out));
+    model.t++;
+    return expected_valid;
+  }
+
+  if (model.commit_state == COMMIT_APPLIED && t == model.apply_cycle + GD_MODEL_COMMIT_HOLD) {
+    model.commit_state = COMMIT_IDLE;
+    model.pending_change = t;
+    model.irq_commit = 1;
+  }
+
+  /* the setup cycle travels as 32 bits, so it is placed next to the current cycle */
+  setup = t - (int64_t)(uint32_t)((uint32_t)t - (uint32_t)apb_setup_cycle);
+  if (apb_done) {
+    uint32_t addr = (uint32_t)apb_addr & 0xfffcu;
+    if (apb_write) {
+      register_write(setup, addr, (uint32_t)apb_wdata, apb_strb, apb_err_seen, apb_err_expected);
+    } else {
+      uint32_t rdata, rmask;
+      register_read(setup, addr, apb_err_expected, &rdata, &rmask);
+      *apb_rdata_expected = (int)rdata;
+      *apb_rdata_mask = (int)rmask;
+    }
+  }
+
+  if (strobe_in) strobe();
+  prune_epochs();
+
+  for (c = 0; c < model.n_chains; c++) {
+    iq_t zero = {0, 0};
+    chains[c].x[t & HMASK] = valid ? model.input[c] : zero;
+  }
+  model.valid[t & HMASK] = valid ? 1 : 0;
+
+  for (c = 0; c < model.n_chains; c++) stage_peak(c, 0, t - 2);
+  for (c = 0; c < model.n_chains; c++) stage_output(c, 0, t - 34);
+  for (c = 0; c < model.n_chains; c++) stage_peak(c, 1, t - 36);
+  for (c = 0; c < model.n_chains; c++) {
+    stage_output(c, 1, t - 68);
+    clipper(c, t - 68);
+  }
+  boundaries_at(t - 68);
+  for (c = 0; c < model.n_chains; c++) actuator(c, t - 68);
+
+  model.t++;
+  return expected_valid;
+}
+
+int gd_model_output(int chain) { return model.expected_out[chain]; }
+
+int gd_model_cycle_count(void) { return (int)model.t; }
+
+int gd_model_build_ready(int chain) {
+  bank_t *bank = &chains[chain].bank;
+  int phys = bank->role[ROLE_SHD];
+  if (bank->shadow != SHADOW_BUILDING) return -1;
+  memcpy(bank->coef[phys], bank->build_coef, sizeof(bank->build_coef));
+  build_lut((const int32_t(*)[2])bank->build_coef, bank->lut[phys]);
+  bank->shadow = SHADOW_READY;
+  bank->valid[ROLE_SHD] = 1;
+  return 0;
+}
+
+void gd_model_coef(int index, int coef_i, int coef_q) {
+  model.staged_coef[index][0] = coef_i;
+  model.staged_coef[index][1] = coef_q;
+}
+
+int gd_model_image(int chain) {
+  request_build(chain, (const int32_t(*)[2])model.staged_coef);
+  return 0;
+}
+
+void gd_model_set_judged(int chain) { chains[chain].bank.judged = 1; }
+
+void gd_model_obs_running(int running) { model.obs_running = running; }
+
+int gd_model_ch_status(int chain, int *mask) {
+  const bank_t *bank = &chains[chain].bank;
+  uint32_t value = 0, known = 0;
+  known |= 0x6u;
+  value |= (uint32_t)bank->rb_pending << 5;
+  known |= 0x20u;
+  if (!model.obs_running) known |= 0x10u;
+  if (bank->shadow != SHADOW_BUILDING) {
+    value |= (uint32_t)bank->shadow << 6;
+    known |= 0xc0u;
+  }
+  value |= (uint32_t)bank->valid[ROLE_ACT] << 8;
+  value |= (uint32_t)bank->valid[ROLE_LG] << 10;
+  known |= 0x500u;
+  if (bank->shadow == SHADOW_EMPTY) known |= 0x200u;
+  value |= (uint32_t)bank->judged << 11;
+  if (!model.obs_running) known |= 0x800u;
+  value |= (uint32_t)bank->role[ROLE_ACT] << 12;
+  value |= (uint32_t)bank->role[ROLE_SHD] << 14;
+  value |= (uint32_t)bank->role[ROLE_LG] << 16;
+  known |= 0x3f000u;
+  value |= (uint32_t)bank->rb_refused << 18;
+  known |= 0x40000u;
+  value |= bank->gen << 24;
+  known |= 0xff000000u;
+  *mask = (int)known;
+  return (int)value;
+}
+
+int gd_model_counter(int chain, int which) {
+  const chain_t *ch = &chains[chain];
+  switch (which) {
+    case GD_MODEL_CNT_CLIP: return (int)ch->cnt_clip;
+    case GD_MODEL_CNT_SAT: return (int)ch->cnt_sat;
+    case GD_MODEL_CNT_OVF: return (int)ch->cnt_ovf;
+    case GD_MODEL_CNT_UPDATES: return (int)((ch->bank.rollbacks << 16) | ch->bank.swaps);
+    default: return 0;
+  }
+}
+
+int gd_model_pending(void) { return pending_now(); }
+
+int gd_model_active_gen(void) { return (int)model.active_gen; }
+
+int gd_model_lut_word(int chain, int role, int branch, int entry, int half) {
+  const bank_t *bank = &chains[chain].bank;
+  const int16_t *word = bank->lut[bank->role[role]][branch][entry];
+  if (half == 0) return (int)(((uint32_t)(uint16_t)word[1] << 16) | (uint16_t)word[0]);
+  return (int)(((uint32_t)(uint16_t)word[3] << 16) | (uint16_t)word[2]);
+}
+
+int gd_model_rsqrt(int idx) {
+  build_tables();
+  return (int)rsqrt_table[idx & 127];
+}
+
+int gd_model_power(int order, int entry) {
+  build_tables();
+  return (int)power_table[order][entry];
+}

@@ -1,0 +1,404 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "gd_model.h"
+
+#ifdef __cplusplus
+extern "C" int gd_model_self_test(void);
+#else
+int gd_model_self_test(void);
+#endif
+
+#define CHAINS 4
+
+static int failures;
+static int checks;
+static int inputs[CHAINS];
+static int outputs[CHAINS];
+static int last_err;
+static int scheduled_strobe = -1;
+static int input_valid = 1;
+
+static void check(int condition, const char *what, long long seen, long long expected) {
+  checks++;
+  if (condition) return;
+  failures++;
+  printf("FAIL %s: seen %lld expected %lld\n", what, seen, expected);
+}
+
+static int pack(int i, int q) { return (int)(((unsigned)q << 16) | ((unsigned)i & 0xffffu)); }
+static int low(int word) { return (short)(word & 0xffff); }
+static int high(int word) { return (short)((unsigned)word >> 16); }
+
+static void step_full(int rst, int strobe, int apb, int write, int addr, int data, int strb) {
+  int c, expected_err, rdata, rmask, t = gd_model_cycle_count();
+  for (c = 0; c < CHAINS; c++) gd_model_set_input(c, inputs[c]);
+  if (t == scheduled_strobe) strobe = 1;
+  gd_model_cycle(rst, strobe, input_valid, apb, t - 1, write, addr, data, strb, 0, &expected_err, &rdata,
+                 &rmask);
+  last_err = expected_err;
+  for (c = 0; c < CHAINS; c++) outputs[c] = gd_model_output(c);
+}
+
+static void step(int strobe) { step_full(0, strobe, 0, 0, 0, 0, 0); }
+
+static void write_reg(int addr, int data) {
+  step_full(0, 0, 1, 1, addr, data, 0xf);
+  step(0);
+}
+
+static void clear_inputs(void) { memset(inputs, 0, sizeof(inputs)); }
+
+static void run(int cycles) {
+  while (cycles-- > 0) step(0);
+}
+
+static void start(void) {
+  gd_model_init(CHAINS, 1);
+  clear_inputs();
+  step_full(1, 0, 0, 0, 0, 0, 0);
+  step(0);
+}
+
+/* returns the cycle of the applying strobe */
+static int commit_now(int gen) {
+  int strobe_cycle;
+  write_reg(0x008, gen);
+  run(3);
+  strobe_cycle = gd_model_cycle_count();
+  step(1);
+  run(140);
+  return strobe_cycle;
+}
+
+/* lets a single sample through at the cycle given and returns the outputs 96 cycles later */
+static void send_at(int cycle, const int *samples, int *seen_before, int *seen_at, int *seen_after) {
+  int c;
+  while (gd_model_cycle_count() < cycle) step(0);
+  for (c = 0; c < CHAINS; c++) inputs[c] = samples[c];
+  step(0);
+  clear_inputs();
+  while (gd_model_cycle_count() < cycle + 96) step(0);
+  for (c = 0; c < CHAINS; c++) seen_before[c] = outputs[c];
+  step(0);
+  for (c = 0; c < CHAINS; c++) seen_at[c] = outputs[c];
+  step(0);
+  for (c = 0; c < CHAINS; c++) seen_after[c] = outputs[c];
+}
+
+static void test_tables(void) {
+  int order, entry;
+  check(gd_model_rsqrt(32) == 130060, "rsqrt 32", gd_model_rsqrt(32), 130060);
+  check(gd_model_rsqrt(72) == 87079, "rsqrt 72", gd_model_rsqrt(72), 87079);
+  check(gd_model_rsqrt(127) == 65664, "rsqrt 127", gd_model_rsqrt(127), 65664);
+  check(gd_model_power(1, 0) == 131072, "power 1 0", gd_model_power(1, 0), 131072);
+  check(gd_model_power(3, 1) == 2048, "power 3 1", gd_model_power(3, 1), 2048);
+  check(gd_model_power(7, 3) == 14, "power 7 3", gd_model_power(7, 3), 14);
+  check(gd_model_power(2, 16) == 65536, "power 2 16", gd_model_power(2, 16), 65536);
+  check(gd_model_power(2, 1) == 16384, "power 2 1", gd_model_power(2, 1), 16384);
+  check(gd_model_power(4, 2) == 724, "power 4 2", gd_model_power(4, 2), 724);
+  check(gd_model_power(7, 64) == 131072, "power 7 64", gd_model_power(7, 64), 131072);
+
+  /* the irrational entries must sit far from a rounding tie */
+  for (order = 2; order <= 6; order += 2) {
+    for (entry = 0; entry <= 64; entry++) {
+      double value = 131072.0 * pow(entry / 64.0, (order - 1) / 2.0);
+      double distance = fabs(value - floor(value) - 0.5);
+      check(distance > 1e-6, "power tie", order * 100 + entry, 0);
+    }
+  }
+}
+
+static void test_bypass_latency(void) {
+  int samples[CHAINS] = {pack(1234, -5678), pack(-32768, 32767), pack(7, -7), pack(100, 200)};
+  int before[CHAINS], at[CHAINS], after[CHAINS], c;
+  start();
+  send_at(300, samples, before, at, after);
+  /* reset seen in the cycle a sample leaves: that cycle still shows it, the next shows zero */
+  for (c = 0; c < CHAINS; c++) inputs[c] = samples[c];
+  step(0);
+  clear_inputs();
+  run(95);
+  step_full(1, 0, 0, 0, 0, 0, 0);
+  check(outputs[2] == samples[2], "output in the first reset cycle", outputs[2], samples[2]);
+  step(0);
+  check(outputs[2] == 0, "output after the reset cycle", outputs[2], 0);
+  for (c = 0; c < CHAINS; c++) {
+    check(before[c] == 0, "bypass before", before[c], 0);
+    check(at[c] == samples[c], "bypass at 96", at[c], samples[c]);
+    check(after[c] == 0, "bypass after", after[c], 0);
+  }
+}
+
+static void test_cfr_single_peak(void) {
+  int samples[CHAINS] = {pack(0x6000, 0), 0, 0, 0};
+  int before[CHAINS], at[CHAINS], after[CHAINS], strobe_cycle;
+  start();
+  write_reg(0x010, 0x4000);
+  write_reg(0x400, 0x4000);
+  write_reg(0x404, 0x2000);
+  write_reg(0x1000, 0x3);
+  strobe_cycle = commit_now(1);
+  send_at(strobe_cycle + 300, samples, before, at, after);
+  check(low(at[0]) == 20451 && high(at[0]) == 0, "peak sample", low(at[0]), 20451);
+  check(low(before[0]) == -2062, "peak tap before", low(before[0]), -2062);
+  check(low(after[0]) == -2062, "peak tap after", low(after[0]), -2062);
+  check(at[1] == 0, "peak other chain", at[1], 0);
+  check(gd_model_counter(0, GD_MODEL_CNT_OVF) == 0, "no overflow", gd_model_counter(0, 2), 0);
+}
+
+static void test_clipper(void) {
+  int samples[CHAINS] = {pack(20000, -12000), pack(20000, -12000), 0, 0};
+  int before[CHAINS], at[CHAINS], after[CHAINS], strobe_cycle;
+  start();
+  write_reg(0x01c, 0x4000);
+  write_reg(0x1000, 0x3);
+  strobe_cycle = commit_now(1);
+  send_at(strobe_cycle + 200, samples, before, at, after);
+  check(low(at[0]) == 14086 && high(at[0]) == -8453, "clip value", low(at[0]), 14086);
+  check(at[1] == samples[1], "clip bypassed chain", at[1], samples[1]);
+  check(gd_model_counter(0, GD_MODEL_CNT_CLIP) == 1, "clip count", gd_model_counter(0, 0), 1);
+  check(gd_model_counter(1, GD_MODEL_CNT_CLIP) == 0, "clip count bypass", gd_model_counter(1, 0), 0);
+}
+
+static void test_blackout(void) {
+  static const int offsets[] = {-40, -32, -31, 0, 31, 32, 40};
+  static const int cancelled[] = {1, 1, 0, 0, 0, 1, 1};
+  int k;
+  for (k = 0; k < 7; k++) {
+    int samples[CHAINS] = {pack(0x6000, 0), 0, 0, 0};
+    int before[CHAINS], at[CHAINS], after[CHAINS], c;
+    start();
+    write_reg(0x010, 0x4000);
+    write_reg(0x400, 0x4000);
+    for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x3);
+    commit_now(1);
+    write_reg(0x008, 2);
+    scheduled_strobe = gd_model_cycle_count() + 100;
+    send_at(scheduled_strobe + 32 + offsets[k], samples, before, at, after);
+    scheduled_strobe = -1;
+    check((low(at[0]) != 0x6000) == cancelled[k], "blackout", offsets[k], cancelled[k]);
+  }
+}
+
+static void test_allocators(void) {
+  int k, c;
+  start();
+  write_reg(0x010, 0x1000);
+  write_reg(0x400, 0x0100);
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x3);
+  commit_now(1);
+  run(100);
+  for (k = 0; k < 9; k++) {
+    inputs[0] = pack(0x2000, 0);
+    step(0);
+    clear_inputs();
+    step(0);
+  }
+  run(200);
+  check(gd_model_counter(0, GD_MODEL_CNT_OVF) == 1, "ninth peak overflows", gd_model_counter(0, 2), 1);
+}
+
+static void test_commit_timing(void) {
+  int t;
+  start();
+  write_reg(0x010, 0x1234);
+  /* COMMIT completes in the strobe cycle, so it waits */
+  step(0);
+  t = gd_model_cycle_count();
+  step_full(0, 1, 1, 1, 0x008, 7, 0xf);
+  check(gd_model_active_gen() == 0, "commit in strobe cycle waits", gd_model_active_gen(), 0);
+  check(gd_model_pending() == 1, "pending after write", gd_model_pending(), 1);
+  run(50);
+  t = gd_model_cycle_count();
+  step(1);
+  check(gd_model_active_gen() == 7, "applied at next strobe", gd_model_active_gen(), 7);
+  while (gd_model_cycle_count() < t + 136) step(0);
+  check(gd_model_pending() == 1, "pending through cycle 135", gd_model_pending(), 1);
+  step(0);
+  check(gd_model_pending() == 0, "pending clear at cycle 136", gd_model_pending(), 0);
+  step_full(0, 0, 1, 1, 0x010, 0x1111, 0xf);
+  check(last_err == 0, "shadow write after pending", last_err, 0);
+}
+
+static void test_refusals(void) {
+  start();
+  step_full(0, 0, 1, 1, 0x018, 0x3, 0xf);
+  check(last_err == 1, "CFR_WIN 3 refused", last_err, 1);
+  step_full(0, 0, 1, 1, 0x030, 0x01141000, 0xf);
+  check(last_err == 1, "MU 0 refused", last_err, 1);
+  step_full(0, 0, 1, 1, 0x1004, 0x00020100, 0xf);
+  check(last_err == 0, "CH_ENV +1 +2", last_err, 0);
+  step_full(0, 0, 1, 1, 0x1004, 0x00050100, 0xf);
+  check(last_err == 1, "CH_ENV same chain", last_err, 1);
+  step_full(0, 0, 1, 1, 0x1004, 0x00040100, 0xf);
+  check(last_err == 1, "CH_ENV own chain", last_err, 1);
+  step_full(0, 0, 1, 1, 0x1004, 0x00090100, 0xf);
+  check(last_err == 1, "CH_ENV out of range", last_err, 1);
+  step_full(0, 0, 1, 1, 0x1000, 0x5, 0xf);
+  step_full(0, 0, 1, 1, 0x1004, 0x001f0100, 0xf);
+  check(last_err == 1, "CH_ENV with shadow DPD_EN", last_err, 1);
+  step_full(0, 0, 1, 1, 0x1100, 0x1, 0xf);
+  check(last_err == 1, "chain 4 unmapped", last_err, 1);
+  step_full(0, 0, 1, 1, 0x000, 0x1, 0xf);
+  check(last_err == 1, "ID read-only", last_err, 1);
+  step_full(0, 0, 1, 1, 0x008, 0x1, 0xf);
+  check(last_err == 0, "COMMIT accepted", last_err, 0);
+  step(0);
+  step_full(0, 0, 1, 1, 0x008, 0x2, 0xf);
+  check(last_err == 1, "COMMIT while pending", last_err, 1);
+  step_full(0, 0, 1, 1, 0x404, 0x2, 0xf);
+  check(last_err == 1, "pulse while pending", last_err, 1);
+  step_full(0, 0, 1, 1, 0x024, 0x2, 0xf);
+  check(last_err == 0, "RW while pending", last_err, 0);
+}
+
+static void load_image(int chain, const int *coef_i) {
+  int k;
+  for (k = 0; k < 40; k++) gd_model_coef(k, coef_i[k], 0);
+  gd_model_image(chain);
+  gd_model_build_ready(chain);
+}
+
+static void test_actuator(void) {
+  int coef[40];
+  int samples[CHAINS] = {pack(16384, 0), pack(1000, -3), pack(-20000, 0), 0};
+  int before[CHAINS], at[CHAINS], after[CHAINS], c, strobe_cycle, first;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x5);
+  commit_now(1);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  coef[2] = 0x01000000;
+  load_image(0, coef);
+  coef[2] = 0;
+  coef[7] = 0x00800000;
+  load_image(1, coef);
+  coef[7] = 0;
+  coef[37] = 0x00400000;
+  load_image(2, coef);
+  strobe_cycle = gd_model_cycle_count();
+  step(1);
+  run(200);
+  send_at(strobe_cycle + 400, samples, before, at, after);
+  check(low(at[0]) == 18432, "interpolated gain", low(at[0]), 18432);
+  check(low(at[1]) == 1000 && high(at[1]) == -3, "chain 1 first sample", low(at[1]), 1000);
+  check(low(after[1]) == 500 && high(after[1]) == -1, "chain 1 memory tap", low(after[1]), 500);
+  check(low(at[2]) == -19750 && high(at[2]) == -1, "chain 2 neighbor B", low(at[2]), -19750);
+  check(at[3] == samples[3], "chain 3 bypass", at[3], samples[3]);
+  check(gd_model_lut_word(0, 0, 0, 8, 0) == (16384 + 2048), "lut level", 0, 0);
+
+  /* a cycle with valid low sends zero and feeds a zero sample to the memory tap */
+  run(20);
+  first = gd_model_cycle_count();
+  inputs[1] = pack(2000, 0);
+  input_valid = 0;
+  step(0);
+  inputs[1] = pack(1000, 0);
+  input_valid = 1;
+  step(0);
+  clear_inputs();
+  while (gd_model_cycle_count() < first + 96) step(0);
+  step(0);
+  check(outputs[1] == 0, "valid low sends zero", low(outputs[1]), 0);
+  step(0);
+  check(low(outputs[1]) == 1000, "memory tap of a valid-low cycle", low(outputs[1]), 1000);
+  step(0);
+  check(low(outputs[1]) == 500, "memory tap after it", low(outputs[1]), 500);
+  check(gd_model_lut_word(0, 0, 0, 8, 1) == 256, "lut slope", 0, 0);
+}
+
+static int status_of(int chain) {
+  int mask;
+  return gd_model_ch_status(chain, &mask);
+}
+
+static void test_bank_roles(void) {
+  int status;
+  start();
+  write_reg(0x1000, 0x5);
+  commit_now(1);
+  status = status_of(0);
+  check(((status >> 12) & 0x3f) == 0x24, "reset roles", (status >> 12) & 0x3f, 0x24);
+
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  status = status_of(0);
+  check(((status >> 12) & 0x3f) == ((2 << 4) | (0 << 2) | 1), "first swap S A L", (status >> 12) & 0x3f, 0x21);
+  check((status & 0x700) == 0x100, "first swap valid bits", status & 0x700, 0x100);
+  check(((unsigned)status >> 24) == 1, "generation 1", (unsigned)status >> 24, 1);
+
+  write_reg(0x1008, 0x2);
+  status = status_of(0);
+  check((status & (1 << 18)) != 0, "rollback refused without last-good", status, 1 << 18);
+  write_reg(0x1008, 0x8);
+
+  gd_model_set_judged(0);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  status = status_of(0);
+  check(((status >> 12) & 0x3f) == ((1 << 4) | (2 << 2) | 0), "judged swap S L A", (status >> 12) & 0x3f, 0x18);
+  check((status & 0xf00) == 0x500, "judged swap valid bits", status & 0xf00, 0x500);
+
+  write_reg(0x1008, 0x1);
+  write_reg(0x1008, 0x2);
+  status = status_of(0);
+  check((status & 0xe0) == 0x20, "rollback pending, shadow empty", status & 0xe0, 0x20);
+  step(1);
+  run(200);
+  status = status_of(0);
+  check(((status >> 12) & 0x3f) == ((0 << 4) | (2 << 2) | 1), "rollback L S A", (status >> 12) & 0x3f, 0x09);
+  check((status & 0xf00) == 0x900, "rollback valid bits", status & 0xf00, 0x900);
+  check(((unsigned)status >> 24) == 3, "generation 3", (unsigned)status >> 24, 3);
+  check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "updates", gd_model_counter(0, 3), 0x10002);
+
+  write_reg(0x1008, 0x2);
+  status = status_of(0);
+  check((status & (1 << 18)) != 0, "second rollback refused", status, 1 << 18);
+}
+
+static void test_env_invalidation(void) {
+  int status;
+  start();
+  write_reg(0x1000, 0x5);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  write_reg(0x1000, 0x1);
+  commit_now(2);
+  write_reg(0x1004, 0x00020101);
+  commit_now(3);
+  status = status_of(0);
+  check((status & 0x700) == 0, "env change invalidates", status & 0x700, 0);
+  check(((unsigned)status >> 24) == 2, "env change generation", (unsigned)status >> 24, 2);
+}
+
+int gd_model_self_test(void) {
+  failures = 0;
+  checks = 0;
+  test_tables();
+  test_bypass_latency();
+  test_cfr_single_peak();
+  test_clipper();
+  test_blackout();
+  test_allocators();
+  test_commit_timing();
+  test_refusals();
+  test_actuator();
+  test_bank_roles();
+  test_env_invalidation();
+  printf("%d passed, %d failed\n", checks - failures, failures);
+  return failures ? 1 : 0;
+}
+
+#ifdef GD_MODEL_TEST_MAIN
+int main(void) { return gd_model_self_test(); }
+#endif

@@ -1,0 +1,3 @@
+dv/model/gd_model_selftest.sv
+dv/model/gd_model.c
+dv/model/gd_model_test.c

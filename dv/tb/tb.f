@@ -1,0 +1,5 @@
+dv/tb/gd_tb_if.sv
+dv/tb/gd_tb_pkg.sv
+dv/tests/gd_top_tests.sv
+dv/tb/tb_top.sv
+dv/model/gd_model.c

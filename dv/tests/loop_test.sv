@@ -1,0 +1,190 @@
+`timescale 1ns / 1ps
+package loop_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+  import gd_plant_pkg::*;
+
+  // closed loop on the plant from the identity set, with the PA outputs dumped after every swap
+  class loop_test extends gd_test;
+    int sweeps = 2;
+    int slot_period = 30720;
+    int loop_delay = 40;
+    int delay_setting = 40;
+    int window = 16384;
+    int symbols = 4;
+    real rms_dbfs = -15.0;
+    int poll_period = 2000;
+    int downlink;
+    longint cycle_limit = 3000000;
+
+    // The raw Gram matrix of the 40 columns on this signal has its smallest pivot near 2^-25 of
+    // the largest diagonal at ENV_SHIFT 3 (2^-35 at 1), so the rank threshold is set to 2^-31.
+    int env_shift = 3;
+    bit [31:0] solve_ctrl = 32'h011f_1001;
+
+    gd_sample_source source;
+    gd_plant_link plant;
+    int fd_events;
+    int windows;
+    int base_swaps[Chains];
+    int swaps[Chains];
+    int dumped[Chains];
+    int rollbacks[Chains];
+
+    function new(gd_env env, gd_sample_source source, gd_plant_link plant);
+      super.new(env, "loop");
+      this.source = source;
+      this.plant  = plant;
+    endfunction
+
+    task poll();
+      bit [31:0] commit_status, irq_status, faults;
+      read(RegCommitStatus, commit_status);
+      read(RegIrqStatus, irq_status);
+      read(RegFaultLo, faults);
+      $fdisplay(fd_events, "global %0d %0d %0d %0d", vif.cycle, commit_status, irq_status, faults);
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] status, updates, observations, error;
+        read(chain_reg(c, ChStatus), status);
+        read(chain_reg(c, ChUpdates), updates);
+        read(chain_reg(c, ChObs), observations);
+        read(chain_reg(c, ChErr), error);
+        swaps[c] = int'(updates[15:0]) - base_swaps[c];
+        rollbacks[c] = int'(updates[31:16]);
+        $fdisplay(fd_events, "poll %0d %0d %0d %0d %0d %0d", vif.cycle, c, status, updates,
+                  observations, error);
+      end
+    endtask
+
+    function int fewest_swaps();
+      int fewest = swaps[0];
+      foreach (swaps[c]) if (swaps[c] < fewest) fewest = swaps[c];
+      return fewest;
+    endfunction
+
+    // A swap lands at the boundary after its strobe, so the radio is held and that boundary let
+    // through before the window opens.
+    task dump_window(string name);
+      int held[Chains];
+      longint hold_start = vif.cycle;
+      env.radio.hold();
+      env.wait_cycles(400);
+      poll();
+      held = swaps;
+      if (gd_plant_dump(name, window, 0) != 0) begin
+        report_error({"plant refused the dump ", name});
+        return;
+      end
+      $fdisplay(fd_events, "window %s %0d %0d", name, gd_plant_cycle(), window);
+      while (gd_plant_dump_busy()) env.wait_cycles(256);
+      poll();
+      for (int c = 0; c < Chains; c++) begin
+        $fdisplay(fd_events, "window_swaps %s %0d %0d", name, c, held[c]);
+        if (swaps[c] != held[c])
+          report_error($sformatf("%s: chain %0d swapped during the window", name, c));
+      end
+      dumped = held;
+      env.radio.start(100);
+      $fdisplay(fd_events, "hold %0d %0d", hold_start, vif.cycle + 100);
+    endtask
+
+    task configure();
+      write_expect(RegObsCdelay, delay_setting, 0, "OBS_CDELAY");
+      write_expect(RegSolveCtrl, solve_ctrl, 0, "SOLVE_CTRL");
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] env_value = {11'd0, 5'h1f, 3'd0, 5'd1, 5'd0, 3'(env_shift)};
+        write_expect(chain_reg(c, ChEnv), env_value, 0, "CH_ENV");
+        write_expect(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn, 0, "CH_CTRL");
+        $fdisplay(fd_events, "env %0d %0d", c, env_value);
+      end
+      commit_held();
+      $fdisplay(fd_events, "solve_ctrl %0d", solve_ctrl);
+      $fdisplay(fd_events, "slot_period %0d", slot_period);
+    endtask
+
+    task start_identity();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      env.radio.start(100);
+      wait_strobe();
+      env.wait_cycles(400);
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] status, updates;
+        read(chain_reg(c, ChStatus), status);
+        read(chain_reg(c, ChUpdates), updates);
+        if (!status[8])
+          report_error($sformatf(
+                       "chain %0d: no valid active bank after init, CH_STATUS 0x%08h", c, status));
+        base_swaps[c] = int'(updates[15:0]);
+        $fdisplay(fd_events, "baseline %0d %0d", c, base_swaps[c]);
+      end
+      poll();
+    endtask
+
+    task read_settings();
+      longint limit;
+      void'($value$plusargs("SWEEPS=%d", sweeps));
+      if ($value$plusargs("CYCLES=%d", limit)) cycle_limit = limit;
+      void'($value$plusargs("CDELAY=%d", delay_setting));
+      void'($value$plusargs("ENV_SHIFT=%d", env_shift));
+      void'($value$plusargs("SOLVE_CTRL=%h", solve_ctrl));
+      void'($value$plusargs("SLOT=%d", slot_period));
+      if ($value$plusargs("DOWNLINK=%d", downlink)) env.radio.set_tdd(downlink);
+    endtask
+
+    task run();
+      string dir = out_dir();
+      int seed = int'($urandom % 1000000);
+      int sweep = 0;
+      read_settings();
+      vif.budget = cycle_limit + 200000;
+      env.radio.period = slot_period;
+      env.scoreboard.check_outputs = 0;
+      bring_up();
+
+      fd_events = $fopen({dir, "/loop_events.txt"}, "w");
+      if (fd_events == 0) begin
+        report_error({"cannot write events in ", dir});
+        return;
+      end
+      if (make_ofdm(seed, symbols, rms_dbfs, {dir, "/ofdm.txt"}) != 0) return;
+      if (source.load({dir, "/ofdm.txt"}) <= 0) return;
+      source.start(0);
+      if (plant.init(seed, loop_delay, fd_events) != 0) return;
+
+      configure();
+      env.wait_cycles(2000);
+      dump_window("loop_bypass");
+      env.radio.hold();
+      start_identity();
+      dump_window("loop_identity");
+
+      // every swap gets a window, so each update has the data it was computed from
+      write_expect(RegObsCtrl, 32'h0004_1001, 0, "OBS_CTRL");
+      while (sweep < sweeps && vif.cycle < cycle_limit) begin
+        env.wait_cycles(poll_period);
+        poll();
+        if (swaps != dumped) dump_window($sformatf("loop_update%0d", ++windows));
+        while (fewest_swaps() > sweep) begin
+          sweep++;
+          $fdisplay(fd_events, "sweep %0d %0d", sweep, vif.cycle);
+          $display("sweep %0d complete at cycle %0d", sweep, vif.cycle);
+        end
+      end
+      if (sweep < sweeps)
+        report_error($sformatf("sweep %0d not complete after %0d cycles", sweep + 1, vif.cycle));
+
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] observations;
+        read(chain_reg(c, ChObs), observations);
+        $fdisplay(fd_events, "observations %0d %0d %0d", c, observations[15:0],
+                  observations[31:16]);
+        $display("chain %0d: %0d swaps, %0d rollbacks, %0d observations, %0d aborts", c, swaps[c],
+                 rollbacks[c], observations[15:0], observations[31:16]);
+      end
+      $fclose(fd_events);
+      if (gd_plant_finish() != 0) report_error("a plant dump was cut short");
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,3 @@
+-f rtl/gd_top_obs1.f
+-f rtl/sim/models.f
+-f dv/tb/tb.f
