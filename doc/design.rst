@@ -159,6 +159,82 @@ gd_guard
   at the verdict, rollback refused). The top adds bank swaps, rollbacks taking
   effect, withheld or stale solver results and failed builder jobs.
 
+Chain units as built
+--------------------
+
+gd_cfr
+~~~~~~
+
+Each stage (``gd_cfr_stage``) holds its working settings, the commit and
+notice counters, the blackout, the lowest-free claim and the overflow logic,
+and a 34-cycle main-path delay. ``gd_cfr_peak`` computes the power, the
+window decision with a fixed two-sample lookahead and the cancellation
+amplitude of every sample from one reciprocal square-root read.
+``gd_cfr_alloc`` is one allocator with its 64-cycle count, tap lookup and
+products. ``gd_cfr_sum`` reduces the eight products and the main path to two
+rows, adds, rounds and saturates in one stage. ``gd_cfr_clip`` delivers the
+clamped envelope three cycles ahead of the clipped sample. ``m_ovf[0]``
+pulses 6 cycles and ``m_ovf[1]`` 46 cycles after the peak sample was on
+``s_data``, and ``m_clip_hit`` is aligned with ``m_data``. The working copies
+load from the active inputs for four cycles after reset, which covers the
+top's settings register. Each chain squares its own thresholds and clip
+level.
+
+gd_act
+~~~~~~
+
+The LUT read is issued 4 cycles after ``s_env``, one cycle after ``s_data``.
+The stages after ``s_data`` are address, read, interpolation, multiply, one
+carry-save tree, one 39-bit carry-propagate add, and rounding with
+saturation and bypass. ``m_gen`` and ``m_sat_hit`` are aligned with
+``m_data`` and ``m_pwr`` follows 2 cycles later. The raw envelope is delayed
+and shifted at the read, so a new shift applies to every lagged envelope of
+sample B.
+
+gd_bank
+~~~~~~~
+
+Events of one cycle are taken in this order:
+
+1. the boundary event, decided from the registered state, whose result the
+   flagged read already uses,
+2. an invalidation,
+3. a rollback request, judged against the roles after steps 1 and 2, so a
+   request in the boundary-read cycle applies at the next boundary,
+4. a build start, refused if a rollback is pending after step 3,
+5. writes and build done, taken only for a build that was running at the
+   start of the cycle and was not ended in it.
+
+A judge in the cycle of a swap is dropped. An invalidation leaves the judged
+bit as it is. ``SHADOW_VALID`` is set at build done and cleared at any start,
+boundary event, cancellation or invalidation. ``m_build_abort`` pulses only
+when a build in progress ends, not when a ready shadow is dropped. A build
+start deferred by a boundary read waits again if the next cycle is also a
+boundary read, which the top never produces.
+
+gd_lutb and gd_dma
+~~~~~~~~~~~~~~~~~~
+
+A build takes 1,751 cycles from start to done and evaluates two columns per
+step. The coefficient store is one one-port RAM of ``NUM_CHAINS * 120``
+words. Jobs take arrival tickets, and jobs of one cycle go update, image,
+init. The DMA keeps up to four read and four write bursts outstanding and
+stages an image of 20 beats before it hands the set to the builder. Its
+AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
+ready in the first reset cycle.
+
+gd_obs, gd_cap and gd_align
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler finds the oldest eligible chain with a pipelined comparator
+tree (``gd_obs_tree``) and judges overrange only on samples that are written
+to the capture, which is why it takes ``OBS_CDELAY``. The capture memories
+are one 4,096 by 128 reference array and one 4,096 by 32 observation array.
+Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
+verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
+the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
+the gain is only known at the end of pass 2.
+
 Solver
 ------
 
