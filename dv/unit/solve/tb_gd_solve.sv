@@ -199,6 +199,12 @@ module tb_gd_solve;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // cycle watchdog, about three times the longest passing run
+  localparam int WATCHDOG_CYCLES = 700_000;
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
   always @(negedge clk) begin
     upd_ready <= (cycle >= stall_until) && ($urandom_range(99) < ready_percent);
   end
@@ -1017,8 +1023,8 @@ module tb_gd_solve;
 
     if (result_chain_q.size() != 0) fail("results left over");
     if (job_chain_q.size() != 0) fail("update jobs left over");
-    $display("solver busy: accumulation %0d cycles, factorization %0d cycles", busy_acc_cycles,
-             busy_fact_cycles);
+    $display("solver busy: accumulation %0d cycles, factorization %0d cycles, run %0d cycles",
+             busy_acc_cycles, busy_fact_cycles, cycle);
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
     $finish;
