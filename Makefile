@@ -2,19 +2,20 @@ NUM_CHAINS ?= 64
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
 TESTS      ?=
-PYTHON     ?= python3
+PYTHON     ?= /usr/bin/python3
 
 TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
 include tools/flow.mk
 
-.PHONY: help lint elab test synth versions
+.PHONY: help lint elab test synth formal versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
 	@echo "make elab      synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make test      every test in dv/tests.list, logs in $(BUILD)/tests"
 	@echo "make synth     synthesis of both builds at the slow corner, netlists in $(BUILD)/synth"
+	@echo "make formal    every proof of dv/formal at 4 chains, work folders in $(BUILD)/formal"
 	@echo "make versions  versions of the tools"
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
 	@echo "           TESTS=name,name (run only these tests)"
@@ -41,10 +42,27 @@ synth:
 	@set -e; for list in $(TOP_FILELISTS); do \
 	  name=$$(basename $$list .f); \
 	  echo "synth: $$list, NUM_CHAINS=$(NUM_CHAINS), log in $(BUILD)/synth/$$name.log"; \
+	  start=$$(date +%s); \
 	  $(call synth_run,$$list,$(BUILD)/synth/$$name) > $(BUILD)/synth/$$name.log 2>&1 \
 	    || { tail -20 $(BUILD)/synth/$$name.log; exit 1; }; \
-	  $(call synth_summary,$(BUILD)/synth/$$name.log); \
+	  $(call synth_summary,$(BUILD)/synth/$$name,$$(($$(date +%s) - start))); \
 	done
+
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+# every proof runs, then the target fails if any result was not the expected one
+formal:
+	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof in dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@failed=; for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  if $(call formal_run,dv/formal/$$proof.sby,$(BUILD)/formal/$$proof) \
+	      > $(BUILD)/formal/$$proof.log 2>&1; then verdict=ok; \
+	  else verdict=FAILED; failed="$$failed $$proof"; fi; \
+	  printf '%-26s %-7s %5d s  %s\n' $$proof $$verdict $$(($$(date +%s) - start)) \
+	    "$$($(call formal_status,$(BUILD)/formal/$$proof.log))"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
 
 versions:
 	@$(TOOL_VERSIONS)
