@@ -30,7 +30,9 @@ TOOL_VERSIONS = \
 	eqcheck --version; \
 	$(VERILATOR) --version; \
 	$(SLANG) --version; \
-	verible-verilog-format --version | head -2
+	verible-verilog-format --version | head -2; \
+	$(SBY) --version; \
+	$(YOSYS) -V
 
 FLOW_HOME ?= /opt/orfs/flow
 
@@ -45,11 +47,25 @@ SYNTH_LIBS := \
 	$(foreach m,$(MACRO_NAMES),$(ASAP7_LIB_DIR)/$(m).lib)
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# $(call synth_run,FILELIST,OUT_PREFIX)
-synth_run = $(GATESYN) --top gd_top $(foreach l,$(SYNTH_LIBS),--lib $(l)) \
-	$(foreach p,$(SYNTH_DONT_USE),--dont-use '$(p)') --sdc syn/gd_top.sdc --same-polarity \
-	--threads $(JOBS) +define+GD_NUM_CHAINS=$(NUM_CHAINS) -f $(1) \
-	-o $(2).v --stat $(2).stat
+# the chain units are built once for all chains; a flat build of 64 chains needs more
+# than the 24 GiB of the build machines
+SYNTH_KEEP ?= gd_cfr gd_act gd_bank
 
-# $(call synth_summary,LOG): cell count, area and slack
-synth_summary = grep -E 'FLOW-040' $(1) || true
+# $(call synth_run,FILELIST,OUT_PREFIX): netlist and reports in OUT_PREFIX.*, log on standard error
+synth_run = $(GATESYN) tools/synth.tcl -top gd_top -f $(1) -out $(2) -sdc syn/gd_top.sdc \
+	-threads $(JOBS) -define GD_NUM_CHAINS=$(NUM_CHAINS) $(foreach l,$(SYNTH_LIBS),-lib $(l)) \
+	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(foreach m,$(SYNTH_KEEP),-keep $(m))
+
+# $(call synth_summary,OUT_PREFIX,SECONDS): cells, area, macros, slack and the latest path
+synth_summary = $(PYTHON) tools/synth_summary.py $(1) --seconds $(2) \
+	$(foreach m,$(MACRO_NAMES),--macro $(m))
+
+# formal proofs, run from the top of the repository because sby takes the [files] paths from there
+SBY   ?= sby
+YOSYS ?= yosys
+
+# $(call formal_run,SBY_FILE,WORK_DIR): exit status 0 only for the result the file expects
+formal_run = TMPDIR=/tmp $(SBY) -f -d $(2) $(1)
+
+# $(call formal_status,LOG): engine result and exit status as sby reports them last
+formal_status = sed -n 's/.*DONE (\(.*\))$$/\1/p' $(1) | tail -1
