@@ -3,7 +3,8 @@
 module gd_bank_sva #(
     parameter NUM_BRANCH = `GD_NUM_BRANCH,
     parameter ADDR_W     = `GD_BANK_ADDR_W,
-    parameter BANK_W     = `GD_BANK_W
+    parameter BANK_W     = `GD_BANK_W,
+    parameter GEN_W      = `GD_BANK_GEN_W
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -11,6 +12,9 @@ module gd_bank_sva #(
     input logic [           BANK_W-1:0] shadow,
     input logic [           BANK_W-1:0] last_good,
     input logic [                  1:0] shadow_state,
+    input logic [            GEN_W-1:0] gen,
+    input logic [            GEN_W-1:0] rd_gen,
+    input logic                         invalidate,
     input logic                         boundary,
     input logic                         rd_en,
     input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
@@ -44,6 +48,9 @@ module gd_bank_sva #(
   logic boundary_last;
   logic read_last;
   logic rst_n_last;
+  logic [BANK_W-1:0] active_last;
+  logic [GEN_W-1:0] gen_last;
+  logic invalidate_last;
 
   always_ff @(posedge clk) begin
     roles_last <= {active, shadow, last_good};
@@ -51,6 +58,9 @@ module gd_bank_sva #(
     boundary_last <= boundary;
     read_last <= rd_en;
     rst_n_last <= rst_n;
+    active_last <= active;
+    gen_last <= gen;
+    invalidate_last <= invalidate;
   end
 
   // role triple
@@ -73,6 +83,23 @@ module gd_bank_sva #(
   boundary_read_new_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_last && read_last && boundary_last |-> active == read_bank_last);
+
+  // generation
+  active_moves_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && active != active_last |-> boundary_last);
+
+  gen_moves_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && gen != gen_last |-> boundary_last || invalidate_last);
+
+  gen_moves_with_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last |-> (gen != gen_last) == (active != active_last || invalidate_last));
+
+  read_gen_in_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && read_last && !invalidate_last |-> rd_gen == gen);
 
   // writes
   write_while_building :
@@ -98,6 +125,9 @@ bind gd_bank gd_bank_sva u_gd_bank_sva (
     .shadow      (shadow_reg),
     .last_good   (last_good_reg),
     .shadow_state(shadow_state_reg),
+    .gen         (gen_reg),
+    .rd_gen      (m_rd_gen),
+    .invalidate  (s_invalidate),
     .boundary    (boundary),
     .rd_en       (s_rd_en),
     .rd_addr     (ram_rd_addr),

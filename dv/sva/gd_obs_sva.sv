@@ -1,15 +1,29 @@
-module gd_obs_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [15:0] s_settle,
-    input logic        s_dl_gate,
-    input logic        s_cap_free,
-    input logic        s_cap_done,
-    input logic [ 5:0] m_obs_sel,
-    input logic        m_obs_en,
-    input logic        m_cap_start,
-    input logic        m_cap_abort,
-    input logic        m_pick
+`include "gd_defs.vh"
+
+module gd_obs_sva #(
+    parameter int NUM_CHAINS = 64,
+    parameter int BASE       = 0,
+    parameter int COUNT      = 64
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_enable,
+    input logic [           4:0] s_share,
+    input logic [          15:0] s_settle,
+    input logic [           7:0] s_cdelay,
+    input logic [NUM_CHAINS-1:0] s_elig,
+    input logic                  s_dl_gate,
+    input logic                  s_cap_free,
+    input logic                  s_cap_done,
+    input logic [           5:0] m_obs_sel,
+    input logic                  m_obs_en,
+    input logic                  m_cap_start,
+    input logic                  m_cap_abort,
+    input logic [NUM_CHAINS-1:0] m_in_flight,
+    input logic [NUM_CHAINS-1:0] m_faulted,
+    input logic                  m_pick,
+    input logic                  m_abort,
+    input logic [           5:0] m_event_chain
 );
 
   // cycles since the enable rose, and the settle time loaded for that rise
@@ -81,18 +95,169 @@ module gd_obs_sva (
   reset_closed :
   assert property (@(posedge clk) !rst_n |=> !m_obs_en && !m_cap_abort && !m_pick);
 
+  // settle time left and a switch waiting for its start
+  logic [15:0] settle_left_reg;
+  logic        armed_reg;
+
+  wire  [15:0] settle_left = rising ? settle_prev : settle_left_reg;
+  wire         armed = m_obs_en && (rising || armed_reg);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_left_reg <= '0;
+      armed_reg <= 1'b0;
+    end else begin
+      settle_left_reg <= (settle_left == '0) ? '0 : settle_left - 16'd1;
+      armed_reg <= armed && !m_cap_start;
+    end
+  end
+
+  start_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && settle_left == '0 && s_dl_gate && s_cap_free |-> m_cap_start);
+
+  // capture window, from the start to the last observation sample at cdelay + 4095, then the
+  // wait for done
+  localparam int SPAN_W = `GD_CAP_ADDR_W + 1;
+  localparam logic [SPAN_W-1:0] SPAN_LAST = `GD_CAP_LEN - 1;
+
+  logic              span_reg;
+  logic [SPAN_W-1:0] span_count_reg;
+  logic [       7:0] span_delay_reg;
+  logic              tail_reg;
+  logic [       5:0] cap_sel_reg;
+
+  wire               in_span = m_cap_start || (span_reg && !m_cap_abort);
+  wire  [SPAN_W-1:0] span_count = m_cap_start ? '0 : span_count_reg;
+  wire  [       7:0] span_delay = m_cap_start ? s_cdelay : span_delay_reg;
+  wire               span_end = span_count == {{(SPAN_W - 8) {1'b0}}, span_delay} + SPAN_LAST;
+  wire               tail = tail_reg && !m_cap_abort;
+  wire               capturing = in_span || tail;
+  wire  [       5:0] cap_sel = m_cap_start ? m_obs_sel : cap_sel_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_reg <= 1'b0;
+      span_count_reg <= '0;
+      span_delay_reg <= '0;
+      tail_reg <= 1'b0;
+      cap_sel_reg <= '0;
+    end else begin
+      span_reg <= in_span && !span_end;
+      span_count_reg <= span_count + 1'b1;
+      span_delay_reg <= span_delay;
+      tail_reg <= (in_span && span_end) || (tail && !s_cap_done);
+      cap_sel_reg <= cap_sel;
+    end
+  end
+
+  window_holds_enable :
+  assert property (@(posedge clk) disable iff (!rst_n) capturing |-> m_obs_en);
+
+  window_holds_select :
+  assert property (@(posedge clk) disable iff (!rst_n) capturing |-> m_obs_sel == cap_sel);
+
+  // revisit bound, judged while a chain stays eligible. The picks of other chains stay below
+  // N + ceil(N / SHARE), N being the chains eligible at some time of the wait. A wait in which a
+  // capture aborts is not judged, because the aborted chain keeps its age and is picked again.
+  localparam int PICK_W = $clog2(2 * COUNT + 1) + 1;
+  localparam int NUMBER_W = $clog2(COUNT + 1);
+  localparam int CEIL_W = NUMBER_W + 6;
+
+  function automatic logic [NUMBER_W-1:0] ones(input logic [COUNT-1:0] bits);
+    ones = '0;
+    for (int index = 0; index < COUNT; index++) ones = ones + bits[index];
+  endfunction
+
+  wire [COUNT-1:0] eligible = s_elig[BASE+:COUNT] & {COUNT{s_enable}} &
+      ~m_in_flight[BASE+:COUNT] & ~m_faulted[BASE+:COUNT];
+  wire [4:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
+
+  logic [COUNT-1:0] waiting_reg;
+  logic [COUNT-1:0] aborted_reg;
+  logic [COUNT*COUNT-1:0] seen_reg;
+  logic [COUNT*PICK_W-1:0] picks_reg;
+  logic [COUNT*5-1:0] share_min_reg;
+
+  logic [COUNT-1:0] aborted;
+  logic [COUNT*COUNT-1:0] seen;
+  logic [COUNT*PICK_W-1:0] picks;
+  logic [COUNT*5-1:0] share_min;
+  logic [COUNT-1:0] within_bound;
+
+  always_comb begin
+    for (int chain = 0; chain < COUNT; chain++) begin
+      logic                waiting;
+      logic [  PICK_W-1:0] so_far;
+      logic [         4:0] share_least;
+      logic [NUMBER_W-1:0] number;
+      logic [  PICK_W-1:0] bound;
+
+      waiting = waiting_reg[chain];
+      aborted[chain] = waiting && (aborted_reg[chain] || m_abort);
+      seen[chain*COUNT+:COUNT] = (waiting ? seen_reg[chain*COUNT+:COUNT] : '0) | eligible;
+
+      so_far = waiting ? picks_reg[chain*PICK_W+:PICK_W] : '0;
+      if (waiting && m_pick && m_event_chain != 6'(BASE + chain) && so_far != '1) begin
+        so_far = so_far + 1'b1;
+      end
+      picks[chain*PICK_W+:PICK_W] = so_far;
+
+      share_least = share_min_reg[chain*5+:5];
+      if (!waiting || share_limit < share_least) share_least = share_limit;
+      share_min[chain*5+:5] = share_least;
+
+      number = ones(seen[chain*COUNT+:COUNT]);
+      bound = PICK_W'(number) - 1'b1 +
+          PICK_W'((CEIL_W'(number) + CEIL_W'(share_least) - 1'b1) / CEIL_W'(share_least));
+      within_bound[chain] = !eligible[chain] || aborted[chain] || so_far <= bound;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= '0;
+      aborted_reg <= '0;
+      seen_reg <= '0;
+      picks_reg <= '0;
+      share_min_reg <= '0;
+    end else begin
+      waiting_reg <= eligible;
+      aborted_reg <= aborted;
+      seen_reg <= seen;
+      picks_reg <= picks;
+      share_min_reg <= share_min;
+    end
+  end
+
+  revisit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) &within_bound)
+  else $error("revisit bound passed for chains %b", ~within_bound);
+
 endmodule
 
-bind gd_obs gd_obs_sva u_gd_obs_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_settle   (s_settle),
-    .s_dl_gate  (s_dl_gate),
-    .s_cap_free (s_cap_free),
-    .s_cap_done (s_cap_done),
-    .m_obs_sel  (m_obs_sel),
-    .m_obs_en   (m_obs_en),
-    .m_cap_start(m_cap_start),
-    .m_cap_abort(m_cap_abort),
-    .m_pick     (m_pick)
+bind gd_obs gd_obs_sva #(
+    .NUM_CHAINS(NUM_CHAINS),
+    .BASE      (BASE),
+    .COUNT     (COUNT)
+) u_gd_obs_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_enable     (s_enable),
+    .s_share      (s_share),
+    .s_settle     (s_settle),
+    .s_cdelay     (s_cdelay),
+    .s_elig       (s_elig),
+    .s_dl_gate    (s_dl_gate),
+    .s_cap_free   (s_cap_free),
+    .s_cap_done   (s_cap_done),
+    .m_obs_sel    (m_obs_sel),
+    .m_obs_en     (m_obs_en),
+    .m_cap_start  (m_cap_start),
+    .m_cap_abort  (m_cap_abort),
+    .m_in_flight  (m_in_flight),
+    .m_faulted    (m_faulted),
+    .m_pick       (m_pick),
+    .m_abort      (m_abort),
+    .m_event_chain(m_event_chain)
 );

@@ -1,0 +1,144 @@
+`include "gd_defs.vh"
+
+module gd_bank_formal #(
+    parameter int NUM_BRANCH = `GD_NUM_BRANCH,
+    parameter int ADDR_W     = `GD_BANK_ADDR_W,
+    parameter int BANK_W     = `GD_BANK_W,
+    parameter int GEN_W      = `GD_BANK_GEN_W
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [           BANK_W-1:0] active,
+    input logic [           BANK_W-1:0] shadow,
+    input logic [           BANK_W-1:0] last_good,
+    input logic [                  1:0] shadow_state,
+    input logic [            GEN_W-1:0] gen,
+    input logic [            GEN_W-1:0] rd_gen,
+    input logic                         invalidate,
+    input logic                         rd_en,
+    input logic                         rd_bnd,
+    input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
+    input logic [       NUM_BRANCH-1:0] wr_en,
+    input logic [           ADDR_W-1:0] wr_addr
+);
+
+  localparam int IDX_W = ADDR_W - BANK_W;
+
+  // reset in the first cycle
+  logic init = 1'b1;
+
+  always_ff @(posedge clk) init <= 1'b0;
+
+  reset_first :
+  assume property (@(posedge clk) !init || !rst_n);
+
+  // bank of each access
+  logic [BANK_W-1:0] read_bank;
+  logic              one_read_bank;
+  logic [BANK_W-1:0] write_bank;
+  logic              writing;
+  logic              boundary;
+
+  always_comb begin
+    read_bank = rd_addr[ADDR_W-1:IDX_W];
+    one_read_bank = 1'b1;
+    for (int branch = 1; branch < NUM_BRANCH; branch++) begin
+      if (rd_addr[branch*ADDR_W+IDX_W+:BANK_W] != read_bank) begin
+        one_read_bank = 1'b0;
+      end
+    end
+  end
+
+  assign write_bank = wr_addr[ADDR_W-1:IDX_W];
+  assign writing = |wr_en;
+  assign boundary = rd_en && rd_bnd;
+
+  // previous cycle
+  logic              rst_n_last = 1'b0;
+  logic [BANK_W-1:0] active_last;
+  logic [BANK_W-1:0] shadow_last;
+  logic [BANK_W-1:0] last_good_last;
+  logic [ GEN_W-1:0] gen_last;
+  logic [BANK_W-1:0] read_bank_last;
+  logic              read_last;
+  logic              boundary_last;
+  logic              invalidate_last;
+
+  always_ff @(posedge clk) begin
+    rst_n_last      <= rst_n;
+    active_last     <= active;
+    shadow_last     <= shadow;
+    last_good_last  <= last_good;
+    gen_last        <= gen;
+    read_bank_last  <= read_bank;
+    read_last       <= rd_en;
+    boundary_last   <= boundary;
+    invalidate_last <= invalidate;
+  end
+
+  wire stepped = rst_n && rst_n_last;
+  wire active_moved = active != active_last;
+  wire roles_moved = active_moved || shadow != shadow_last || last_good != last_good_last;
+  wire gen_moved = gen != gen_last;
+
+  // role triple
+  roles_permutation :
+  assert property (@(posedge clk) !rst_n || (active < 3 && shadow < 3 && last_good < 3 &&
+      active != shadow && active != last_good && shadow != last_good));
+
+  roles_change_at_boundary :
+  assert property (@(posedge clk) !stepped || !roles_moved || boundary_last);
+
+  // one bank generation per output sample
+  reads_one_bank :
+  assert property (@(posedge clk) !rst_n || !rd_en || one_read_bank);
+
+  reads_active :
+  assert property (@(posedge clk) !rst_n || !rd_en || boundary || read_bank == active);
+
+  boundary_read_new_active :
+  assert property (@(posedge clk) !stepped || !boundary_last || active == read_bank_last);
+
+  active_moves_at_boundary :
+  assert property (@(posedge clk) !stepped || !active_moved || boundary_last);
+
+  gen_moves_at_boundary :
+  assert property (@(posedge clk) !stepped || !gen_moved || boundary_last || invalidate_last);
+
+  gen_moves_with_active :
+  assert property (@(posedge clk) !stepped || gen_moved == (active_moved || invalidate_last));
+
+  read_gen_in_force :
+  assert property (@(posedge clk) !stepped || !read_last || invalidate_last || rd_gen == gen);
+
+  // no write to a bank that is read
+  write_while_building :
+  assert property (@(posedge clk) !rst_n || !writing || shadow_state == `GD_SHADOW_BUILDING);
+
+  write_to_shadow :
+  assert property (@(posedge clk) !rst_n || !writing || write_bank == shadow);
+
+  write_not_active :
+  assert property (@(posedge clk) !rst_n || !writing || write_bank != active);
+
+  write_not_read :
+  assert property (@(posedge clk) !rst_n || !writing || !rd_en || write_bank != read_bank);
+
+endmodule
+
+bind gd_bank gd_bank_formal u_gd_bank_formal (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active      (active_reg),
+    .shadow      (shadow_reg),
+    .last_good   (last_good_reg),
+    .shadow_state(shadow_state_reg),
+    .gen         (gen_reg),
+    .rd_gen      (m_rd_gen),
+    .invalidate  (s_invalidate),
+    .rd_en       (s_rd_en),
+    .rd_bnd      (s_rd_bnd),
+    .rd_addr     (ram_rd_addr),
+    .wr_en       (ram_wr_en),
+    .wr_addr     (ram_wr_addr)
+);
