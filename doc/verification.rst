@@ -245,3 +245,104 @@ count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 For line and branch coverage the same testbench builds in Verilator with
 ``--binary --timing --assert`` and the same file list. Verilator stops at the
 first ``$error`` unless the run is given ``+verilator+error+limit+n``.
+
+Formal proofs
+-------------
+
+Four invariants of the LUT banks and the observation loop are proved in
+SymbiYosys at 4 chains. Each harness in ``dv/formal`` states its properties as
+single-expression assertions over monitor registers. The same properties run
+in simulation, under the same names, as concurrent assertions in
+``dv/sva/gd_bank_sva.sv`` and ``dv/sva/gd_obs_sva.sv``. ``make formal`` runs
+every ``.sby`` file of ``dv/formal`` and fails on any result other than the one
+the file expects, an undecided proof or a timeout of 30 minutes included.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - Invariant
+     - Properties
+     - Rule
+   * - one bank generation per output sample
+     - ``reads_one_bank``, ``reads_active``, ``boundary_read_new_active``,
+       ``roles_permutation``, ``roles_change_at_boundary``,
+       ``active_moves_at_boundary``, ``gen_moves_at_boundary``,
+       ``gen_moves_with_active``, ``read_gen_in_force``
+     - The 16 reads of a cycle address one bank, the active bank or, at a
+       boundary read, the bank that becomes active. Roles change only at a
+       boundary read. The generation changes exactly when the active bank
+       changes or an invalidation arrives.
+   * - a bank being read is never written
+     - ``write_while_building``, ``write_to_shadow``, ``write_not_active``,
+       ``write_not_read``
+     - Writes go only to a building shadow, never to the active bank or to the
+       bank read in the same cycle.
+   * - the switch never moves during a capture
+     - ``select_moves_disabled``, ``enable_after_pick``, ``pick_while_idle``,
+       ``start_settled``, ``start_gate_open``, ``start_once``,
+       ``start_when_ready``, ``window_holds_enable``, ``window_holds_select``,
+       ``abort_closes``
+     - The select moves only with the enable low in that cycle and the one
+       before. A capture starts once settle has elapsed with ``dl_gate`` high
+       and the buffer free, and the enable and select hold from the start to
+       the last observation sample and on until done or abort.
+   * - revisit bound
+     - ``revisit_bound``
+     - While a chain stays eligible, fewer than N + ceil(N / SHARE) picks of
+       other chains are made, N being the chains eligible at some cycle of
+       the wait.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+
+   * - Proof
+     - Unit and size
+     - Engine
+     - Result
+     - Time
+   * - ``gd_bank``
+     - ``gd_bank``, one chain
+     - ``abc pdr``
+     - proved, unbounded
+     - 2 s
+   * - ``gd_obs_switch``
+     - ``gd_obs``, one input serving 4 chains
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 3 s
+   * - ``gd_obs2_switch``
+     - ``gd_obs``, input 1 of the two-input build
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 1 s
+   * - ``gd_obs_revisit_share1``
+     - ``gd_obs``, 4 chains, SHARE 1
+     - ``abc pdr``
+     - proved, unbounded
+     - 96 s
+   * - ``gd_obs_revisit_share2``
+     - ``gd_obs``, 4 chains, SHARE 2
+     - ``abc pdr``
+     - proved, unbounded
+     - 91 s
+   * - ``gd_obs_revisit_aborts``
+     - ``gd_obs``, 4 chains, SHARE 1, aborted waits judged
+     - ``abc pdr``
+     - fails as expected, counterexample of 21 cycles
+     - 8 s
+
+Every proof starts from reset and leaves all other inputs free. In
+``gd_bank`` the RAM wrapper ``gd_ram_1r1w`` is replaced by a model without
+storage, because the properties concern addresses and enables only. The
+revisit proofs hold ``OBS_CTRL.SHARE`` constant and cut the settle, capture
+length, capture delay and overrange counters of ``gd_obs`` to free values, so
+a capture may end at any time. The switch proofs carry lemmas that tie the
+monitors to the state register and counters of ``gd_obs``, so that induction
+closes over the 4,096-cycle capture.
+
+Two rules are narrower than a plain reading of the invariants. The generation
+also advances at an invalidation, which arrives with the commit and not at a
+boundary read. The revisit bound is judged only for waits without an aborted
+capture, because an aborted chain keeps its age and is picked again. A chain
+whose every capture aborts therefore holds off the others without limit, as
+``gd_obs_revisit_aborts`` shows.
