@@ -548,7 +548,7 @@ Scheduling
 ~~~~~~~~~~
 
 A chain is eligible when it is enabled, its DPD and adaptation are enabled
-(``CH_CTRL``), it is neither muted nor faulted, the scheduler is enabled
+(``CH_CTRL``), its active bank is valid, it is neither muted nor faulted, the scheduler is enabled
 (``OBS_CTRL.ENABLE``), and it is not in flight. A chain is in flight from its
 pick until its observation ends without an update (abort, stale capture,
 withheld update, failed verdict after its rollback takes effect) or its update

@@ -49,6 +49,15 @@ package cfr_target_pkg;
       commit_held();
     endtask
 
+    function void write_samples(int fd, string line, bit [32*Chains-1:0] word);
+      for (int c = 0; c < Chains; c++) begin
+        int i = sample_i(word[32*c+:32]);
+        int q = sample_q(word[32*c+:32]);
+        line = {line, $sformatf(" %0d %0d", i, q)};
+      end
+      $fdisplay(fd, "%s", line);
+    endfunction
+
     task stream_and_dump(string dir);
       int fd_in = $fopen({dir, "/cfr_in.txt"}, "w");
       int fd_out = $fopen({dir, "/cfr_out.txt"}, "w");
@@ -65,36 +74,10 @@ package cfr_target_pkg;
         longint index;
         @(negedge vif.clk);
         index = source.index_at(vif.cycle);
-        if (index >= 0) begin
-          $fwrite(fd_in, "%0d %0d", vif.cycle, index);
-          for (int c = 0; c < Chains; c++)
-          $fwrite(
-              fd_in,
-              " %0d %0d",
-              sample_i(
-                  vif.s_tx_data_s[32*c+:32]
-              ),
-              sample_q(
-                  vif.s_tx_data_s[32*c+:32]
-              )
-          );
-          $fwrite(fd_in, "\n");
-        end
-        if (vif.cycle >= first + Latency) begin
-          $fwrite(fd_out, "%0d", vif.cycle);
-          for (int c = 0; c < Chains; c++)
-          $fwrite(
-              fd_out,
-              " %0d %0d",
-              sample_i(
-                  vif.m_tx_data_s[32*c+:32]
-              ),
-              sample_q(
-                  vif.m_tx_data_s[32*c+:32]
-              )
-          );
-          $fwrite(fd_out, "\n");
-        end
+        if (index >= 0)
+          write_samples(fd_in, $sformatf("%0d %0d", vif.cycle, index), vif.s_tx_data_s);
+        if (vif.cycle >= first + Latency)
+          write_samples(fd_out, $sformatf("%0d", vif.cycle), vif.m_tx_data_s);
       end
       source.stop();
       $fclose(fd_in);
@@ -104,6 +87,7 @@ package cfr_target_pkg;
     task run();
       string dir = out_dir();
       int seed = int'($urandom % 1000000);
+      void'($value$plusargs("DATA_SEED=%d", seed));
       set_budget(longint'(symbols) * 13152 + 40000);
       bring_up();
 

@@ -1,4 +1,6 @@
 `timescale 1ns / 1ps
+`include "gd_defs.vh"
+
 package loop_pkg;
   import gd_tb_pkg::*;
   import gd_top_tests_pkg::*;
@@ -26,6 +28,9 @@ package loop_pkg;
     gd_plant_link plant;
     int fd_events;
     int windows;
+    int captures;
+    semaphore export_lock = new(1);
+    bit exporting = 1;
     int base_swaps[Chains];
     int swaps[Chains];
     int dumped[Chains];
@@ -121,6 +126,58 @@ package loop_pkg;
       poll();
     endtask
 
+    // The solver reads the held capture, so each one is exported as soon as its switch opens and
+    // the NumPy solution can be computed from exactly the same samples.
+    task export_capture(int obs_input, int chain, longint fall);
+      localparam bit [31:0] Base = 32'h0010_0000;
+      localparam int Beats = `GD_CAP_LEN + `GD_CAP_LEN / 4;
+      bit [31:0] observations, previous, status;
+      longint start;
+      int fd;
+      string name;
+      export_lock.get();
+      read(chain_reg(chain, ChObs), observations);
+      read(RegDmaStatus, previous);
+      write_expect(RegDmaAddr, Base, 0, "DMA_ADDR");
+      write_expect(RegDmaLen, 16 * Beats, 0, "DMA_LEN");
+      write_expect(RegDmaCmd, {23'd0, 1'(obs_input), 6'd0, 2'd2}, 0, "capture export");
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(64);
+        read(RegDmaStatus, status);
+      end while ((status[31:24] == previous[31:24] || status[8]) && vif.cycle - start < 100000);
+      if (status[31:24] == previous[31:24] || status[16])
+        report_error($sformatf("export of input %0d: DMA_STATUS 0x%08h", obs_input, status));
+      name = $sformatf("capture%0d", ++captures);
+      fd   = $fopen({out_dir(), "/", name, ".txt"}, "w");
+      for (int n = 0; n < `GD_CAP_LEN; n++) begin
+        bit [127:0] beat = env.axi.mem[longint'(Base>>4)+n];
+        bit [127:0] group = env.axi.mem[longint'(Base>>4)+`GD_CAP_LEN+n/4];
+        bit [31:0] observed = group[32*(n%4)+:32];
+        string line = "";
+        for (int k = 0; k < 4; k++) begin
+          int i = sample_i(beat[32*k+:32]);
+          int q = sample_q(beat[32*k+:32]);
+          line = {line, $sformatf("%0d %0d ", i, q)};
+        end
+        $fdisplay(fd, "%s%0d %0d", line, sample_i(observed), sample_q(observed));
+      end
+      $fclose(fd);
+      $fdisplay(fd_events, "capture %s %0d %0d %0d %0d %0d %0d", name, obs_input, chain, fall,
+                vif.cycle, observations[15:0], observations[31:16]);
+      export_lock.put();
+    endtask
+
+    task watch_switch(int obs_input);
+      bit enabled = 0;
+      forever begin
+        @(negedge vif.clk);
+        if (enabled && vif.m_obs_en_s[obs_input] !== 1'b1 && exporting)
+          export_capture(obs_input, int'(vif.m_obs_sel_s[6*obs_input+:6]), vif.cycle);
+        enabled = vif.m_obs_en_s[obs_input] === 1'b1;
+      end
+    endtask
+
     task read_settings();
       longint limit;
       void'($value$plusargs("SWEEPS=%d", sweeps));
@@ -137,6 +194,7 @@ package loop_pkg;
       int seed = int'($urandom % 1000000);
       int sweep = 0;
       read_settings();
+      void'($value$plusargs("DATA_SEED=%d", seed));
       vif.budget = cycle_limit + 200000;
       env.radio.period = slot_period;
       env.scoreboard.check_outputs = 0;
@@ -159,7 +217,13 @@ package loop_pkg;
       start_identity();
       dump_window("loop_identity");
 
-      // every swap gets a window, so each update has the data it was computed from
+      // captures exported as they end, and a window of PA outputs after every swap
+      for (int i = 0; i < Obs; i++) begin
+        fork
+          automatic int obs_input = i;
+          watch_switch(obs_input);
+        join_none
+      end
       write_expect(RegObsCtrl, 32'h0004_1001, 0, "OBS_CTRL");
       while (sweep < sweeps && vif.cycle < cycle_limit) begin
         env.wait_cycles(poll_period);
@@ -173,6 +237,8 @@ package loop_pkg;
       end
       if (sweep < sweeps)
         report_error($sformatf("sweep %0d not complete after %0d cycles", sweep + 1, vif.cycle));
+      exporting = 0;
+      export_lock.get();
 
       for (int c = 0; c < Chains; c++) begin
         bit [31:0] observations;

@@ -1,0 +1,424 @@
+#!/usr/bin/env python3
+"""ACLR at the modeled PA outputs of the loop test, against bypass and a NumPy solution."""
+
+import pathlib
+import sys
+
+import numpy as np
+from scipy import optimize
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from measure import CheckError, aclr_db, read_table  # noqa: E402
+
+IMPROVEMENT_TARGET_DB = 15.0
+AGREEMENT_DB = 1.0
+UPDATES = 2
+FULL_SCALE = 32768.0
+SETTLE_SAMPLES = 8
+CAPTURE_LENGTH = 4096
+SOLVE_WINDOW = slice(128, 128 + 3840)
+LAGS = range(-64, 64)
+
+# basis columns of the specification: (branch, order)
+COLUMNS = ([(0, k) for k in range(1, 8)]
+           + [(b, k) for b in (3, 6, 9) for k in range(1, 6)]
+           + [(b, k) for b in (1, 4, 7, 10) for k in (3, 5)]
+           + [(b, 3) for b in (2, 5, 8, 11)]
+           + [(12, 1), (12, 3), (13, 1), (14, 1), (14, 3), (15, 1)])
+
+
+class Plant:
+    """Mirror of the PA models in the C plant, from the parameters it wrote."""
+
+    def __init__(self, path):
+        self.coef = {}
+        self.couple = {}
+        self.drift = {}
+        try:
+            lines = pathlib.Path(path).read_text().splitlines()
+        except OSError as error:
+            raise CheckError(f"{path}: {error}") from error
+        for number, line in enumerate(lines, 1):
+            words = line.split()
+            try:
+                if words[0] in ("chains", "obs", "latency", "loop_delay"):
+                    setattr(self, words[0], int(words[1]))
+                elif words[0] == "drift_depth":
+                    self.gain_depth, self.phase_depth = float(words[1]), float(words[2])
+                elif words[0] == "drift":
+                    self.drift[int(words[1])] = [float(w) for w in words[2:6]]
+                elif words[0] == "couple":
+                    values = [float(w) for w in words[2:6]]
+                    self.couple[int(words[1])] = (complex(*values[:2]), complex(*values[2:]))
+                elif words[0] == "coef":
+                    key = (int(words[1]), int(words[2]), int(words[3]))
+                    self.coef[key] = complex(float(words[4]), float(words[5]))
+                elif words[0] not in ("rx_gain", "noise_sigma", "transient"):
+                    raise ValueError(f"unknown entry {words[0]}")
+            except (IndexError, ValueError) as error:
+                raise CheckError(f"{path}:{number}: {error}") from error
+        if len(self.coef) != self.chains * 21 or len(self.drift) != self.chains:
+            raise CheckError(f"{path}: parameters of {self.chains} chains are incomplete")
+
+    def drift_at(self, chain, cycles):
+        gain_period, gain_phase, phase_period, phase_phase = self.drift[chain]
+        gain = 1.0 + self.gain_depth * np.sin(2 * np.pi * cycles / gain_period + gain_phase)
+        phase = self.phase_depth * np.sin(2 * np.pi * cycles / phase_period + phase_phase)
+        return gain * np.exp(1j * phase)
+
+    def outputs(self, dac, cycles):
+        """PA outputs for DAC samples (chains by samples, full scale 1.0), zero history before."""
+        outputs = np.zeros_like(dac)
+        for chain in range(self.chains):
+            lower, upper = self.couple[chain]
+            drive = dac[chain].copy()
+            if chain > 0:
+                drive = drive + lower * dac[chain - 1]
+            if chain < self.chains - 1:
+                drive = drive + upper * dac[chain + 1]
+            drive = drive * self.drift_at(chain, cycles)
+            for tap in range(3):
+                past = delayed(drive, tap)
+                magnitude = np.abs(past)
+                for order in range(1, 8):
+                    coef = self.coef[(chain, order, tap)]
+                    outputs[chain] += coef * past * magnitude ** (order - 1)
+        return outputs
+
+
+def power_tables():
+    entries = np.arange(65)
+    power = np.array([np.floor(2.0 ** 17 * (entries / 64.0) ** ((k - 1) / 2.0) + 0.5)
+                      for k in range(1, 8)])
+    return power, power[:, 1:] - power[:, :-1]
+
+
+POWER, SLOPE = power_tables()
+
+
+def delayed(values, lag):
+    if lag == 0:
+        return values
+    return np.concatenate([np.zeros(lag, values.dtype), values[:values.size - lag]])
+
+
+def basis(x, neighbor_a, neighbor_b, env_shift):
+    """The 40 columns for integer samples x and the neighbors' samples, full scale 1.0."""
+    power = np.minimum(x.real.astype(np.int64) ** 2 + x.imag.astype(np.int64) ** 2, 2 ** 31 - 1)
+    address = np.minimum(power << env_shift, 2 ** 31 - 1)
+    index = address >> 25
+    frac = (address >> 15) & 1023
+    columns = np.empty((x.size, len(COLUMNS)), complex)
+    for column, (branch, order) in enumerate(COLUMNS):
+        if branch < 12:
+            lag, envelope_lag = branch // 3, branch // 3 + branch % 3
+            data = delayed(x, lag)
+        else:
+            lag = envelope_lag = (branch - 12) % 2
+            data = delayed(neighbor_a if branch < 14 else neighbor_b, lag)
+        k = delayed(index, envelope_lag)
+        f = delayed(frac, envelope_lag)
+        gain = POWER[order - 1][k] + ((SLOPE[order - 1][k] * f).astype(np.int64) >> 10)
+        columns[:, column] = data / FULL_SCALE * gain / 2.0 ** 17
+    return columns
+
+
+def neighbors(env, chain, chains):
+    def offset(field):
+        return field - 32 if field >= 16 else field
+    return ((chain + offset((env >> 8) & 0x1f)) % chains,
+            (chain + offset((env >> 16) & 0x1f)) % chains)
+
+
+class Window:
+    """A dumped window: input, DAC sample and PA output of every chain, by plant cycle."""
+
+    def __init__(self, path, chains):
+        table = read_table(path, 2 + 6 * chains)
+        self.cycles = table[:, 0]
+        self.index = table[:, 1].astype(np.int64)
+        if np.any(np.diff(self.cycles) != 1):
+            raise CheckError(f"{path}: cycles are not consecutive")
+        self.x = (table[:, 2::6] + 1j * table[:, 3::6]).T
+        self.dac = (table[:, 4::6] + 1j * table[:, 5::6]).T
+        self.pa = (table[:, 6::6] + 1j * table[:, 7::6]).T
+
+
+class Capture:
+    """An exported capture: actuator input and output, neighbor inputs and the observation."""
+
+    def __init__(self, path):
+        table = read_table(path, 10)
+        if len(table) != CAPTURE_LENGTH:
+            raise CheckError(f"{path}: {len(table)} samples, expected {CAPTURE_LENGTH}")
+        self.x, self.y, self.a, self.b, self.observed = (
+            table[:, 2 * k] + 1j * table[:, 2 * k + 1] for k in range(5))
+
+
+def locate(capture, inputs, chain, pair, name):
+    """Check that the exported streams are one run of the chain's and its neighbors' inputs."""
+    for start in np.nonzero(inputs[chain] == capture.x[0])[0]:
+        index = (start + np.arange(CAPTURE_LENGTH)) % inputs.shape[1]
+        if (np.all(inputs[chain, index] == capture.x)
+                and np.all(inputs[pair[0], index] == capture.a)
+                and np.all(inputs[pair[1], index] == capture.b)):
+            return
+    raise CheckError(f"{name}: x, xA and xB are not one run of the inputs of chains "
+                     f"{chain}, {pair[0]} and {pair[1]}")
+
+
+def read_events(path):
+    events = {"windows": [], "window_swaps": {}, "switch": [], "poll": [], "env": {},
+              "observations": {}, "hold": [], "captures": [], "baseline": {}}
+    try:
+        lines = pathlib.Path(path).read_text().splitlines()
+    except OSError as error:
+        raise CheckError(f"{path}: {error}") from error
+    for number, line in enumerate(lines, 1):
+        words = line.split()
+        try:
+            kind = words[0]
+            numbers = [int(word) for word in words[2:]]
+            if kind == "window":
+                events["windows"].append((words[1], numbers[1]))
+            elif kind == "window_swaps":
+                events["window_swaps"].setdefault(words[1], {})[numbers[0]] = numbers[1]
+            elif kind == "capture":
+                events["captures"].append((words[1], *numbers[:4]))
+            elif kind == "switch":
+                events["switch"].append(tuple(int(word) for word in words[1:5]))
+            elif kind == "poll":
+                events["poll"].append(tuple(int(word) for word in words[1:7]))
+            elif kind in ("env", "baseline"):
+                events[kind][int(words[1])] = numbers[0]
+            elif kind == "observations":
+                events["observations"][int(words[1])] = tuple(numbers[:2])
+            elif kind == "hold":
+                events["hold"].append((int(words[1]), numbers[0]))
+            elif kind in ("solve_ctrl", "slot_period"):
+                events[kind] = int(words[1])
+            elif kind not in ("global", "sweep"):
+                raise ValueError(f"unknown entry {kind}")
+        except (IndexError, ValueError) as error:
+            raise CheckError(f"{path}:{number}: {error}") from error
+    for key in ("solve_ctrl", "slot_period"):
+        if key not in events:
+            raise CheckError(f"{path}: no {key}")
+    return events
+
+
+def step_sequence(solve_ctrl, updates):
+    mu = 2.0 ** -(solve_ctrl & 3)
+    first = 1.0 if (solve_ctrl >> 24) & 1 else mu
+    return [first] + [mu] * (updates - 1)
+
+
+def fractional_shift(values, delay):
+    """values[n + delay] for every n, by a phase ramp over the whole (circular) record."""
+    frequencies = np.fft.fftfreq(values.size)
+    return np.fft.ifft(np.fft.fft(values) * np.exp(2j * np.pi * frequencies * delay))
+
+
+def align(observed, reference, window, lags):
+    """The observation shifted to match the reference best over the window, whole lag first."""
+    def mismatch(delay):
+        return -abs(np.vdot(reference[window], fractional_shift(observed, delay)[window]))
+    lag = min(lags, key=mismatch)
+    delay = optimize.minimize_scalar(mismatch, bounds=(lag - 1.0, lag + 1.0), method="bounded").x
+    return fractional_shift(observed, delay), delay
+
+
+class Reference:
+    """Double-precision direct learning on the exported captures, as the specification states it.
+
+    The coefficients in use during a capture are identified from its actuator input and output.
+    The observation is aligned to the actuator output, and mu times the plain least-squares
+    solution for the error x - y/G over the solver's window is added to them.
+    """
+
+    def __init__(self, plant, envs):
+        self.plant = plant
+        self.envs = envs
+        self.delays = []
+        self.residuals = []
+
+    def columns(self, chain, x, neighbor_a, neighbor_b):
+        return basis(x, neighbor_a, neighbor_b, self.envs[chain] & 7)
+
+    def solve(self, capture, chain):
+        columns = self.columns(chain, capture.x, capture.a, capture.b)[SOLVE_WINDOW]
+        applied = capture.y[SOLVE_WINDOW] / FULL_SCALE
+        weights = np.linalg.lstsq(columns, applied, rcond=None)[0]
+        self.residuals.append(np.linalg.norm(columns @ weights - applied)
+                              / np.linalg.norm(applied))
+        aligned, delay = align(capture.observed, capture.y, SOLVE_WINDOW, LAGS)
+        self.delays.append(delay)
+        x = capture.x[SOLVE_WINDOW] / FULL_SCALE
+        y = aligned[SOLVE_WINDOW]
+        error = x - y / (np.vdot(x, y) / np.vdot(x, x))
+        return weights, np.linalg.lstsq(columns, error, rcond=None)[0]
+
+    def aclr(self, window, chain, weights):
+        """ACLR of the chain with these coefficients in place of its own, the others as dumped."""
+        a, b = neighbors(self.envs[chain], chain, self.plant.chains)
+        dac = window.dac / FULL_SCALE
+        dac[chain] = self.columns(chain, window.x[chain], window.x[a], window.x[b]) @ weights
+        return aclr_db(self.plant.outputs(dac, window.cycles)[chain][SETTLE_SAMPLES:])
+
+
+def swap_cycles(events, chain):
+    """Cycle of the first poll that saw each swap of the chain after the identity set."""
+    cycles = []
+    for cycle, polled, _, updates, _, _ in events["poll"]:
+        if polled == chain:
+            while (updates & 0xffff) - events["baseline"][chain] > len(cycles):
+                cycles.append(cycle)
+    return cycles
+
+
+def timing(events, chains):
+    """Switch-on time per pick, pick spacing per input, and cycles between swaps of a chain."""
+    print("chain  picks  mean switch-on  max switch-on  swaps seen  max cycles between swaps")
+    for chain in range(chains):
+        spans = [fall - rise for _, picked, rise, fall in events["switch"] if picked == chain]
+        swaps = swap_cycles(events, chain)
+        gaps = [later - earlier for earlier, later in zip(swaps, swaps[1:])]
+        print(f"{chain:5d}  {len(spans):5d}  {np.mean(spans) if spans else 0:14.0f}  "
+              f"{max(spans, default=0):13d}  {len(swaps):10d}  {max(gaps, default=0):24d}")
+    for obs_input in sorted({entry[0] for entry in events["switch"]}):
+        rises = [rise for used, _, rise, _ in events["switch"] if used == obs_input]
+        spacing = np.diff(rises)[1:]
+        if spacing.size:
+            print(f"input {obs_input}: {spacing.mean():.0f} cycles from one pick to the next "
+                  f"(first pick left out)")
+    held = sum(end - start for start, end in events["hold"])
+    exports = [done - fall for _, _, _, fall, done in events["captures"]]
+    print("Switch-on covers settle, the wait for the capture buffer and the capture. Every "
+          "capture is exported, and the export holds the buffer (on average "
+          f"{np.mean(exports) if exports else 0:.0f} cycles from the end of the capture to the "
+          "end of the export). Swaps are seen at the register polls, about 2,000 cycles apart, "
+          f"and wait for the strobes, which were held for {held} cycles in all while windows "
+          "were dumped.")
+
+
+def load(folder):
+    plant = Plant(folder / "plant.txt")
+    events = read_events(folder / "loop_events.txt")
+    chains = plant.chains
+    if sorted(events["env"]) != list(range(chains)) or len(events["baseline"]) != chains:
+        raise CheckError("CH_ENV or the identity baseline of some chain is not in the events")
+    names = [name for name, _ in events["windows"]]
+    if names[:2] != ["loop_bypass", "loop_identity"]:
+        raise CheckError(f"windows {names[:2]}, expected loop_bypass and loop_identity first")
+    signal = read_table(folder / "ofdm.txt", 2 * chains)
+    inputs = (signal[:, 0::2] + 1j * signal[:, 1::2]).T
+
+    windows = {}
+    for name, length in events["windows"]:
+        window = Window(folder / f"{name}.txt", chains)
+        if window.cycles.size != length:
+            raise CheckError(f"{name}: {window.cycles.size} samples, events say {length}")
+        if sorted(events["window_swaps"].get(name, {})) != list(range(chains)):
+            raise CheckError(f"{name}: swap counts missing from the events")
+        if names[0] in windows and np.any(window.index != windows[names[0]].index):
+            raise CheckError(f"{name}: not the input samples of {names[0]}")
+        if np.any(inputs[:, window.index % inputs.shape[1]] != window.x):
+            raise CheckError(f"{name}: inputs are not the samples of ofdm.txt at their indices")
+
+        # the C plant and its mirror here must agree before any figure counts
+        mirror = plant.outputs(window.dac / FULL_SCALE, window.cycles)[:, SETTLE_SAMPLES:]
+        measured = window.pa[:, SETTLE_SAMPLES:]
+        if np.abs(mirror - measured).max() > 1e-9 * np.abs(measured).max():
+            raise CheckError(f"{name}: PA mirror differs from the plant")
+        windows[name] = window
+    for name in names[:2]:
+        if np.any(windows[name].dac != windows[name].x):
+            raise CheckError(f"{name}: DAC samples differ from the inputs 96 cycles earlier")
+    return plant, events, names, windows, inputs
+
+
+def measure_chain(folder, events, names, windows, inputs, reference, chain, steps):
+    """Hardware and NumPy ACLR after each update of the chain, and the full last step."""
+    counts = [(name, events["window_swaps"][name][chain]) for name in names[1:]]
+    swaps = swap_cycles(events, chain)
+    pair = neighbors(events["env"][chain], chain, reference.plant.chains)
+    hardware, numpy = [], []
+    for update, mu in enumerate(steps, 1):
+        after = [name for name, count in counts if count == update]
+        if len(swaps) < update or not after:
+            raise CheckError(f"chain {chain}: no window after update {update}")
+        earlier = swaps[update - 2] if update > 1 else 0
+        used = [entry for entry in events["captures"]
+                if entry[2] == chain and earlier < entry[3] < swaps[update - 1]]
+        if not used:
+            raise CheckError(f"chain {chain}: no capture exported before update {update}")
+        capture = Capture(folder / f"{used[-1][0]}.txt")
+        locate(capture, inputs, chain, pair, used[-1][0])
+        start, step = reference.solve(capture, chain)
+        window = windows[after[0]]
+        hardware.append(aclr_db(window.pa[chain][SETTLE_SAMPLES:]))
+        numpy.append(reference.aclr(window, chain, start + mu * step))
+    return hardware, numpy, reference.aclr(window, chain, start + step)
+
+
+def main(judge_undamped=False):
+    if len(sys.argv) != 2:
+        print(f"usage: {sys.argv[0]} RUN_FOLDER")
+        return 2
+    folder = pathlib.Path(sys.argv[1])
+    try:
+        plant, events, names, windows, inputs = load(folder)
+        chains = plant.chains
+        print(f"slot strobe period {events['slot_period']} cycles, "
+              f"SOLVE_CTRL 0x{events['solve_ctrl']:08x}, CH_ENV 0x{events['env'][0]:08x}")
+        timing(events, chains)
+
+        steps = step_sequence(events["solve_ctrl"], UPDATES)
+        reference = Reference(plant, events["env"])
+        rows = []
+        for chain in range(chains):
+            bypass = aclr_db(windows["loop_bypass"].pa[chain][SETTLE_SAMPLES:])
+            rows.append((chain, bypass) + measure_chain(folder, events, names, windows, inputs,
+                                                        reference, chain, steps))
+        if max(reference.residuals) > 1e-2:
+            raise CheckError("the 40 columns do not explain the actuator output of a capture")
+        observations = [events["observations"].get(chain) for chain in range(chains)]
+        if None in observations:
+            raise CheckError("observation counts missing from the events")
+    except CheckError as error:
+        print(f"error: {error}")
+        print("FAIL")
+        return 1
+
+    print("ACLR at the PA output, dBc, after each update of the chain")
+    print("chain  bypass" + "".join(f"  update {u}  NumPy" for u in range(1, UPDATES + 1))
+          + "  improvement  reached at  difference  NumPy mu=1")
+    passed = True
+    for chain, bypass, hardware, numpy, undamped in rows:
+        gain = bypass - hardware[-1]
+        reached = next((f"update {u}" for u, value in enumerate(hardware, 1)
+                        if bypass - value >= IMPROVEMENT_TARGET_DB), "not reached")
+        difference = hardware[-1] - (undamped if judge_undamped else numpy[-1])
+        passed &= gain >= IMPROVEMENT_TARGET_DB and abs(difference) <= AGREEMENT_DB
+        figures = "".join(f"  {h:8.1f}  {n:5.1f}" for h, n in zip(hardware, numpy))
+        print(f"{chain:5d}  {bypass:6.1f}{figures}  {gain:11.1f}  {reached:>10}"
+              f"  {difference:10.1f}  {undamped:10.1f}")
+    print(f"NumPy: steps {', '.join(f'{mu:g}' for mu in steps)}, each from the capture the solver "
+          f"used, coefficients in use identified to {max(reference.residuals):.1e}, "
+          f"observation delays {min(reference.delays):+.2f} to {max(reference.delays):+.2f}")
+    if judge_undamped:
+        print("NumPy mu=1: the last update applied in full, the reference of the difference")
+    else:
+        print("NumPy mu=1: the last update applied in full, for information")
+    print("chain  observations  aborts")
+    for chain, (completed, aborts) in enumerate(observations):
+        print(f"{chain:5d}  {completed:12d}  {aborts:6d}")
+        passed &= aborts == 0
+    print(f"targets: {IMPROVEMENT_TARGET_DB} dB or more over bypass after {UPDATES} updates of "
+          f"every chain, within {AGREEMENT_DB} dB of NumPy, no capture aborted with the gate open")
+    print("PASS" if passed else "FAIL")
+    return 0 if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
