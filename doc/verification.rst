@@ -134,10 +134,38 @@ peak in a window, commit timing, the refusals, interpolation, a memory tap, a
 neighbor tap and the bank role sequence. It runs in the simulator as the test
 ``model_self_test`` and builds alone with ``-DGD_MODEL_TEST_MAIN``.
 
-The floating-point model of alignment and solver and the plant models (PAs
-with memory nonlinearity, neighbor coupling and drift, and an observation
-receiver with switch transient, delay, noise and clipping) are not part of
-this testbench yet.
+Plant models and target checks
+------------------------------
+
+``dv/plant/gd_plant.c`` models the radio around ``gd_top`` in C99 through
+DPI-C and steps once per clock cycle. Each chain drives its own PA, a memory
+polynomial of odd and even orders 1 to 7 over three taps. Its nominal
+coefficients fit a Rapp curve (saturation at 0.9 of full scale, smoothness 1)
+with 20 degrees of AM/PM at saturation. Every coefficient is spread by 5 % per
+chain from the run's seed. Each PA input adds chains c-1 and c+1 through a
+factor of about -30 dB, and a slow drift of 0.1 dB and 2 degrees (periods of
+1.5 to 3 million cycles) scales it. Each observation receiver follows
+``m_obs_sel`` and ``m_obs_en``. After every select change or enable it adds a
+ringing transient that starts at 1.2 of full scale and falls below the noise
+within about 530 cycles, so a capture started inside the settle time would
+abort on overrange. The receiver delays the switch output by 40 cycles,
+applies a fixed complex gain, adds noise at -70 dBFS, then rounds and
+saturates at full scale. The drawn parameters are written to ``plant.txt`` in
+the run folder.
+
+``dv/py/ofdm.py`` makes the 100 MHz OFDM test signal (3,276 subcarriers at
+30 kHz, QPSK, 16QAM and 64QAM per resource block, -15 dBFS) at test time.
+``scripts/design_pulse.py`` designs the cancellation pulse in
+``dv/tests/cases/pulse_ofdm100.hex``. ``dv/py/check_cfr.py`` computes the
+0.01 % CCDF peak-to-average ratio and the EVM against the uncut signal.
+``dv/py/check_loop.py`` computes the ACLR at the modeled PA output, exports
+every capture through the DMA, solves each update again in double precision
+with the 40-column basis, and reproduces every dumped PA output from the
+plant parameters to 1e-9 before it reports a figure. The solution in double
+precision serves as the floating-point model of alignment and solver.
+``loop_obs1`` and ``loop_obs2`` compare with that solution applied with the
+same step sequence as the hardware, and ``loop_obs1_undamped`` with the last
+update applied in full.
 
 Tests
 -----
