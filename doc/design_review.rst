@@ -1,0 +1,171 @@
+Design review
+=============
+
+The plan was reviewed against the customer's requirements before design
+work, by working concrete cases through it. A second set of cases came from a
+later reading of the plan. Each row gives the failing case, its severity, the
+change made to the plan or the reason for none, and the test or run that
+covers it. A row whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The rollback rule of the first plan lost a bank. From roles (0, 1, 2)
+       a swap gave (1, 2, 0) and a rollback (0, 1, 0), after which every build
+       was refused and the chain never updated again.
+     - high
+     - The role triple is always a permutation with a valid bit per role.
+       Rollback maps (A, S, L) to (L, S, A). A second rollback is refused
+       until a swap makes last-good valid.
+     - ``bank_unit`` sequences and random role checks, permutation assertion
+       in ``gd_bank_sva``
+   * - 2
+     - A chain could be picked again while its own update was still in
+       flight, and the second update added the same correction twice on a
+       set nobody had judged.
+     - high
+     - A chain is in flight from its pick until its update is swapped,
+       withheld or rolled back. Every capture carries its bank generation and
+       a stale capture is discarded.
+     - ``obs_unit`` in-flight cases; the single-chain loop test does not
+       exist yet
+   * - 3
+     - A commit written just before the strobe gave the CFR no notice. A peak
+       allocated before the strobe was seen had its tail on samples after B.
+     - high
+     - B is the sample 32 cycles after the strobe, and stage 1 gets notice of
+       B before it decides any peak whose pulse reaches B. Peaks within 31
+       samples of B claim no allocator.
+     - ``cfr_unit`` boundary sweep from B-40 to B+40; top-level sweep in
+       ``top_cfr_boundary``
+   * - 4
+     - The pulse table could be rewritten while stage 2 still read it,
+       because pending cleared at the strobe.
+     - high
+     - Pending is held for 136 cycles after the applying strobe, until B has
+       passed the output, and every shadow write is refused meanwhile.
+     - ``regs_unit`` pulse writes in every cycle while pending;
+       ``top_commit``
+   * - 5
+     - Repeated overrange on a chain on probation faulted the chain and left
+       the bad update on air with no verdict.
+     - high
+     - An overrange fault on a chain on probation counts as a failed verdict
+       and requests the rollback.
+     - ``guard_unit`` overrange on probation; no top-level test yet
+   * - 6
+     - The two-input revisit budget did not close with priority picks, and
+       the block exponents needed a pass of their own.
+     - high
+     - Sums are copied to a separate factorization store so factoring
+       overlaps the next accumulation. SHARE defaults to 16. Exponents come
+       from the peaks recorded in alignment pass 2.
+     - ``solve_unit`` back-to-back streams with occupancy; the 64-chain
+       revisit run does not exist yet
+   * - 7
+     - The 96-cycle latency did not close with Newton-refined square roots
+       and a separate clipper and actuator.
+     - high
+     - Single-read reciprocal square-root tables, one carry-save tree in the
+       actuator, LUT addressed from the clipper's clamped envelope.
+     - latency measured in ``top_bypass`` and ``top_cfr``; synthesis timing
+       not run yet
+   * - 8
+     - Two damped updates from the identity set cannot reach 15 dB.
+     - high
+     - The first update after an init takes a full step (``FULL_FIRST``), so
+       the target is kept. The result is compared with the undamped
+       least-squares solution.
+     - not yet covered: the linearization test does not exist yet
+   * - 9
+     - A 64 by 64 bank is exactly 4,096 bits, which the RAM wrapper keeps in
+       flops, giving 12.6 Mbit of flops at 64 chains.
+     - medium
+     - One 192 by 64 array per branch holds the three banks, placed in
+       register-file macros.
+     - ``lib_ram`` wrapper test; synthesis macro report not run yet
+   * - 10
+     - The whole 4-chain layout is far past the quick size.
+     - medium
+     - Layout tries the 4-chain build and falls back to units from one
+       configuration.
+     - not run yet
+   * - 11
+     - The init command wrote the bank the actuator was reading.
+     - medium
+     - Init builds the shadow and swaps it in like an update.
+     - ``lutb_unit`` init; ``top_init`` with the write-to-active assertion
+   * - 12
+     - A muted neighbor kept feeding crosstalk terms and captures.
+     - medium
+     - Neighbor data is gated by the neighbor's enable and mute, and a change
+       of either during a capture aborts it.
+     - ``top_neighbor``; capture abort in ``obs_unit``
+   * - 13
+     - A commit changing the envelope shift or neighbor offsets left every
+       LUT indexed on another scale.
+     - medium
+     - Those fields are writable only while the chain is in DPD bypass, and a
+       change invalidates the chain's banks.
+     - ``regs_unit`` CH_ENV rules; ``bank_unit`` invalidate
+   * - 14
+     - At 4 chains some offsets resolve to the chain itself or to one chain
+       twice, which makes every Gram matrix singular.
+     - medium
+     - Offsets must resolve to two distinct other chains, or the write is
+       refused.
+     - ``regs_unit`` constrained-random offsets at 4 chains
+   * - 15
+     - An image load had nowhere to wait for all beats before touching a
+       coefficient set.
+     - low
+     - The DMA stages the 20 beats of an image and hands them to the builder
+       only after every beat arrived with OKAY.
+     - ``dma_unit`` error in mid-image
+   * - 16
+     - Every swap made the old active bank a valid last-good, even a bank
+       never built or never judged, so a rollback could restore random RAM
+       or an unjudged update.
+     - high
+     - The old active bank becomes last-good only when it is valid and
+       judged. Otherwise the swap gives (S, A, L) and last-good keeps its
+       valid bit. A rollback brings back a judged bank.
+     - ``bank_unit`` never-judged swap and the image-after-update sequence
+   * - 17
+     - A muted neighbor zeroed three basis columns of each chain that used
+       it, so every update of those chains failed the rank test.
+     - high
+     - Columns of a neighbor that was not live for the capture are left out
+       of the solve (unit pivot, zero right-hand side, coefficient kept) and
+       out of the rank test.
+     - ``solve_unit`` neighbor not live
+   * - 18
+     - A bad update that tripped a power, clip or saturation mute was never
+       observed again, so it was never rolled back, and clearing the fault
+       put it back on air.
+     - high
+     - Such a mute on a chain on probation requests the rollback, and
+       clearing the fault does not unmute until the rollback has taken
+       effect.
+     - ``guard_unit`` probation mute
+   * - 19
+     - Damping the NumPy reference the same way as the design hid a missed
+       linearization target.
+     - high
+     - As row 8. The comparison is with the undamped solution.
+     - not yet covered: the linearization test does not exist yet
+   * - 20
+     - With the Tikhonov term added before the pivot test, an exactly rank
+       deficient Gram matrix at low drive passed the test and produced an
+       update.
+     - high
+     - The unregularized matrix is factored first for the rank test, then
+       the regularized one for the solution.
+     - ``solve_unit`` rank-deficient drive in the first LUT segment
