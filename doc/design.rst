@@ -339,10 +339,24 @@ Rounding noise of the column values reaches ``dw`` amplified by up to
 difference between ``dw`` and a double-precision solution of the same
 regularized system stays below ``2^-10.6`` of ``max |dw|``.
 
-Note that the smallest unregularized pivot of the 40-column basis was about
-``2^-25`` of ``maxdiag`` for every drive tried, so the rank test at the reset
-value of ``SOLVE_CTRL.PIVOT`` (20) withholds every update. The unit test runs
-its full-rank cases at ``PIVOT = 28``.
+The rank test compares the pivot ``d_j`` of every live column in the
+unregularized pass with ``D_j * 2^-PIVOT``, where ``D_j`` is the scaled
+diagonal of the same column. Both carry the same row scale, so the result is
+the same as on the unscaled sums. ``gd_solve_prep`` rounds each threshold up
+to the next Q3.30 step, which makes ``d_j < threshold`` in ``gd_solve_post``
+exactly ``d_j * 2^PIVOT < D_j``. A pivot that is not positive fails in either
+pass, which also catches a column whose diagonal is zero.
+
+Note that the columns of the basis differ in scale by many orders of
+magnitude, which is why a pivot is not compared with ``maxdiag``. Relative to
+``maxdiag`` the smallest pivot lies between ``2^-25`` and ``2^-35`` on
+realistic drives, and no setting separates full-rank from rank-deficient
+matrices. Relative to its own diagonal it is ``2^-18`` to ``2^-20`` on a
+realistic drive and falls to the rounding level when the matrix is exactly
+rank deficient. In the unit test the full-rank cases reach ``2^-22.4`` to
+``2^-23.0`` and pass at the reset value of 24, and the low-drive rank case,
+with every ``|x|^2`` in the first segment of the power table, has a pivot of
+zero or below and is withheld.
 
 Results and timing
 ~~~~~~~~~~~~~~~~~~
@@ -360,8 +374,8 @@ Every granted stream ends with exactly one pulse on ``m_res_valid``.
      - when the stream is granted
    * - 3 rank
      - after both factorizations, when a live pivot of the unregularized pass
-       is below ``maxdiag * 2^-PIVOT`` or a pivot of either pass is not
-       positive
+       is below the diagonal of its column times ``2^-PIVOT`` or a pivot of
+       either pass is not positive
    * - 4 bound
      - after the update, when ``|I|`` or ``|Q|`` of a new coefficient is
        above ``s_coef_bound``

@@ -641,8 +641,10 @@ update after an init uses ``mu = 1`` when ``SOLVE_CTRL.FULL_FIRST`` is set.
 The update is withheld, with the reason in ``CH_STATUS.RESULT``, when:
 
 * the mean ``|x|^2`` over the window is below ``SOLVE_MIN_DRIVE`` (low drive),
-* a pivot of the unregularized factorization is below
-  ``maxdiag * 2^-SOLVE_CTRL.PIVOT`` (rank),
+* the pivot ``d_j`` of a column ``j`` in the unregularized factorization (the
+  diagonal of the Schur complement before the square root) is below
+  ``G_jj * 2^-SOLVE_CTRL.PIVOT``, where ``G_jj`` is the Gram diagonal of that
+  column (rank),
 * a coefficient of the new set has ``|I|`` or ``|Q|`` above
   ``SOLVE_COEF_BOUND`` (bound).
 
@@ -776,7 +778,7 @@ Global registers
    * - 0x030
      - ``SOLVE_CTRL``
      - RW
-     - 0x011c1001
+     - 0x01181001
      - [1:0] MU (1 for 1/2, 2 for 1/4, 3 for 1/8; 0 refused), [12:8] TIKH,
        [20:16] PIVOT, [24] FULL_FIRST
    * - 0x034

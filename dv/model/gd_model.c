@@ -629,7 +629,7 @@ static void model_reset(void) {
   model.active_change = t;
   model.obs_ctrl = 0x00041000;
   model.obs_settle = 1024;
-  model.solve_ctrl = 0x011c1001;
+  model.solve_ctrl = 0x01181001;
   model.solve_min_drive = 0x00100000;
   model.solve_coef_bound = 0x08000000;
   model.guard_margin = 0x60;

@@ -468,7 +468,7 @@ package gd_top_tests_pkg;
       read_expect(RegFaultHi, 0, '1, "FAULT_HI reset");
       read_expect(RegCfrWin, 5, '1, "CFR_WIN reset");
       read_expect(RegObsCtrl, 32'h0004_1000, '1, "OBS_CTRL reset");
-      read_expect(RegSolveCtrl, 32'h011c_1001, '1, "SOLVE_CTRL reset");
+      read_expect(RegSolveCtrl, 32'h0118_1001, '1, "SOLVE_CTRL reset");
       for (int c = 0; c < Chains; c++) begin
         check_status(c, "reset");
         read_expect(chain_reg(c, ChCtrl), 1, '1, "CH_CTRL reset");
@@ -540,7 +540,7 @@ package gd_top_tests_pkg;
       write(RegObsCtrl, 32'h0004_1000);
       write(RegObsSettle, 1024);
       write(RegObsCdelay, 0);
-      write(RegSolveCtrl, 32'h011c_1001);
+      write(RegSolveCtrl, 32'h0118_1001);
       write(RegGuardMargin, 32'h60);
       write(RegGuardPwrLimit, 32'hffff_ffff);
       write(RegGuardSatLimit, 32'hffff);

@@ -19,10 +19,10 @@ package loop_pkg;
     int downlink;
     longint cycle_limit = 3000000;
 
-    // The raw Gram matrix of the 40 columns on this signal has its smallest pivot near 2^-25 of
-    // the largest diagonal at ENV_SHIFT 3 (2^-35 at 1), so the rank threshold is set to 2^-31.
+    // ENV_SHIFT 3 spreads the -15 dBFS signal over the LUT segments, and SOLVE_CTRL keeps its
+    // reset value
     int env_shift = 3;
-    bit [31:0] solve_ctrl = 32'h011f_1001;
+    bit [31:0] solve_ctrl = 32'h0118_1001;
 
     gd_sample_source source;
     gd_plant_link plant;

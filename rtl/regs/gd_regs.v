@@ -162,7 +162,7 @@ module gd_regs #(
   localparam [15:0] OBS_SETTLE_RESET = 16'd1024;
   localparam [1:0] SOLVE_MU_RESET = 2'd1;
   localparam [4:0] SOLVE_TIKH_RESET = 5'h10;
-  localparam [4:0] SOLVE_PIVOT_RESET = 5'h1c;
+  localparam [4:0] SOLVE_PIVOT_RESET = 5'd24;
   localparam [31:0] SOLVE_MIN_DRIVE_RESET = 32'h00100000;
   localparam [31:0] SOLVE_COEF_BOUND_RESET = 32'h08000000;
   localparam [7:0] GUARD_MARGIN_RESET = 8'h60;

@@ -56,21 +56,6 @@ module gd_solve_prep #(
     end
   endfunction
 
-  // mantissa times 2^amount, clamped to the fixed-point word
-  function [FX_W-1:0] place;
-    input [MANT_W-1:0] mant;
-    input signed [EXP_W-1:0] amount;
-    begin
-      if (amount >= 1) begin
-        place = (mant == 0) ? {FX_W{1'b0}} : {1'b0, {(FX_W - 1) {1'b1}}};
-      end else if (amount <= -MANT_W) begin
-        place = {FX_W{1'b0}};
-      end else begin
-        place = mant >> (-amount);
-      end
-    end
-  endfunction
-
   reg [2:0] state_reg;
   reg [5:0] col_reg;
   reg [5:0] rd_col_reg;
@@ -113,6 +98,7 @@ module gd_solve_prep #(
   reg [MANT_W:0] sum_mant_reg;
   reg signed [7:0] shift_u_exp_reg;
   reg [FX_W-1:0] threshold_reg;
+  reg threshold_round_reg;
   reg signed [EXP_W-1:0] lambda_min_reg;
   reg lambda_found_reg;
 
@@ -130,15 +116,15 @@ module gd_solve_prep #(
   wire cur_is_e = (col_reg == LAST_COL);
   wire cur_live = !cur_is_e && keep_pad[col_reg];
   wire use_lambda = !cur_is_e && max_found_reg;
-  wire signed [EXP_W-1:0] cur_half = -$signed({5'd0, cur_exp[5:1]});
+  wire signed [7:0] cur_half = -$signed({3'd0, cur_exp[5:1]});
   wire signed [EXP_W-1:0] cur_exp_s = $signed({4'd0, cur_exp});
 
-  // unregularized scaling and threshold
-  wire signed [EXP_W-1:0] threshold_exp = max_exp_reg + $signed(
-      {3'd0, cur_col_exp, 1'b0}
-  ) + (cur_half <<< 1) - $signed(
-      {5'd0, s_pivot}
-  );
+  // unregularized diagonal and rank threshold
+  wire [FX_W-1:0] cur_diag_u = cur_zero ? {FX_W{1'b0}} :
+      (cur_exp[0] ? cur_mant >> 2 : cur_mant >> 3);
+  wire [FX_W-1:0] pivot_mask = ~({FX_W{1'b1}} << s_pivot);
+
+  // regularization term
   wire signed [EXP_W-1:0] lambda_exp = max_exp_reg + $signed(
       {3'd0, cur_col_exp, 1'b0}
   ) - $signed(
@@ -202,13 +188,16 @@ module gd_solve_prep #(
         end
 
         STATE_SCALE: begin
-          shift_u_exp_reg <= cur_half[7:0];
-          threshold_reg <= max_found_reg ? place(max_mant_reg, threshold_exp - 3) : {FX_W{1'b0}};
+          shift_u_exp_reg <= cur_half;
+          threshold_reg <= cur_diag_u >> s_pivot;
+          threshold_round_reg <= |(cur_diag_u & pivot_mask);
           lambda_exp_reg <= lambda_exp;
           state_reg <= STATE_SUM;
         end
 
         STATE_SUM: begin
+          // rounded up, so that pivot < threshold in gd_solve_post is pivot * 2^PIVOT < diagonal
+          threshold_reg <= threshold_reg + {{(FX_W - 1) {1'b0}}, threshold_round_reg};
           if (!use_lambda) begin
             sum_mant_reg <= {1'b0, cur_mant};
             sum_exp_reg  <= cur_exp_s;
@@ -238,8 +227,7 @@ module gd_solve_prep #(
             threshold_arr_reg[col_reg] <= {FX_W{1'b0}};
           end else begin
             shift_u_reg[col_reg] <= cur_zero ? SHIFT_ONE : SHIFT_ONE + shift_u_exp_reg;
-            diag_u_reg[col_reg] <= cur_zero ? {FX_W{1'b0}} :
-                (cur_exp[0] ? cur_mant >> 2 : cur_mant >> 3);
+            diag_u_reg[col_reg]  <= cur_diag_u;
             if (!cur_is_e) threshold_arr_reg[col_reg] <= threshold_reg;
             if (sum_mant_reg == {(MANT_W + 1) {1'b0}}) begin
               shift_r_reg[col_reg] <= SHIFT_ONE;

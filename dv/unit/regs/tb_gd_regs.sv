@@ -277,7 +277,7 @@ module tb_gd_regs;
     plain[OBS_CTRL]         = 32'h00041000;
     plain[OBS_SETTLE]       = 32'd1024;
     plain[OBS_CDELAY]       = 32'h0;
-    plain[SOLVE_CTRL]       = 32'h011c1001;
+    plain[SOLVE_CTRL]       = 32'h01181001;
     plain[SOLVE_MIN_DRIVE]  = 32'h00100000;
     plain[SOLVE_COEF_BOUND] = 32'h08000000;
     plain[GUARD_MARGIN]     = 32'h60;
@@ -461,6 +461,21 @@ module tb_gd_regs;
     end
   end
 
+  // command pulses as the dma queue and the builder take them, at the rising edge
+  int dma_edge_pulses = 0;
+  int cmd_edge_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_dma_valid) dma_edge_pulses++;
+    if (rst_n && m_cmd_valid) cmd_edge_pulses++;
+  end
+
+  task automatic check_no_command(int dma_before, int cmd_before, string when);
+    if (dma_edge_pulses != dma_before || cmd_edge_pulses != cmd_before) begin
+      fail($sformatf("%s: command pulse with no command written", when));
+    end
+  endtask
+
   // active outputs against the model, every cycle
   bit check_active = 1'b0;
 
@@ -576,7 +591,7 @@ module tb_gd_regs;
     read_expect(OBS_CTRL, 32'h00041000, 0);
     read_expect(OBS_SETTLE, 32'd1024, 0);
     read_expect(OBS_CDELAY, 32'h0, 0);
-    read_expect(SOLVE_CTRL, 32'h011c1001, 0);
+    read_expect(SOLVE_CTRL, 32'h01181001, 0);
     read_expect(SOLVE_MIN_DRIVE, 32'h00100000, 0);
     read_expect(SOLVE_COEF_BOUND, 32'h08000000, 0);
     read_expect(GUARD_MARGIN, 32'h60, 0);
@@ -1111,6 +1126,8 @@ module tb_gd_regs;
     int done;
     logic [31:0] rdata;
     int waits;
+    int dma_before;
+    int cmd_before;
 
     write_expect(CLIP_LEVEL, 32'h0123, 4'hf, 0);
     write_expect(OBS_SETTLE, 32'h77, 4'hf, 0);
@@ -1130,16 +1147,22 @@ module tb_gd_regs;
     end
     model_reset();
     pending_seen = 1'b0;
+    dma_before = dma_edge_pulses;
+    cmd_before = cmd_edge_pulses;
 
     // first access in the first cycle after reset
     rst_n = 1'b1;
     read_expect(ID, 32'h47440001, 0);
+    check_no_command(dma_before, cmd_before, "reset during a transfer");
     check_reset_values();
 
     rst_n = 1'b0;
     tick(3);
+    dma_before = dma_edge_pulses;
+    cmd_before = cmd_edge_pulses;
     rst_n = 1'b1;
     write_expect(OBS_SETTLE, 32'h55, 4'hf, 0);
+    check_no_command(dma_before, cmd_before, "short reset");
     plain[OBS_SETTLE] = 32'h55;
     read_expect(OBS_SETTLE, 32'h55, 0);
     check_plain_outputs();
@@ -1167,6 +1190,7 @@ module tb_gd_regs;
 
     // first access in the first cycle after reset
     read_expect(ID, 32'h47440001, 0);
+    check_no_command(0, 0, "first reset");
     check_active = 1'b1;
     check_reset_values();
     check_access_rules();
