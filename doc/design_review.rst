@@ -24,8 +24,8 @@ covers it. A row whose test does not exist yet says so.
      - The role triple is always a permutation with a valid bit per role.
        Rollback maps (A, S, L) to (L, S, A). A second rollback is refused
        until a swap makes last-good valid.
-     - ``bank_unit`` sequences and random role checks, permutation assertion
-       in ``gd_bank_sva``
+     - ``bank_unit`` sequences and random role checks, ``top_bank_rollback``,
+       permutation assertion in ``gd_bank_sva``, ``gd_bank`` proof
    * - 2
      - A chain could be picked again while its own update was still in
        flight, and the second update added the same correction twice on a
@@ -34,8 +34,9 @@ covers it. A row whose test does not exist yet says so.
      - A chain is in flight from its pick until its update is swapped,
        withheld or rolled back. Every capture carries its bank generation and
        a stale capture is discarded.
-     - ``obs_unit`` in-flight cases; the single-chain loop test does not
-       exist yet
+     - ``obs_sched`` in-flight cases, ``solve_unit`` stale generation, the
+       swap and release order in ``loop_obs1``; a top-level test of a single
+       adapting chain does not exist yet
    * - 3
      - A commit written just before the strobe gave the CFR no notice. A peak
        allocated before the strobe was seen had its tail on samples after B.
@@ -43,23 +44,23 @@ covers it. A row whose test does not exist yet says so.
      - B is the sample 32 cycles after the strobe, and stage 1 gets notice of
        B before it decides any peak whose pulse reaches B. Peaks within 31
        samples of B claim no allocator.
-     - ``cfr_unit`` boundary sweep from B-40 to B+40; top-level sweep in
-       ``top_cfr_boundary``
+     - ``cfr_unit`` boundary sweep from B-40 to B+40, ``top_cfr_boundary``,
+       blackout assertion in ``gd_cfr_sva``
    * - 4
      - The pulse table could be rewritten while stage 2 still read it,
        because pending cleared at the strobe.
      - high
      - Pending is held for 136 cycles after the applying strobe, until B has
        passed the output, and every shadow write is refused meanwhile.
-     - ``regs_unit`` pulse writes in every cycle while pending;
-       ``top_commit``
+     - ``regs_n4`` and ``top_commit_timing`` pulse-table writes in every
+       cycle while pending
    * - 5
      - Repeated overrange on a chain on probation faulted the chain and left
        the bad update on air with no verdict.
      - high
      - An overrange fault on a chain on probation counts as a failed verdict
        and requests the rollback.
-     - ``guard_unit`` overrange on probation; no top-level test yet
+     - ``guard_n4_obs2`` overrange on probation; no top-level test yet
    * - 6
      - The two-input revisit budget did not close with priority picks, and
        the block exponents needed a pass of their own.
@@ -67,68 +68,73 @@ covers it. A row whose test does not exist yet says so.
      - Sums are copied to a separate factorization store so factoring
        overlaps the next accumulation. SHARE defaults to 16. Exponents come
        from the peaks recorded in alignment pass 2.
-     - ``solve_unit`` back-to-back streams with occupancy; the 64-chain
-       revisit run does not exist yet
+     - ``solve_unit`` back-to-back streams with occupancy (27,030 cycles),
+       revisit proofs of ``make formal``; the 64-chain revisit run does not
+       exist yet
    * - 7
      - The 96-cycle latency did not close with Newton-refined square roots
        and a separate clipper and actuator.
      - high
      - Single-read reciprocal square-root tables, one carry-save tree in the
        actuator, LUT addressed from the clipper's clamped envelope.
-     - latency measured in ``top_bypass`` and ``top_cfr``; synthesis timing
-       not run yet
+     - latency measured in ``top_bypass_datapath`` and every other
+       ``top_*`` test; synthesis timing in ``make synth``
    * - 8
      - Two damped updates from the identity set cannot reach 15 dB.
      - high
      - The first update after an init takes a full step (``FULL_FIRST``), so
        the target is kept. The result is compared with the undamped
        least-squares solution.
-     - not yet covered: the linearization test does not exist yet
+     - ``loop_obs1`` and ``loop_obs2``: 16.1 to 20.3 dB after two sweeps
    * - 9
      - A 64 by 64 bank is exactly 4,096 bits, which the RAM wrapper keeps in
        flops, giving 12.6 Mbit of flops at 64 chains.
      - medium
      - One 192 by 64 array per branch holds the three banks, placed in
        register-file macros.
-     - ``lib_ram`` wrapper test; synthesis macro report not run yet
+     - ``lib_ram_1r1w``, macro count in ``make synth``
    * - 10
      - The whole 4-chain layout is far past the quick size.
      - medium
      - Layout tries the 4-chain build and falls back to units from one
        configuration.
-     - not run yet
+     - not run: ``make pnr`` does not exist yet
    * - 11
      - The init command wrote the bank the actuator was reading.
      - medium
      - Init builds the shadow and swaps it in like an update.
-     - ``lutb_unit`` init; ``top_init`` with the write-to-active assertion
+     - ``lutb_unit`` init, ``top_dpd_init`` with the write assertions of
+       ``gd_bank_sva`` and the ``gd_bank`` proof
    * - 12
      - A muted neighbor kept feeding crosstalk terms and captures.
      - medium
      - Neighbor data is gated by the neighbor's enable and mute, and a change
        of either during a capture aborts it.
-     - ``top_neighbor``; capture abort in ``obs_unit``
+     - ``top_chain_disable`` neighbor gating, capture abort in
+       ``obs_sched``
    * - 13
      - A commit changing the envelope shift or neighbor offsets left every
        LUT indexed on another scale.
      - medium
      - Those fields are writable only while the chain is in DPD bypass, and a
        change invalidates the chain's banks.
-     - ``regs_unit`` CH_ENV rules; ``bank_unit`` invalidate
+     - ``regs_n4`` and ``top_reg_access`` CH_ENV rules, ``bank_unit``
+       invalidate
    * - 14
      - At 4 chains some offsets resolve to the chain itself or to one chain
        twice, which makes every Gram matrix singular.
      - medium
      - Offsets must resolve to two distinct other chains, or the write is
        refused.
-     - ``regs_unit`` constrained-random offsets at 4 chains
+     - ``regs_n4`` and ``top_reg_access`` constrained-random offsets at 4
+       chains
    * - 15
      - An image load had nowhere to wait for all beats before touching a
        coefficient set.
      - low
      - The DMA stages the 20 beats of an image and hands them to the builder
        only after every beat arrived with OKAY.
-     - ``dma_unit`` error in mid-image
+     - ``dma_unit`` and ``top_dpd_dma`` errors in mid-image
    * - 16
      - Every swap made the old active bank a valid last-good, even a bank
        never built or never judged, so a rollback could restore random RAM
@@ -137,7 +143,8 @@ covers it. A row whose test does not exist yet says so.
      - The old active bank becomes last-good only when it is valid and
        judged. Otherwise the swap gives (S, A, L) and last-good keeps its
        valid bit. A rollback brings back a judged bank.
-     - ``bank_unit`` never-judged swap and the image-after-update sequence
+     - ``bank_unit`` never-judged swap and the image-after-update sequence,
+       ``top_dpd_init`` unjudged swap
    * - 17
      - A muted neighbor zeroed three basis columns of each chain that used
        it, so every update of those chains failed the rank test.
@@ -154,18 +161,23 @@ covers it. A row whose test does not exist yet says so.
      - Such a mute on a chain on probation requests the rollback, and
        clearing the fault does not unmute until the rollback has taken
        effect.
-     - ``guard_unit`` probation mute
+     - ``guard_n4_obs2`` probation mute
    * - 19
      - Damping the NumPy reference the same way as the design hid a missed
        linearization target.
      - high
-     - As row 8. The comparison is with the undamped solution.
-     - not yet covered: the linearization test does not exist yet
+     - The first update after an init takes a full step. The result is
+       compared with the undamped solution as well as with the same step
+       sequence.
+     - ``loop_obs1_undamped``, which still fails by 3.3 to 5.0 dB and is a
+       known issue
    * - 20
      - With the Tikhonov term added before the pivot test, an exactly rank
        deficient Gram matrix at low drive passed the test and produced an
        update.
      - high
      - The unregularized matrix is factored first for the rank test, then
-       the regularized one for the solution.
+       the regularized one for the solution. Each pivot is compared with its
+       own column's diagonal, because the columns differ in scale by many
+       orders of magnitude.
      - ``solve_unit`` rank-deficient drive in the first LUT segment
