@@ -6,9 +6,12 @@ PYTHON     ?= /usr/bin/python3
 
 TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
+# unit tests whose rows of dv/mutants.tsv are all killed; a unit joins once its survivors are closed
+MUTANT_TESTS ?= bank_unit,lutb_unit,cap_unit,obs_sched,guard_n4_obs2
+
 include tools/flow.mk
 
-.PHONY: help lint elab test synth formal versions
+.PHONY: help lint elab test synth formal mutants versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
@@ -16,6 +19,7 @@ help:
 	@echo "make test      every test in dv/tests.list, logs in $(BUILD)/tests"
 	@echo "make synth     synthesis of both builds at the slow corner, netlists in $(BUILD)/synth"
 	@echo "make formal    every proof of dv/formal at 4 chains, work folders in $(BUILD)/formal"
+	@echo "make mutants   the deliberate test bugs of dv/mutants.tsv against the tests $(MUTANT_TESTS)"
 	@echo "make versions  versions of the tools"
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
 	@echo "           TESTS=name,name (run only these tests)"
@@ -63,6 +67,9 @@ formal:
 	    "$$($(call formal_status,$(BUILD)/formal/$$proof.log))"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --tests $(MUTANT_TESTS) --jobs $(JOBS)
 
 versions:
 	@$(TOOL_VERSIONS)
