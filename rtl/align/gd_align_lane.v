@@ -26,10 +26,10 @@ module gd_align_lane #(
   localparam SUM_W = PRODUCT_W + 1;
   localparam TOP = ACC_W - SAMPLE_W;
 
-  reg                        power_reg;
-  reg                        clear_reg;
-  reg                        shift_reg;
-  reg                        accumulate_reg;
+  (* keep *)reg                        power_reg;
+  (* keep *)reg                        clear_reg;
+  (* keep *)reg                        shift_reg;
+  (* keep *)reg                        accumulate_reg;
   wire       [    ACC_W-1:0] acc_re;
   wire       [    ACC_W-1:0] acc_im;
   reg signed [PRODUCT_W-1:0] ii_reg;
@@ -39,7 +39,8 @@ module gd_align_lane #(
   reg signed [    SUM_W-1:0] re_reg;
   reg signed [    SUM_W-1:0] im_reg;
 
-  // local controls keep the fanout of the shared ones to one register per lane
+  // local controls keep the fanout of the shared ones to one register per lane; they are
+  // kept apart from the equal registers of the other lanes, which would undo that
   always @(posedge clk) begin
     if (!rst_n) begin
       power_reg      <= 1'b0;

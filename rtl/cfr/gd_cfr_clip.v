@@ -149,12 +149,16 @@ module gd_cfr_clip (
       .m_exp  (rsqrt_exp)
   );
 
+  // the overflow test masks the product instead of reading the shifted one, because the
+  // multiply, the shift and the test miss the clock in a row
+  wire [5:0] scale_shift = {1'b0, SCALE_SHIFT} - {2'b00, rsqrt_exp};
+  wire [SCALE_W-1:0] full_mask = {SCALE_W{1'b1}} << (UNITY_SHIFT + scale_shift);
   wire [SCALE_W-1:0] scale = level_reg * rsqrt_mant;
-  wire [SCALE_W-1:0] scale_shifted = scale >> (SCALE_SHIFT - {1'b0, rsqrt_exp});
-  wire scale_full = |scale_shifted[SCALE_W-1:UNITY_SHIFT];
+  wire [UNITY_SHIFT-1:0] scale_low = scale[scale_shift+:UNITY_SHIFT];
+  wire scale_full = |(scale & full_mask);
 
   always @(posedge clk) begin
-    scale_reg <= scale_full ? SCALE_MAX : scale_shifted[UNITY_SHIFT-1:0];
+    scale_reg <= scale_full ? SCALE_MAX : scale_low;
   end
 
   // clipped sample

@@ -39,9 +39,14 @@ module gd_recip_seq (
     end
   end
 
-  // one restoring step
+  // one restoring step, split at bit 25 with the upper half built for both borrows
+  // because a 50-bit borrow chain into the 49-bit select misses the clock
   wire [48:0] doubled = remainder_reg << 1;
-  wire [49:0] difference = {1'b0, doubled} - {2'b00, divisor_reg};
+  wire [25:0] low_difference = {1'b0, doubled[24:0]} - {1'b0, divisor_reg[24:0]};
+  wire [24:0] high_difference = {1'b0, doubled[48:25]} - {2'b00, divisor_reg[47:25]};
+  wire [24:0] high_borrowed = {1'b0, doubled[48:25]} + ~{2'b00, divisor_reg[47:25]};
+  wire [24:0] high_result = low_difference[25] ? high_borrowed : high_difference;
+  wire [49:0] difference = {high_result, low_difference[24:0]};
   wire        quotient_bit = !difference[49];
 
   wire        accept = s_valid && s_ready_reg;

@@ -318,7 +318,7 @@ module gd_solve_chol #(
   reg [          5:0] op_row_reg     [0:NUM_UNITS-1];
   reg [          2:0] op_bs_bank_reg;
   reg [          5:0] op_bs_row_reg;
-  reg [    CPX_W-1:0] row_buffer_reg [         0:63];
+  reg [    CPX_W-1:0] row_buffer_reg [ 0:NUM_FACT-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -26,8 +26,10 @@ module gd_solve_mac #(
   localparam ACC_W = 48;
   localparam MUL_DELAY = 3;
 
-  reg     [2*FX_W-1:0] a_reg;
-  reg     [2*FX_W-1:0] b_reg;
+  // kept apart from the equal registers of the other units, which see the same operands:
+  // one shared register would drive the multipliers of all units and miss the clock
+  (* keep *)reg     [2*FX_W-1:0] a_reg;
+  (* keep *)reg     [2*FX_W-1:0] b_reg;
   reg     [       2:0] flag_reg[0:MUL_DELAY];
   reg     [ TAG_W-1:0] tag_reg [0:MUL_DELAY];
   integer              stage;
@@ -96,20 +98,33 @@ module gd_solve_mac #(
       .m_product(iq)
   );
 
-  // combine into a * conj(b)
-  reg signed  [  TERM_W:0] term_i_reg;
-  reg signed  [  TERM_W:0] term_q_reg;
-  reg         [       2:0] term_flag_reg;
-  reg         [ TAG_W-1:0] term_tag_reg;
+  // combine into a * conj(b): the low half here, the high half inside the accumulation
+  localparam HALF_W = ACC_W / 2;
+  localparam TOP_HIGH_W = TERM_W - HALF_W;
 
-  wire signed [TERM_W-1:0] ii_top = ii[PROD_W-1:DROP];
-  wire signed [TERM_W-1:0] qq_top = qq[PROD_W-1:DROP];
-  wire signed [TERM_W-1:0] qi_top = qi[PROD_W-1:DROP];
-  wire signed [TERM_W-1:0] iq_top = iq[PROD_W-1:DROP];
+  wire [    TERM_W-1:0] ii_top = ii[PROD_W-1:DROP];
+  wire [    TERM_W-1:0] qq_top = qq[PROD_W-1:DROP];
+  wire [    TERM_W-1:0] qi_top = qi[PROD_W-1:DROP];
+  wire [    TERM_W-1:0] iq_top = iq[PROD_W-1:DROP];
 
+  reg  [      HALF_W:0] term_low_i_reg;
+  reg  [      HALF_W:0] term_low_q_reg;
+  reg  [TOP_HIGH_W-1:0] ii_high_reg;
+  reg  [TOP_HIGH_W-1:0] qq_high_reg;
+  reg  [TOP_HIGH_W-1:0] qi_high_reg;
+  reg  [TOP_HIGH_W-1:0] iq_high_reg;
+  reg  [           2:0] term_flag_reg;
+  reg  [     TAG_W-1:0] term_tag_reg;
+
+  // the difference negates iq as its complement plus one
   always @(posedge clk) begin
-    term_i_reg   <= {ii_top[TERM_W-1], ii_top} + {qq_top[TERM_W-1], qq_top};
-    term_q_reg   <= {qi_top[TERM_W-1], qi_top} - {iq_top[TERM_W-1], iq_top};
+    term_low_i_reg <= {1'b0, ii_top[HALF_W-1:0]} + {1'b0, qq_top[HALF_W-1:0]};
+    term_low_q_reg <= {1'b0, qi_top[HALF_W-1:0]} + {1'b0, ~iq_top[HALF_W-1:0]} +
+        {{HALF_W{1'b0}}, 1'b1};
+    ii_high_reg <= ii_top[TERM_W-1:HALF_W];
+    qq_high_reg <= qq_top[TERM_W-1:HALF_W];
+    qi_high_reg <= qi_top[TERM_W-1:HALF_W];
+    iq_high_reg <= iq_top[TERM_W-1:HALF_W];
     term_tag_reg <= tag_reg[MUL_DELAY];
   end
 
@@ -118,26 +133,66 @@ module gd_solve_mac #(
     else term_flag_reg <= flag_reg[MUL_DELAY];
   end
 
-  // accumulate
-  reg  [ACC_W-1:0] sum_i_reg;
-  reg  [ACC_W-1:0] sum_q_reg;
-  reg              out_valid_reg;
-  reg  [TAG_W-1:0] out_tag_reg;
+  // accumulate in two halves, the carry out of the low half kept beside it and added to
+  // the high half with the next term, because a 48-bit sum in the loop misses the clock
+  wire [HALF_W-1:0] ii_high = {{(HALF_W - TOP_HIGH_W) {ii_high_reg[TOP_HIGH_W-1]}}, ii_high_reg};
+  wire [HALF_W-1:0] qq_high = {{(HALF_W - TOP_HIGH_W) {qq_high_reg[TOP_HIGH_W-1]}}, qq_high_reg};
+  wire [HALF_W-1:0] qi_high = {{(HALF_W - TOP_HIGH_W) {qi_high_reg[TOP_HIGH_W-1]}}, qi_high_reg};
+  wire [HALF_W-1:0] iq_high = {{(HALF_W - TOP_HIGH_W) {iq_high_reg[TOP_HIGH_W-1]}}, iq_high_reg};
 
-  wire [ACC_W-1:0] ext_i = {{(ACC_W - TERM_W - 1) {term_i_reg[TERM_W]}}, term_i_reg};
-  wire [ACC_W-1:0] ext_q = {{(ACC_W - TERM_W - 1) {term_q_reg[TERM_W]}}, term_q_reg};
+  reg [HALF_W:0] acc_low_i_reg;
+  reg [HALF_W:0] acc_low_q_reg;
+  reg [HALF_W-1:0] acc_high_i_reg;
+  reg [HALF_W-1:0] acc_high_q_reg;
+  reg acc_valid_reg;
+  reg [TAG_W-1:0] acc_tag_reg;
+
+  wire first = term_flag_reg[1];
+  wire [HALF_W:0] base_low_i = first ? {(HALF_W + 1) {1'b0}} : {1'b0, acc_low_i_reg[HALF_W-1:0]};
+  wire [HALF_W:0] base_low_q = first ? {(HALF_W + 1) {1'b0}} : {1'b0, acc_low_q_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] base_high_i = first ? {HALF_W{1'b0}} :
+      acc_high_i_reg + {{(HALF_W - 1) {1'b0}}, acc_low_i_reg[HALF_W]};
+  wire [HALF_W-1:0] base_high_q = first ? {HALF_W{1'b0}} :
+      acc_high_q_reg + {{(HALF_W - 1) {1'b0}}, acc_low_q_reg[HALF_W]};
 
   always @(posedge clk) begin
     if (term_flag_reg[0]) begin
-      sum_i_reg <= (term_flag_reg[1] ? {ACC_W{1'b0}} : sum_i_reg) + ext_i;
-      sum_q_reg <= (term_flag_reg[1] ? {ACC_W{1'b0}} : sum_q_reg) + ext_q;
+      acc_low_i_reg <= base_low_i + {1'b0, term_low_i_reg[HALF_W-1:0]};
+      acc_low_q_reg <= base_low_q + {1'b0, term_low_q_reg[HALF_W-1:0]};
+      acc_high_i_reg <= base_high_i + ii_high + qq_high +
+          {{(HALF_W - 1) {1'b0}}, term_low_i_reg[HALF_W]};
+      acc_high_q_reg <= base_high_q + qi_high + ~iq_high +
+          {{(HALF_W - 1) {1'b0}}, term_low_q_reg[HALF_W]};
     end
-    out_tag_reg <= term_tag_reg;
+    acc_tag_reg <= term_tag_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) acc_valid_reg <= 1'b0;
+    else acc_valid_reg <= term_flag_reg[0] && term_flag_reg[2];
+  end
+
+  // the last carry goes in one stage later
+  reg [ACC_W-1:0] sum_i_reg;
+  reg [ACC_W-1:0] sum_q_reg;
+  reg             out_valid_reg;
+  reg [TAG_W-1:0] out_tag_reg;
+
+  always @(posedge clk) begin
+    if (acc_valid_reg) begin
+      sum_i_reg <= {
+        acc_high_i_reg + {{(HALF_W - 1) {1'b0}}, acc_low_i_reg[HALF_W]}, acc_low_i_reg[HALF_W-1:0]
+      };
+      sum_q_reg <= {
+        acc_high_q_reg + {{(HALF_W - 1) {1'b0}}, acc_low_q_reg[HALF_W]}, acc_low_q_reg[HALF_W-1:0]
+      };
+    end
+    out_tag_reg <= acc_tag_reg;
   end
 
   always @(posedge clk) begin
     if (!rst_n) out_valid_reg <= 1'b0;
-    else out_valid_reg <= term_flag_reg[0] && term_flag_reg[2];
+    else out_valid_reg <= acc_valid_reg;
   end
 
   assign m_valid = out_valid_reg;

@@ -98,15 +98,22 @@ module gd_solve_post #(
   reg  [      5:0] p0_row_reg;
   reg  [      5:0] p0_col_reg;
   reg  [CPX_W-1:0] p0_value_reg;
+  reg  [     31:0] p0_r_mant_reg;
+
+  // the scale is read one stage early, because a read after the row select misses the
+  // clock; an entry is taken only once its scale is written, and back substitution
+  // starts after the last root
+  wire [      5:0] sel_r_index = sel_data[13] ? sel_data[11:6] : sel_data[5:0];
 
   always @(posedge clk) begin
     if (!rst_n) p0_valid_reg <= 1'b0;
     else p0_valid_reg <= sel_valid;
-    p0_bsub_reg  <= sel_data[13];
-    p0_pass_reg  <= sel_data[12];
-    p0_row_reg   <= sel_data[11:6];
-    p0_col_reg   <= sel_data[5:0];
-    p0_value_reg <= sel_data[OUT_W-1:TAG_W];
+    p0_bsub_reg   <= sel_data[13];
+    p0_pass_reg   <= sel_data[12];
+    p0_row_reg    <= sel_data[11:6];
+    p0_col_reg    <= sel_data[5:0];
+    p0_value_reg  <= sel_data[OUT_W-1:TAG_W];
+    p0_r_mant_reg <= r_mant_reg[sel_data[12]][sel_r_index];
   end
 
   wire p0_pivot = !p0_bsub_reg && (p0_row_reg == p0_col_reg);
@@ -150,7 +157,6 @@ module gd_solve_post #(
 
   // scale by 1/sqrt(pivot), conjugated for the back substitution
   wire [5:0] p0_r_index = p0_bsub_reg ? p0_row_reg : p0_col_reg;
-  wire [31:0] p0_r_mant = r_mant_reg[p0_pass_reg][p0_r_index];
   wire [FX_W-1:0] p0_mul_imag = p0_bsub_reg ? -p0_imag : p0_imag;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FX_W+32:0] scaled_i;
@@ -163,7 +169,7 @@ module gd_solve_post #(
   ) u_scale_i (
       .clk      (clk),
       .s_a      (p0_real),
-      .s_b      ({1'b0, p0_r_mant}),
+      .s_b      ({1'b0, p0_r_mant_reg}),
       .m_product(scaled_i)
   );
 
@@ -173,7 +179,7 @@ module gd_solve_post #(
   ) u_scale_q (
       .clk      (clk),
       .s_a      (p0_mul_imag),
-      .s_b      ({1'b0, p0_r_mant}),
+      .s_b      ({1'b0, p0_r_mant_reg}),
       .m_product(scaled_q)
   );
 
@@ -227,8 +233,8 @@ module gd_solve_post #(
   reg  [            2:0] wr_bank_reg;
   reg  [BANK_ADDR_W-1:0] wr_addr_reg;
   reg  [      CPX_W-1:0] wr_data_reg;
-  reg  [      CPX_W-1:0] y_reg                                                     [0:63];
-  reg  [      CPX_W-1:0] z_reg                                                     [0:63];
+  reg  [      CPX_W-1:0] y_reg                                                     [0:NUM_FACT-1];
+  reg  [      CPX_W-1:0] z_reg                                                     [0:NUM_FACT-1];
   reg  [           63:0] y_valid_reg;
 
   always @(posedge clk) begin

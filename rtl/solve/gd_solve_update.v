@@ -121,36 +121,46 @@ module gd_solve_update #(
     s1_keep_reg <= keep_pad[col_reg];
   end
 
-  // stage 2: new coefficient
+  // stage 2: scaled step and the active coefficient; the add has a stage of its own,
+  // because the shift, its saturation and the add miss the clock in one
   reg s2_valid_reg;
   reg [5:0] s2_col_reg;
-  reg signed [W_W-1:0] s2_w_i_reg;
-  reg signed [W_W-1:0] s2_w_q_reg;
-
-  wire [DW_W-1:0] step_i = s1_keep_reg ? scale_step(
-      s1_y_reg[FX_W-1:0], s1_shift_reg
-  ) : {DW_W{1'b0}};
-  wire [DW_W-1:0] step_q = s1_keep_reg ? scale_step(
-      s1_y_reg[CPX_W-1:FX_W], s1_shift_reg
-  ) : {DW_W{1'b0}};
+  reg [DW_W-1:0] s2_step_i_reg;
+  reg [DW_W-1:0] s2_step_q_reg;
+  reg [`GD_COEF_CPLX_W-1:0] s2_coef_reg;
 
   always @(posedge clk) begin
     if (!rst_n) s2_valid_reg <= 1'b0;
     else s2_valid_reg <= s1_valid_reg;
     s2_col_reg <= s1_col_reg;
-    s2_w_i_reg <= $signed(
-        {{(W_W - 32) {s_rd_data[31]}}, s_rd_data[31:0]}
+    s2_step_i_reg <= s1_keep_reg ? scale_step(s1_y_reg[FX_W-1:0], s1_shift_reg) : {DW_W{1'b0}};
+    s2_step_q_reg <= s1_keep_reg ? scale_step(s1_y_reg[CPX_W-1:FX_W], s1_shift_reg) : {DW_W{1'b0}};
+    s2_coef_reg <= s_rd_data;
+  end
+
+  // stage 3: new coefficient
+  reg s3_valid_reg;
+  reg [5:0] s3_col_reg;
+  reg signed [W_W-1:0] s3_w_i_reg;
+  reg signed [W_W-1:0] s3_w_q_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) s3_valid_reg <= 1'b0;
+    else s3_valid_reg <= s2_valid_reg;
+    s3_col_reg <= s2_col_reg;
+    s3_w_i_reg <= $signed(
+        {{(W_W - 32) {s2_coef_reg[31]}}, s2_coef_reg[31:0]}
     ) + $signed(
-        {step_i[DW_W-1], step_i}
+        {s2_step_i_reg[DW_W-1], s2_step_i_reg}
     );
-    s2_w_q_reg <= $signed(
-        {{(W_W - 32) {s_rd_data[63]}}, s_rd_data[63:32]}
+    s3_w_q_reg <= $signed(
+        {{(W_W - 32) {s2_coef_reg[63]}}, s2_coef_reg[63:32]}
     ) + $signed(
-        {step_q[DW_W-1], step_q}
+        {s2_step_q_reg[DW_W-1], s2_step_q_reg}
     );
   end
 
-  // stage 3: bound check and write back
+  // stage 4: bound check and write back
   reg done_reg;
 
   always @(posedge clk) begin
@@ -158,12 +168,12 @@ module gd_solve_update #(
       bound_fail_reg <= 1'b0;
       done_reg <= 1'b0;
     end else begin
-      done_reg <= s2_valid_reg && s2_col_reg == NUM_COEF - 1;
+      done_reg <= s3_valid_reg && s3_col_reg == NUM_COEF - 1;
       if (s_start) bound_fail_reg <= 1'b0;
-      else if (s2_valid_reg && (above_bound(
-              s2_w_i_reg, s_bound
+      else if (s3_valid_reg && (above_bound(
+              s3_w_i_reg, s_bound
           ) || above_bound(
-              s2_w_q_reg, s_bound
+              s3_w_q_reg, s_bound
           )))
         bound_fail_reg <= 1'b1;
     end
@@ -171,9 +181,9 @@ module gd_solve_update #(
 
   assign m_rd_en = run_reg;
   assign m_rd_addr = col_reg;
-  assign m_wr_en = s2_valid_reg;
-  assign m_wr_addr = s2_col_reg;
-  assign m_wr_data = {s2_w_q_reg[31:0], s2_w_i_reg[31:0]};
+  assign m_wr_en = s3_valid_reg;
+  assign m_wr_addr = s3_col_reg;
+  assign m_wr_data = {s3_w_q_reg[31:0], s3_w_i_reg[31:0]};
   assign m_done = done_reg;
   assign m_bound_fail = bound_fail_reg;
 
