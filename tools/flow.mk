@@ -69,3 +69,19 @@ formal_run = TMPDIR=/tmp $(SBY) -f -d $(2) $(1)
 
 # $(call formal_status,LOG): engine result and exit status as sby reports them last
 formal_status = sed -n 's/.*DONE (\(.*\))$$/\1/p' $(1) | tail -1
+
+# coverage builds and runs in Verilator, with the words in braces filled in by dv/coverage.py
+VERILATOR_COVERAGE ?= verilator_coverage
+COVER_CONFIG := dv/coverage.vlt
+
+# OPT_FAST is -O1 because -Os spent over ten times as long on the top-level builds
+COVER_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage-user \
+	--x-initial unique --timescale 1ns/1ps -j {jobs} -MAKEFLAGS OPT_FAST=-O1 --Mdir {dir} -o sim \
+	--top-module {top} $(COVER_CONFIG) {args}
+
+# the error limit lets a run go on to the report of its own checks, as in the simulator
+COVER_RUN = {dir}/sim +verilator+seed+{seed} +verilator+error+limit+100 +verilator+quiet \
+	+verilator+coverage+file+{data}
+COVER_RANDOM_START = +verilator+rand+reset+2
+COVER_MERGE = $(VERILATOR_COVERAGE) --write {out} {inputs}
+COVER_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {dir} {data}
