@@ -222,6 +222,10 @@ module tb_gd_align;
       yq = xq * (1.0 + c.expand * p);
       p  = (yi * yi + yq * yq) / (FULL_SCALE * FULL_SCALE);
       g  = 1.0 - c.compress * p;
+
+      // the fold-over of a strong compression stops at -0.4 to keep the receiver in range
+      if (g < -0.4) g = -0.4;
+
       oi = g * (c.gain_i * yi - c.gain_q * yq) + (uniform() - 0.5);
       oq = g * (c.gain_i * yq + c.gain_q * yi) + (uniform() - 0.5);
       if (oi > 32000.0 || oi < -32000.0 || oq > 32000.0 || oq < -32000.0) begin
@@ -242,6 +246,7 @@ module tb_gd_align;
   real model_e_q[WIN_LEN];
   int model_exp[4];
   int model_exp_bound;
+  int model_e_over;
 
   function automatic int exponent_of(input real peak);
     int shift;
@@ -357,12 +362,14 @@ module tb_gd_align;
     // e = x - y~ / G
     g2 = model_gain_i * model_gain_i + model_gain_q * model_gain_q;
     peak_e = 0.0;
+    model_e_over = 0;
     for (int w = 0; w < WIN_LEN; w++) begin
       n = WIN_START + w;
       model_e_i[w] = lo16(ref_mem[n][31:0]) - (yi[w] * model_gain_i + yq[w] * model_gain_q) / g2;
       model_e_q[w] = hi16(ref_mem[n][31:0]) - (yq[w] * model_gain_i - yi[w] * model_gain_q) / g2;
       v = model_e_i[w] ** 2 + model_e_q[w] ** 2;
       if (v > peak_e) peak_e = v;
+      if (model_e_i[w] >= 32767.5 || model_e_q[w] >= 32767.5) model_e_over++;
     end
     model_exp[0] = exponent_of(peak_x);
     model_exp[1] = exponent_of(peak_a);
@@ -714,7 +721,27 @@ module tb_gd_align;
     };
     run_case(c);
 
-    if (releases != 5) fail($sformatf("%0d releases for 5 captures", releases));
+    // the receiver folds the peaks over, so e passes full scale and saturates
+    c = '{
+        name: "overdriven",
+        delay: -5.4,
+        gain_i: 0.9,
+        gain_q: 0.35,
+        compress: 2.2,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 70,
+        chain: 9,
+        gen: 77,
+        x_dbfs: -9.5,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+    $display("overdriven: %0d beats with e above full scale", model_e_over);
+    if (model_e_over == 0) fail("overdriven: e stays inside full scale");
+
+    if (releases != 6) fail($sformatf("%0d releases for 6 captures", releases));
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin

@@ -1,6 +1,7 @@
-module tb_gd_dma;
+module tb_gd_dma #(
+    parameter int NUM_OBS = 2
+);
 
-  localparam int NUM_OBS = 2;
   localparam int NUM_CHAINS = 8;
   localparam int EXP_RD_LAT = 2;
 
@@ -341,9 +342,10 @@ module tb_gd_dma;
   end
 
   // capture buffers of both inputs
-  logic [12:0] exp_addr_pipe[EXP_RD_LAT];
-  int          grant_wait   [   NUM_OBS];
-  int          exp_reads;
+  logic [       12:0] exp_addr_pipe[EXP_RD_LAT];
+  logic [NUM_OBS-1:0] exp_held_pipe[EXP_RD_LAT];
+  int                 grant_wait   [   NUM_OBS];
+  int                 exp_reads;
 
   always @(posedge clk) begin
     for (int i = 0; i < NUM_OBS; i++) begin
@@ -363,14 +365,24 @@ module tb_gd_dma;
         errors++;
       end
     end
+    if (rst_n && $countones(m_exp_lock) > 1) begin
+      $error("capture buffers of %0d inputs locked at once", $countones(m_exp_lock));
+      errors++;
+    end
     exp_addr_pipe[0] <= m_exp_rd_en ? m_exp_addr : 13'hx;
-    for (int stage = 1; stage < EXP_RD_LAT; stage++) exp_addr_pipe[stage] <= exp_addr_pipe[stage-1];
+    exp_held_pipe[0] <= m_exp_lock & s_exp_granted;
+    for (int stage = 1; stage < EXP_RD_LAT; stage++) begin
+      exp_addr_pipe[stage] <= exp_addr_pipe[stage-1];
+      exp_held_pipe[stage] <= exp_held_pipe[stage-1];
+    end
   end
 
+  // a buffer that the export does not hold can take the next capture at any time, so its
+  // data is unknown to the export
   always_comb begin
     for (int i = 0; i < NUM_OBS; i++) begin
       automatic logic [12:0] addr = exp_addr_pipe[EXP_RD_LAT-1];
-      if ($isunknown(addr)) s_exp_data[128*i+:128] = 'x;
+      if ($isunknown(addr) || !exp_held_pipe[EXP_RD_LAT-1][i]) s_exp_data[128*i+:128] = 'x;
       else if (addr < REF_BEATS) s_exp_data[128*i+:128] = ref_word(i, int'(addr));
       else s_exp_data[128*i+:128] = {96'hx, obs_sample(i, int'(addr) - REF_BEATS)};
     end
@@ -565,10 +577,12 @@ module tb_gd_dma;
     ar_log.delete();
   endtask
 
+  // a command naming an input that the build lacks exports input 0
   task automatic check_capture(int input_index, int first_beat, int beats, string label);
     int mismatches = 0;
+    int source = (input_index < NUM_OBS) ? input_index : 0;
     for (int b = 0; b < beats; b++) begin
-      logic [127:0] expected = capture_beat(input_index, b);
+      logic [127:0] expected = capture_beat(source, b);
       if (!mem.exists(first_beat + b) || mem[first_beat+b] !== expected) begin
         if (mismatches < 6) begin
           $error("%s: beat %0d %h, expected %h", label, b, mem.exists(first_beat + b

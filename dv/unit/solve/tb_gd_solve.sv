@@ -11,6 +11,7 @@ module tb_gd_solve;
   localparam real TOLERANCE = 2.0 ** -8;
   localparam real TWO24 = 16777216.0;
   localparam int RESULT_TIMEOUT = 60000;
+  localparam int PIVOT_RESET = 24;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -200,7 +201,7 @@ module tb_gd_solve;
   always @(posedge clk) cycle <= cycle + 1;
 
   // cycle watchdog, about three times the longest passing run
-  localparam int WATCHDOG_CYCLES = 700_000;
+  localparam int WATCHDOG_CYCLES = 900_000;
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
@@ -438,9 +439,10 @@ module tb_gd_solve;
   endfunction
 
   // complex Cholesky of the lower triangle; returns 0 when a pivot is not positive
-  real chol_re[NUM_COEF] [NUM_COEF];
-  real chol_im[NUM_COEF] [NUM_COEF];
-  real pivots [NUM_COEF];
+  real chol_re[NUM_COEF][NUM_COEF];
+  real chol_im[NUM_COEF][NUM_COEF];
+  real pivots[NUM_COEF];
+  int factored;
 
   function automatic bit factor(real diag_add, bit [NUM_COEF-1:0] keep);
     for (int j = 0; j < NUM_COEF; j++) begin
@@ -452,6 +454,7 @@ module tb_gd_solve;
         for (int k = 0; k < j; k++) d -= chol_re[j][k] ** 2 + chol_im[j][k] ** 2;
       end
       pivots[j] = d;
+      factored  = j + 1;
       if (d <= 0.0) return 1'b0;
       chol_re[j][j] = $sqrt(d);
       chol_im[j][j] = 0.0;
@@ -490,10 +493,12 @@ module tb_gd_solve;
     if (keep[j] && gram_re[j][j] > maxdiag) maxdiag = gram_re[j][j];
     ref_rank_ok   = factor(0.0, keep);
     ref_min_pivot = 1.0;
-    for (int j = 0; j < NUM_COEF; j++) begin
-      if (keep[j] && pivots[j] / maxdiag < ref_min_pivot) ref_min_pivot = pivots[j] / maxdiag;
-      if (keep[j] && pivots[j] < maxdiag * 2.0 ** (-pivot_exp)) ref_rank_ok = 1'b0;
-      if (!ref_rank_ok) break;
+    for (int j = 0; j < factored; j++) begin
+      real normalized;
+      if (!keep[j]) continue;
+      normalized = (gram_re[j][j] > 0.0) ? pivots[j] / gram_re[j][j] : 0.0;
+      if (normalized < ref_min_pivot) ref_min_pivot = normalized;
+      if (pivots[j] < gram_re[j][j] * 2.0 ** (-pivot_exp)) ref_rank_ok = 1'b0;
     end
     if (!factor(maxdiag * 2.0 ** (-tikh_exp), keep)) begin
       fail("reference regularized factorization failed");
@@ -522,6 +527,16 @@ module tb_gd_solve;
       end
       ref_dw_re[i] = s_re / chol_re[i][i];
       ref_dw_im[i] = s_im / chol_re[i][i];
+    end
+  endfunction
+
+  function automatic void show_pivot(string name);
+    if (ref_min_pivot > 0.0) begin
+      real exponent;
+      exponent = $ln(ref_min_pivot) / $ln(2.0);
+      $display("%s: smallest pivot 2^%0.2f of its own diagonal", name, exponent);
+    end else begin
+      $display("%s: smallest pivot %0.2e of its own diagonal", name, ref_min_pivot);
     end
   endfunction
 
@@ -801,11 +816,10 @@ module tb_gd_solve;
     make_error(0, 0.01);
     set_active(chain, 0.02, 1'b0);
     reference_gram(0);
-    reference_solve(ALL, 28, 16);
-    $display("full rank: smallest pivot 2^%0.2f of the largest diagonal", $ln(ref_min_pivot) / $ln
-             (2.0));
+    reference_solve(ALL, PIVOT_RESET, 16);
+    show_pivot("full rank");
     if (!ref_rank_ok) fail("full rank: stimulus fails the reference rank test");
-    pivot = 5'd28;
+    pivot = 5'(PIVOT_RESET);
     mu = 2'd1;
     set_header(0, chain, 7, 2'b11);
     start_stream(0);
@@ -835,9 +849,10 @@ module tb_gd_solve;
     make_error(0, 0.01);
     set_active(chain, 0.02, 1'b0);
     reference_gram(0);
-    reference_solve(ALL, 28, 16);
+    reference_solve(ALL, PIVOT_RESET, 16);
+    show_pivot("rank");
     if (ref_rank_ok) fail("rank: stimulus passes the reference rank test");
-    pivot = 5'd28;
+    pivot = 5'(PIVOT_RESET);
     set_header(0, chain, 3, 2'b11);
     if (sv_drive[31:0] < min_drive) fail("rank: stimulus is below the minimum drive");
     start_stream(0);
@@ -873,9 +888,10 @@ module tb_gd_solve;
     make_error(1, 0.01);
     set_active(chain, 0.02, 1'b0);
     reference_gram(1);
-    reference_solve(keep, 28, 16);
+    reference_solve(keep, PIVOT_RESET, 16);
+    show_pivot("neighbor not live");
     if (!ref_rank_ok) fail("neighbor: stimulus fails the reference rank test");
-    pivot = 5'd28;
+    pivot = 5'(PIVOT_RESET);
     mu = 2'd2;
     set_header(1, chain, 11, 2'b01);
     start_stream(1);
@@ -936,7 +952,8 @@ module tb_gd_solve;
     make_error(0, 0.01);
     set_active(chain_a, 0.02, 1'b0);
     reference_gram(0);
-    reference_solve(ALL, 28, 16);
+    reference_solve(ALL, PIVOT_RESET, 16);
+    show_pivot("back to back, first input");
     dw_a_re = ref_dw_re;
     dw_a_im = ref_dw_im;
     if (!ref_rank_ok) fail("back to back: first stimulus fails the reference rank test");
@@ -947,7 +964,8 @@ module tb_gd_solve;
     make_error(1, 0.01);
     set_active(chain_b, 0.0, 1'b1);
     reference_gram(1);
-    reference_solve(keep_b, 28, 16);
+    reference_solve(keep_b, PIVOT_RESET, 16);
+    show_pivot("back to back, second input");
     if (!ref_rank_ok) fail("back to back: second stimulus fails the reference rank test");
     full_first = 1'b1;
     mu = 2'd3;
@@ -982,11 +1000,73 @@ module tb_gd_solve;
     wait_idle();
   endtask
 
+  // at TIKH = 2 the Tikhonov term is larger than most diagonal entries of the Gram matrix
+  task automatic case_strong_tikhonov();
+    int chain = 4;
+    make_drive(0, 0.99, 0.5, 0.5);
+    stim_env_max[0] = 64'h7fffffff;
+    stim_shift[0] = 1;
+    ch_shift[chain*3+:3] = 3'd1;
+    make_error(0, 0.01);
+    set_active(chain, 0.02, 1'b0);
+    reference_gram(0);
+    reference_solve(ALL, PIVOT_RESET, 2);
+    show_pivot("strong Tikhonov term");
+    if (!ref_rank_ok) fail("strong Tikhonov term: stimulus fails the reference rank test");
+    pivot = 5'(PIVOT_RESET);
+    tikh = 5'd2;
+    mu = 2'd1;
+    set_header(0, chain, 0, 2'b11);
+    start_stream(0);
+    expect_code("strong Tikhonov term", chain, `GD_RES_UPDATED);
+    check_update("strong Tikhonov term", chain, 0.5, ALL);
+    tikh = 5'd16;
+    wait_idle();
+  endtask
+
+  // with e zero the regularized system has a zero right-hand side, so dw is exactly zero and
+  // the new set is the active set
+  task automatic case_zero_error();
+    int chain = 0;
+    int coef_i[NUM_COEF];
+    int coef_q[NUM_COEF];
+    int changed;
+    make_drive(0, 0.99, 0.5, 0.5);
+    stim_env_max[0] = 64'h7fffffff;
+    stim_shift[0] = 1;
+    ch_shift[chain*3+:3] = 3'd1;
+    for (int n = 0; n < WINDOW; n++) begin
+      stim_e_i[0][n] = 0;
+      stim_e_q[0][n] = 0;
+    end
+    set_active(chain, 0.02, 1'b0);
+    reference_gram(0);
+    reference_solve(ALL, PIVOT_RESET, 16);
+    show_pivot("zero error");
+    if (!ref_rank_ok) fail("zero error: stimulus fails the reference rank test");
+    pivot = 5'(PIVOT_RESET);
+    mu = 2'd1;
+    set_header(0, chain, 0, 2'b11);
+    start_stream(0);
+    expect_code("zero error", chain, `GD_RES_UPDATED);
+    if (!take_job(chain, coef_i, coef_q)) begin
+      fail($sformatf("zero error: no update job for chain %0d", chain));
+    end else begin
+      changed = 0;
+      for (int j = 0; j < NUM_COEF; j++) begin
+        if (coef_i[j] != active_i[chain][j] || coef_q[j] != active_q[chain][j]) changed++;
+      end
+      $display("zero error: %0d coefficients changed", changed);
+      if (changed != 0) fail("zero error: the update changed the active set");
+    end
+    wait_idle();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     mu = 2'd1;
     tikh = 5'd16;
-    pivot = 5'd20;
+    pivot = 5'(PIVOT_RESET);
     full_first = 1'b0;
     min_drive = 32'h00100000;
     coef_bound = 32'h08000000;
@@ -1020,6 +1100,8 @@ module tb_gd_solve;
     case_neighbor();
     case_stale_end();
     case_back_to_back();
+    case_strong_tikhonov();
+    case_zero_error();
 
     if (result_chain_q.size() != 0) fail("results left over");
     if (job_chain_q.size() != 0) fail("update jobs left over");
