@@ -4,9 +4,12 @@
 draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
 source) and the first lines that one of the fixed operators applies to are
 taken, half of them control lines. Rows are only appended.
-run: each row is applied to a copy of rtl/ and dv/ and its test is run there.
-A row is killed when its test does not pass. A mutant that does not build is
-reported as such, never as killed.
+run: each row is applied to a copy of rtl/, dv/ and tools/ and its test is run
+there with its first seed. A row is killed when its test does not pass. A
+mutant that does not build or runs out of time is reported as such, never as
+killed. A survivor that dv/mutants/equivalent.list names is proved equal to the
+design by scripts/mutant_equiv.py, and the run fails while a survivor is neither
+proved nor waived in dv/mutants_waived.list.
 """
 
 import argparse
@@ -41,6 +44,9 @@ OPERATORS = [
 ]
 
 HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
+
+# wall clock of one test; a mutant that runs past it is not killed
+TIME_LIMIT = 3600
 
 
 def candidates(cls):
@@ -144,9 +150,14 @@ def run_one(row, tests, out):
         return row["id"], "no test", ""
     words = tests[row["test"]]
     command = ["tools/sim_run.sh", words[1], words[2], words[3].split(",")[0]] + words[4:]
-    result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, errors="replace", timeout=3600)
     log = work / "run.log"
+    try:
+        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace", timeout=TIME_LIMIT)
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+        return row["id"], "time-out", str(log)
     log.write_text(result.stdout)
     output = [line.strip() for line in result.stdout.splitlines() if line.strip()]
     if re.search(r"(syntax error|not found|unknown module|Cannot find|compile failed)",
@@ -157,7 +168,15 @@ def run_one(row, tests, out):
     return row["id"], "killed", str(log)
 
 
-def run(only_tests, jobs):
+def read_waived():
+    path = ROOT / "dv" / "mutants_waived.list"
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")}
+
+
+def run(only_tests, jobs, out):
     rows = read_table()
     tests = read_tests()
     known = set()
@@ -171,19 +190,37 @@ def run(only_tests, jobs):
     if not joined:
         print("no mutant has a passing unit test to run against")
         return 1
-    out = ROOT / "build" / "mutants"
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for mutant, status, log in pool.map(lambda row: run_one(row, tests, out), joined):
             results[mutant] = status
             print(f"{mutant}  {status:<9} {log}", flush=True)
-    survivors = [m for m, s in results.items() if s != "killed"]
-    waived = {line.split()[0] for line in (ROOT / "dv" / "mutants_waived.list").read_text()
-              .splitlines() if line.strip() and not line.startswith("#")} \
-        if (ROOT / "dv" / "mutants_waived.list").exists() else set()
-    failing = [m for m in survivors if m not in waived]
-    print(f"{len(results) - len(survivors)} killed, {len(survivors)} not killed "
-          f"({len(failing)} unwaived), {len(rows) - len(joined)} not yet joined")
+
+    # proofs of the survivors, one after the other
+    import mutant_equiv
+    proofs = mutant_equiv.read_list()
+    table = {row["id"]: row for row in rows}
+    for mutant in sorted(results):
+        if results[mutant] == "survived" and mutant in proofs:
+            verdict = mutant_equiv.prove(mutant, out / "equiv", proofs, table)
+            if verdict == "equivalent":
+                results[mutant] = "equivalent"
+            print(f"{mutant}  {verdict:<9} {out / 'equiv' / mutant / 'equiv.log'}", flush=True)
+
+    # a row whose line is gone has left the table; anything else must be killed or proved
+    waived = read_waived()
+    settled = ("killed", "equivalent", "line gone")
+    failing = sorted(m for m, s in results.items() if s not in settled and m not in waived)
+    counts = {}
+    for status in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    print(", ".join(f"{count} {status}" for status, count in sorted(counts.items())) +
+          f", {len(rows) - len(joined)} not joined to a test")
+    for mutant in sorted(m for m, s in results.items() if s not in settled):
+        print(f"{mutant}  {results[mutant]}, " + ("waived" if mutant in waived else "open"))
+    if not counts.get("killed"):
+        print("no mutant was killed, so the run itself is suspect")
+        return 1
     return 1 if failing else 0
 
 
@@ -194,11 +231,14 @@ def main():
     parser.add_argument("--seed", default="gorontalo")
     parser.add_argument("--tests", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--out", default=str(ROOT / "build" / "mutants"),
+                        help="work folder of the run, one copy per row")
     args = parser.parse_args()
     if args.action == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(set(filter(None, args.tests.split(","))), args.jobs)
+    return run(set(filter(None, args.tests.split(","))), args.jobs,
+               pathlib.Path(args.out).resolve())
 
 
 if __name__ == "__main__":

@@ -1,0 +1,136 @@
+#!/usr/bin/env python3
+"""Prove listed mutants equal to the design they were drawn from.
+
+Each line of dv/mutants/equivalent.list names a mutant, the method, the module at whose
+ports the two are compared and its sources. The original and the mutated sources are copied
+apart and proved equal, by tools/mutant_equiv.sh (method netlist) or by the Yosys equivalence
+commands with induction over matched signals (method induct). A mutant counts as equivalent
+only when its proof passes.
+"""
+
+import argparse
+import pathlib
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+LIST = ROOT / "dv" / "mutants" / "equivalent.list"
+METHODS = ("netlist", "induct")
+sys.path.insert(0, str(ROOT / "scripts"))
+import mutants  # noqa: E402
+
+
+def read_list():
+    entries = {}
+    for line in LIST.read_text().splitlines():
+        words = shlex.split(line, comments=True)
+        if len(words) < 4:
+            continue
+        options = dict(word.split("=", 1) for word in words[3:] if "=" in word)
+        entries[words[0]] = {"method": words[1], "top": words[2], "options": options,
+                             "sources": [word for word in words[3:] if "=" not in word]}
+    return entries
+
+
+def copy_sources(folder, sources, row=None):
+    for source in ["rtl/gd_defs.vh"] + sources:
+        target = folder / source
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copyfile(ROOT / source, target)
+    if row is None:
+        return None
+    if row["file"] not in sources:
+        return "file not listed"
+    target = folder / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def netlist_command(work, entry):
+    for side in ("golden", "mutant"):
+        folder = work / "in" / side
+        (work / "in" / f"{side}.f").write_text(
+            "\n".join([f"+incdir+{folder / 'rtl'}"] +
+                      [str(folder / source) for source in entry["sources"]]) + "\n")
+    return [str(ROOT / "tools" / "mutant_equiv.sh"), str(work), entry["top"],
+            str(work / "in" / "golden.f"), str(work / "in" / "mutant.f")]
+
+
+def induct_command(work, entry):
+    steps = int(entry["options"].get("steps", "4"))
+    unmatched = [name for name in entry["options"].get("unmatched", "").split(",") if name]
+    (work / "unmatched.txt").write_text("".join(name + "\n" for name in unmatched))
+    script = []
+    for side, name in (("golden", "gold"), ("mutant", "gate")):
+        folder = work / "in" / side
+        script += [f"read_verilog -I {folder / 'rtl'} " +
+                   " ".join(str(folder / source) for source in entry["sources"]),
+                   f"prep -flatten -top {entry['top']}",
+                   f"rename {entry['top']} {name}",
+                   f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold",
+               "design -copy-from gate -as gate gate",
+               f"equiv_make -blacklist {work / 'unmatched.txt'} gold gate equiv",
+               "hierarchy -top equiv",
+               "async2sync",
+               f"equiv_simple -seq {steps}",
+               f"equiv_induct -seq {steps}",
+               "equiv_status -assert"]
+    (work / "equiv.ys").write_text("\n".join(script) + "\n")
+    return ["yosys", "-q", "-l", str(work / "yosys.log"), str(work / "equiv.ys")]
+
+
+def prove(mutant, out, entries=None, rows=None):
+    """Returns 'equivalent', 'not proved' or why the proof could not be set up."""
+    entries = entries if entries is not None else read_list()
+    rows = rows if rows is not None else {row["id"]: row for row in mutants.read_table()}
+    if mutant not in entries:
+        return "no proof"
+    if mutant not in rows:
+        return "no row"
+    entry = entries[mutant]
+    if entry["method"] not in METHODS:
+        return "no method"
+    work = out / mutant
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "in").mkdir(parents=True)
+    copy_sources(work / "in" / "golden", entry["sources"])
+    problem = copy_sources(work / "in" / "mutant", entry["sources"], rows[mutant])
+    if problem:
+        return problem
+    if entry["method"] == "netlist":
+        command = netlist_command(work, entry)
+    else:
+        command = induct_command(work, entry)
+    with (work / "equiv.log").open("w") as log:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    return "equivalent" if result.returncode == 0 else "not proved"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("mutants", nargs="*", help="mutant ids, every listed one if none")
+    parser.add_argument("--out", default=str(ROOT / "build" / "mutant_equiv"))
+    args = parser.parse_args()
+    entries = read_list()
+    rows = {row["id"]: row for row in mutants.read_table()}
+    out = pathlib.Path(args.out).resolve()
+    failed = 0
+    for mutant in args.mutants or sorted(entries):
+        status = prove(mutant, out, entries, rows)
+        print(f"{mutant}  {status:<12} {out / mutant / 'equiv.log'}", flush=True)
+        failed += status not in ("equivalent", "line gone")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
