@@ -3,26 +3,28 @@ BUILD      ?= build
 JOBS       ?= $(shell nproc)
 TESTS      ?=
 PYTHON     ?= /usr/bin/python3
+COVERAGE_MIN ?= 90
 
 TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
-# unit tests whose rows of dv/mutants.tsv are all killed; a unit joins once its survivors are closed
-MUTANT_TESTS ?= bank_unit,lutb_unit,cap_unit,obs_sched,guard_n4_obs2
-
 include tools/flow.mk
 
-.PHONY: help lint elab test synth formal mutants versions
+.PHONY: help lint elab test coverage synth formal mutants versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
 	@echo "make elab      synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make test      every test in dv/tests.list, logs in $(BUILD)/tests"
+	@echo "make coverage  line and branch coverage of rtl/ over dv/tests.list in Verilator, first seed"
+	@echo "               of each test, fails below $(COVERAGE_MIN) %, report in $(BUILD)/coverage/report.txt"
 	@echo "make synth     synthesis of both builds at the slow corner, netlists in $(BUILD)/synth"
 	@echo "make formal    every proof of dv/formal at 4 chains, work folders in $(BUILD)/formal"
-	@echo "make mutants   the deliberate test bugs of dv/mutants.tsv against the tests $(MUTANT_TESTS)"
+	@echo "make mutants   every row of dv/mutants.tsv against its unit test, then the proofs of the"
+	@echo "               survivors in dv/mutants/equivalent.list; fails on a survivor neither proved"
+	@echo "               nor waived in dv/mutants_waived.list, work folders in $(BUILD)/mutants"
 	@echo "make versions  versions of the tools"
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
-	@echo "           TESTS=name,name (run only these tests)"
+	@echo "           TESTS=name,name (run only these tests), COVERAGE_MIN=$(COVERAGE_MIN)"
 
 lint:
 	@set -e; for list in $(TOP_FILELISTS); do \
@@ -40,6 +42,13 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known-failing dv/known_failing.list \
 	  --out $(BUILD)/tests --jobs $(JOBS) --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
+
+coverage:
+	$(PYTHON) dv/coverage.py --list dv/tests.list --known-failing dv/known_failing.list \
+	  --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage --jobs $(JOBS) \
+	  --min $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS)) \
+	  --build '$(COVER_BUILD)' --run '$(COVER_RUN)' --random-start '$(COVER_RANDOM_START)' \
+	  --merge '$(COVER_MERGE)' --annotate '$(COVER_ANNOTATE)'
 
 synth:
 	@mkdir -p $(BUILD)/synth
@@ -69,7 +78,8 @@ formal:
 	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --tests $(MUTANT_TESTS) --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
+	  $(if $(TESTS),--tests $(TESTS))
 
 versions:
 	@$(TOOL_VERSIONS)
