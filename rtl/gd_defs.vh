@@ -93,6 +93,11 @@
 `define GD_CDELAY_W 8
 `define GD_ERR_W 16
 `define GD_EXP_W 5
+`define GD_OBS_RETRY 2
+
+// update count of a coefficient set since init, for the acquisition steps
+`define GD_ACQ_W 3
+`define GD_ACQ_MAX 3'd7
 
 // solver result codes
 `define GD_RES_NONE 3'd0
@@ -103,6 +108,17 @@
 `define GD_RES_STALE 3'd5
 `define GD_RES_SKIPPED 3'd6
 `define GD_RES_SUPERSEDED 3'd7
+
+// interrupt causes
+`define GD_IRQ_W 8
+`define GD_IRQ_FAULT 0
+`define GD_IRQ_DMA_DONE 1
+`define GD_IRQ_DMA_ERROR 2
+`define GD_IRQ_ROLLBACK 3
+`define GD_IRQ_COMMIT 4
+`define GD_IRQ_SWAP 5
+`define GD_IRQ_WITHHELD 6
+`define GD_IRQ_RENEWED 7
 
 // dma command kinds
 `define GD_DMA_IMAGE 2'd1
