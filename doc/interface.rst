@@ -47,6 +47,13 @@ synchronous and active low, and every port belongs to this one domain. While
 * input samples are dropped, ``m_tx_valid`` is low and ``m_tx_data`` is zero,
 * ``m_obs_en`` is low and ``irq`` is low.
 
+The handshake outputs (``s_apb_pready``, every AXI valid and ready output and
+``m_tx_valid``) are forced low by ``rst_n`` itself, without waiting for a
+clock edge, so no transfer is offered or accepted in any cycle in which
+``rst_n`` is low, the first included. The other outputs are driven from flops
+and take their reset values at the first rising edge of ``clk`` with
+``rst_n`` low.
+
 After the first rising edge at which ``rst_n`` is high, every register holds
 its reset value, no commit is pending, every chain is in DPD bypass with CFR
 bypassed, and the first APB access in the first cycle after reset completes
@@ -171,7 +178,8 @@ half, both signed two's complement with full scale at 1.0 (Q1.15).
      - 1
      - level interrupt, OR of enabled status bits
 
-All outputs are driven from flops. The AXI identifiers are always zero,
+Every output except the handshake outputs named under Clock and reset is
+driven from a flop. The AXI identifiers are always zero,
 ``awsize`` and ``arsize`` are 4 (16 bytes), ``awburst`` and ``arburst`` are
 INCR, and cache, lock, prot and qos are zero.
 
@@ -435,8 +443,8 @@ generation (``CH_STATUS.BANK_GEN``), and a swap or rollback empties the
 shadow. A rollback restores a bank
 that passed an observation, so it comes back judged.
 
-A rollback request is accepted only when last-good is valid and no rollback is
-pending. Otherwise it is refused and counted in ``CH_STATUS.RB_REFUSED``.
+A rollback request is accepted only when its generation is the chain's
+generation (Guard verdict), last-good is valid and no rollback is pending. Otherwise it is refused and counted in ``CH_STATUS.RB_REFUSED``.
 Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
 it. A swap and a rollback never happen at one boundary for one chain, because
@@ -537,9 +545,13 @@ actuator passes its input unchanged.
 The solver's basis value for column ``j`` at sample ``n`` is
 ``d_b(n) * (P_k[idx] + ((D_k[idx] * frac) >> 10))`` with ``idx`` and
 ``frac`` of the branch's address, so the actuator is linear in the
-coefficients up to the LUT rounding. The solver takes the envelope of a
-captured sample as ``min(p(x), C*C)`` with the clip level of the capture (or
-``min(p(x), 2^31 - 1)`` with the CFR bypassed).
+coefficients up to the LUT rounding. The solver uses the actuator's own
+envelope ``u(n)`` of every captured sample. The capture records with each
+actuator input sample whether the clipper hit it, and the envelope is taken
+as ``min(C*C, 2^31 - 1)`` for a sample that was clipped and as
+``min(p(x), 2^31 - 1)`` for every other sample, with ``C`` the clip level of
+the capture. Both equal the clipper's ``u`` of that sample, with the CFR on or
+bypassed.
 
 Observation loop
 ----------------
@@ -560,9 +572,32 @@ serves:
 3. then the chain with the oldest last observation.
 
 Within a class the lowest chain index wins ties. At most one flagged or forced
-pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16), so every
-eligible chain is picked within ``N + ceil(N / SHARE)`` picks of becoming
-eligible, with N the eligible count. An aborted chain keeps its age.
+pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16).
+
+An aborted chain keeps its age for ``T = 2`` consecutive aborts of any cause.
+At its third consecutive abort its age is renewed as if it had been observed,
+its abort count restarts, ``CH_STATUS.RENEWED`` is set and
+``IRQ_STATUS.RENEWED`` is raised. A completed capture also restarts the abort
+count. With N the number of eligible chains that an input serves and
+``R = OBS_CTRL.SHARE``, every eligible chain is picked within::
+
+   P = (1 + T) * N + ceil(N / R)
+
+picks of becoming eligible, whatever the pattern of aborts and of flagged and
+forced requests. An aborted pick lasts about ``OBS_SETTLE + OBS_CDELAY +
+4096`` cycles at most, and a pick that completes its capture lasts one capture
+plus the alignment and solve of the chain (``t_obs``), so with the downlink
+gate held open a chain is updated within::
+
+   P_full * t_obs + P_abort * (OBS_SETTLE + OBS_CDELAY + 4096) + slot
+
+cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot`` the
+strobe period, because a swap waits for a boundary. With one input, 64 chains
+and the default settings this is at most
+``68 * 40,100 + 128 * 5,375 + 184,320``, about 3.60 M cycles. With two inputs
+the solver is the bottleneck at about 27,000 cycles per chain, retries of one
+input are hidden behind the accumulation of the other, and the bound is
+``68 * 27,000 + 184,320``, about 2.02 M cycles.
 
 Switch protocol
 ~~~~~~~~~~~~~~~
@@ -595,11 +630,15 @@ the capture:
 * a commit boundary B enters the actuator,
 * the chain's bank roles change.
 
-A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row (any
-other outcome of its observation restarts the count) is
+A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row is
 faulted (``CH_STATUS.FAULTED``), reported in ``IRQ_STATUS.FAULT`` and left out
-until ``CH_CMD.CLEAR_FAULT``. If that chain is on probation, the fault counts
-as a failed verdict and its rollback is requested.
+until ``CH_CMD.CLEAR_FAULT``. A completed capture or an abort of another cause
+restarts the overrange count, and a renewal does not, so the count carries
+across it. If the chain is on probation, the fault counts as a failed verdict
+and its rollback is requested. A renewal of a chain on probation whose
+overrange count is not zero also counts as a failed verdict, so a bad update
+that drives the receiver to full scale is rolled back at the renewal even when
+``OVR_LIMIT`` is larger than ``T + 1``.
 
 Alignment
 ~~~~~~~~~
@@ -623,8 +662,18 @@ requested for the next boundary, the solver skips the capture and the chain is
 flagged for a recheck. Otherwise ``E`` becomes ``E_stored``, the active bank is
 judged and the solve goes ahead. A chain that is not on probation always
 stores ``E``, judges its active bank and goes ahead. A chain has no stored
-metric after reset or after its banks are invalidated, so the first
-observation after an init always passes. A capture whose bank generation is no longer the
+metric after reset, after an init and after its banks are invalidated, and it
+is not on probation then, so the first observation of a new set always passes.
+
+Every judge and every rollback request carries the bank generation that it
+was decided on. For a verdict that is the generation of the capture. For a
+rollback requested by a mute, an overrange fault or a renewal on probation it
+is the chain's generation when the event is seen, and for
+``CH_CMD.ROLLBACK`` it is the chain's generation in the cycle the write
+completes. A request whose generation is no longer the chain's generation
+when it reaches the banks is dropped and sets ``CH_STATUS.STALE``, so a
+verdict never judges or rolls back a bank other than the one it was decided
+on. A capture whose bank generation is no longer the
 chain's generation when the verdict or the solve is made is discarded.
 
 Solver
@@ -636,8 +685,14 @@ Gram matrix twice (without regularization for the rank test, then with the
 Tikhonov term ``maxdiag * 2^-SOLVE_CTRL.TIKH``) and solves for ``dw``. Columns
 of a neighbor that was not live for the capture are left out: unit pivot, zero
 right-hand side, coefficient unchanged, not part of the rank test. The new set
-is ``w = w_active + mu * dw`` with ``mu`` from ``SOLVE_CTRL.MU``; the first
-update after an init uses ``mu = 1`` when ``SOLVE_CTRL.FULL_FIRST`` is set.
+is ``w = w_active + mu * dw``. Every coefficient set carries an update count:
+0 for the identity set of an init, 7 for an image load, and for an update one
+more than the count of the active set it was computed from, saturating at 7.
+A rollback brings back the last-good set with its own count. An update
+computed from an active set whose count is below ``SOLVE_CTRL.ACQ`` (default
+2) takes a full step, ``mu = 1``, and a later one takes ``mu`` from
+``SOLVE_CTRL.MU``. With the defaults the first two updates after an init are
+full least-squares steps (acquisition) and later ones are damped (tracking).
 The update is withheld, with the reason in ``CH_STATUS.RESULT``, when:
 
 * the mean ``|x|^2`` over the window is below ``SOLVE_MIN_DRIVE`` (low drive),
@@ -678,6 +733,12 @@ Outcome where requests meet
        after the export ends
    * - software rollback and guard rollback for one chain in one cycle
      - one rollback is requested
+   * - judge or rollback request whose generation is no longer the chain's
+     - dropped, ``CH_STATUS.STALE`` set, roles and judged bit unchanged
+   * - judge or rollback request reaching the banks in the cycle of the
+       boundary read that swaps, rolls back or invalidates
+     - taken as arriving after that event, so a request decided on the old
+       generation is dropped
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued and replaces the result when it runs
    * - two chain commands in one ``CH_CMD`` write
@@ -778,9 +839,9 @@ Global registers
    * - 0x030
      - ``SOLVE_CTRL``
      - RW
-     - 0x01181001
+     - 0x02181001
      - [1:0] MU (1 for 1/2, 2 for 1/4, 3 for 1/8; 0 refused), [12:8] TIKH,
-       [20:16] PIVOT, [24] FULL_FIRST
+       [20:16] PIVOT, [26:24] ACQ
    * - 0x034
      - ``SOLVE_MIN_DRIVE``
      - RW
@@ -840,7 +901,7 @@ Global registers
      - W1C
      - 0
      - [0] FAULT, [1] DMA_DONE, [2] DMA_ERROR, [3] ROLLBACK, [4] COMMIT,
-       [5] SWAP, [6] WITHHELD
+       [5] SWAP, [6] WITHHELD, [7] RENEWED
    * - 0x074
      - ``IRQ_ENABLE``
      - RW
@@ -908,8 +969,9 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
        [5] RB_PENDING, [7:6] SHADOW (0 empty, 1 building, 2 ready),
        [8] ACTIVE_VALID, [9] SHADOW_VALID, [10] LG_VALID, [11] JUDGED,
        [13:12] ACTIVE, [15:14] SHADOW_BANK, [17:16] LG_BANK,
-       [18] RB_REFUSED (sticky, cleared by ``CH_CMD.CLEAR_FAULT``),
-       [22:20] RESULT, [31:24] BANK_GEN
+       [18] RB_REFUSED, [19] STALE, [22:20] RESULT, [23] RENEWED,
+       [31:24] BANK_GEN; bits 18, 19 and 23 are sticky and cleared by
+       ``CH_CMD.CLEAR_FAULT``
    * - 0x10
      - ``CH_ERR``
      - RO
