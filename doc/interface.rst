@@ -443,8 +443,10 @@ generation (``CH_STATUS.BANK_GEN``), and a swap or rollback empties the
 shadow. A rollback restores a bank
 that passed an observation, so it comes back judged.
 
-A rollback request is accepted only when its generation is the chain's
-generation (Guard verdict), last-good is valid and no rollback is pending. Otherwise it is refused and counted in ``CH_STATUS.RB_REFUSED``.
+A rollback request whose generation is not the chain's generation is dropped
+as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
+no rollback is pending, and refused and counted in ``CH_STATUS.RB_REFUSED``
+when not.
 Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
 it. A swap and a rollback never happen at one boundary for one chain, because
