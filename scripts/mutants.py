@@ -5,7 +5,8 @@ draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
 source) and the first lines that one of the fixed operators applies to are
 taken, half of them control lines. Rows are only appended.
 run: each row is applied to a copy of rtl/, dv/ and tools/ and its test is run
-there with its first seed. A row is killed when its test does not pass. A
+there with its first seed. A row's line is found by its text, nearest to its
+recorded number, and is gone only when the file no longer holds that text. A row is killed when its test does not pass. A
 mutant that does not build or runs out of time is reported as such, never as
 killed. A survivor that dv/mutants/equivalent.list names is proved equal to the
 design by scripts/mutant_equiv.py, and the run fails while a survivor is neither
@@ -131,6 +132,14 @@ def draw(count, seed):
     print(f"{len(added)} rows added to {TABLE.relative_to(ROOT)}")
 
 
+def find_line(lines, index, text):
+    """The line holding text nearest to index, because edits above it move it."""
+    places = [number for number, line in enumerate(lines) if line.strip() == text]
+    if not places:
+        return None
+    return min(places, key=lambda number: (abs(number - index), number))
+
+
 def run_one(row, tests, out):
     work = out / row["id"]
     if work.exists():
@@ -140,8 +149,8 @@ def run_one(row, tests, out):
         shutil.copytree(ROOT / folder, work / folder)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
         return row["id"], "line gone", ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
