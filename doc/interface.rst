@@ -574,7 +574,9 @@ serves:
 3. then the chain with the oldest last observation.
 
 Within a class the lowest chain index wins ties. At most one flagged or forced
-pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16).
+pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest pick
+of a chain whose abort count is not zero (a retry) earns no share credit,
+because otherwise a flagged or forced pick could follow every retry.
 
 An aborted chain keeps its age for ``T = 2`` consecutive aborts of any cause.
 At its third consecutive abort its age is renewed as if it had been observed,
@@ -664,8 +666,10 @@ requested for the next boundary, the solver skips the capture and the chain is
 flagged for a recheck. Otherwise ``E`` becomes ``E_stored``, the active bank is
 judged and the solve goes ahead. A chain that is not on probation always
 stores ``E``, judges its active bank and goes ahead. A chain has no stored
-metric after reset, after an init and after its banks are invalidated, and it
-is not on probation then, so the first observation of a new set always passes.
+metric after reset, after the swap that brings in the build of an init and
+after its banks are invalidated, and it is not on probation then, so the first
+observation of a new set always passes. The ``CH_CMD.INIT`` write alone
+changes neither, because the set on air stays until that swap.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
