@@ -15,6 +15,17 @@ module gd_bank_formal #(
     input logic [            GEN_W-1:0] gen,
     input logic [            GEN_W-1:0] rd_gen,
     input logic                         invalidate,
+    input logic                         judge_req,
+    input logic [            GEN_W-1:0] judge_tag,
+    input logic                         rollback_req,
+    input logic [            GEN_W-1:0] rollback_tag,
+    input logic                         judged,
+    input logic                         rb_pending,
+    input logic                         swap,
+    input logic                         rollback_done,
+    input logic                         rollback_ack,
+    input logic                         rollback_refused,
+    input logic                         stale,
     input logic                         rd_en,
     input logic                         rd_bnd,
     input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
@@ -63,17 +74,29 @@ module gd_bank_formal #(
   logic              read_last;
   logic              boundary_last;
   logic              invalidate_last;
+  logic              judge_last;
+  logic [ GEN_W-1:0] judge_tag_last;
+  logic              rollback_last;
+  logic [ GEN_W-1:0] rollback_tag_last;
+  logic              judged_last;
+  logic              rb_pending_last;
 
   always_ff @(posedge clk) begin
-    rst_n_last      <= rst_n;
-    active_last     <= active;
-    shadow_last     <= shadow;
-    last_good_last  <= last_good;
-    gen_last        <= gen;
-    read_bank_last  <= read_bank;
-    read_last       <= rd_en;
-    boundary_last   <= boundary;
-    invalidate_last <= invalidate;
+    rst_n_last        <= rst_n;
+    active_last       <= active;
+    shadow_last       <= shadow;
+    last_good_last    <= last_good;
+    gen_last          <= gen;
+    read_bank_last    <= read_bank;
+    read_last         <= rd_en;
+    boundary_last     <= boundary;
+    invalidate_last   <= invalidate;
+    judge_last        <= judge_req;
+    judge_tag_last    <= judge_tag;
+    rollback_last     <= rollback_req;
+    rollback_tag_last <= rollback_tag;
+    judged_last       <= judged;
+    rb_pending_last   <= rb_pending;
   end
 
   wire stepped = rst_n && rst_n_last;
@@ -111,6 +134,37 @@ module gd_bank_formal #(
   read_gen_in_force :
   assert property (@(posedge clk) !stepped || !read_last || invalidate_last || rd_gen == gen);
 
+  // requests: only the generation after the events of their cycle takes them
+  wire judge_missed = judge_last && gen != judge_tag_last;
+  wire rollback_missed = rollback_last && gen != rollback_tag_last;
+
+  stale_answer :
+  assert property (@(posedge clk) !stepped || stale == (judge_missed || rollback_missed));
+
+  stale_rollback_unanswered :
+  assert property (@(posedge clk) !stepped || !rollback_missed ||
+      (!rollback_ack && !rollback_refused));
+
+  fresh_rollback_answered :
+  assert property (@(posedge clk) !stepped || !rollback_last || rollback_missed ||
+      rollback_ack || rollback_refused);
+
+  fresh_judge_taken :
+  assert property (@(posedge clk) !stepped || !judge_last || judge_missed || judged);
+
+  // a judged or rolled-back bank is the active bank of the generation the request named
+  judged_bank_named :
+  assert property (@(posedge clk) !stepped || !judged || (judged_last && !swap) ||
+      rollback_done || (judge_last && judge_tag_last == gen));
+
+  rollback_accepted_named :
+  assert property (@(posedge clk) !stepped || !rb_pending || rb_pending_last ||
+      (rollback_last && rollback_tag_last == gen));
+
+  pending_keeps_generation :
+  assert property (@(posedge clk) !stepped || !rb_pending || !rb_pending_last ||
+      (gen == gen_last && active == active_last));
+
   // no write to a bank that is read
   write_while_building :
   assert property (@(posedge clk) !rst_n || !writing || shadow_state == `GD_SHADOW_BUILDING);
@@ -127,18 +181,29 @@ module gd_bank_formal #(
 endmodule
 
 bind gd_bank gd_bank_formal u_gd_bank_formal (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active_reg),
-    .shadow      (shadow_reg),
-    .last_good   (last_good_reg),
-    .shadow_state(shadow_state_reg),
-    .gen         (gen_reg),
-    .rd_gen      (m_rd_gen),
-    .invalidate  (s_invalidate),
-    .rd_en       (s_rd_en),
-    .rd_bnd      (s_rd_bnd),
-    .rd_addr     (ram_rd_addr),
-    .wr_en       (ram_wr_en),
-    .wr_addr     (ram_wr_addr)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (active_reg),
+    .shadow          (shadow_reg),
+    .last_good       (last_good_reg),
+    .shadow_state    (shadow_state_reg),
+    .gen             (gen_reg),
+    .rd_gen          (m_rd_gen),
+    .invalidate      (invalidate_in_reg),
+    .judge_req       (judge_in_reg),
+    .judge_tag       (judge_gen_in_reg),
+    .rollback_req    (rollback_in_reg),
+    .rollback_tag    (rollback_gen_in_reg),
+    .judged          (judged_reg),
+    .rb_pending      (rb_pending_reg),
+    .swap            (m_swap),
+    .rollback_done   (m_rollback_done),
+    .rollback_ack    (m_rollback_ack),
+    .rollback_refused(m_rollback_refused),
+    .stale           (m_stale),
+    .rd_en           (s_rd_en),
+    .rd_bnd          (s_rd_bnd),
+    .rd_addr         (ram_rd_addr),
+    .wr_en           (ram_wr_en),
+    .wr_addr         (ram_wr_addr)
 );

@@ -16,6 +16,17 @@ module gd_bank_sva #(
     input logic [            GEN_W-1:0] rd_gen,
     input logic                         invalidate,
     input logic                         boundary,
+    input logic                         judge_req,
+    input logic [            GEN_W-1:0] judge_tag,
+    input logic                         rollback_req,
+    input logic [            GEN_W-1:0] rollback_tag,
+    input logic                         judged,
+    input logic                         rb_pending,
+    input logic                         swap,
+    input logic                         rollback_done,
+    input logic                         rollback_ack,
+    input logic                         rollback_refused,
+    input logic                         stale,
     input logic                         rd_en,
     input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
     input logic [       NUM_BRANCH-1:0] wr_en,
@@ -101,6 +112,59 @@ module gd_bank_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n_last && read_last && !invalidate_last |-> rd_gen == gen);
 
+  // requests of the previous cycle
+  logic             judge_last;
+  logic [GEN_W-1:0] judge_tag_last;
+  logic             rollback_last;
+  logic [GEN_W-1:0] rollback_tag_last;
+  logic             judged_last;
+  logic             rb_pending_last;
+  logic             judge_missed;
+  logic             rollback_missed;
+
+  always_ff @(posedge clk) begin
+    judge_last <= judge_req;
+    judge_tag_last <= judge_tag;
+    rollback_last <= rollback_req;
+    rollback_tag_last <= rollback_tag;
+    judged_last <= judged;
+    rb_pending_last <= rb_pending;
+  end
+
+  // only the generation after the events of the request's cycle takes it
+  assign judge_missed = judge_last && gen != judge_tag_last;
+  assign rollback_missed = rollback_last && gen != rollback_tag_last;
+
+  stale_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last |-> stale == (judge_missed || rollback_missed));
+
+  stale_rollback_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && rollback_missed |-> !rollback_ack && !rollback_refused);
+
+  fresh_rollback_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && rollback_last && !rollback_missed |-> rollback_ack || rollback_refused);
+
+  fresh_judge_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && judge_last && !judge_missed |-> judged);
+
+  // a judged or rolled-back bank is the active bank of the generation the request named
+  judged_bank_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && judged && (!judged_last || swap) && !rollback_done |->
+      judge_last && judge_tag_last == gen);
+
+  rollback_accepted_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && rb_pending && !rb_pending_last |-> rollback_last && rollback_tag_last == gen);
+
+  pending_keeps_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && rb_pending && rb_pending_last |-> gen == gen_last && active == active_last);
+
   // writes
   write_while_building :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,18 +183,132 @@ module gd_bank_sva #(
 endmodule
 
 bind gd_bank gd_bank_sva u_gd_bank_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active_reg),
-    .shadow      (shadow_reg),
-    .last_good   (last_good_reg),
-    .shadow_state(shadow_state_reg),
-    .gen         (gen_reg),
-    .rd_gen      (m_rd_gen),
-    .invalidate  (s_invalidate),
-    .boundary    (boundary),
-    .rd_en       (s_rd_en),
-    .rd_addr     (ram_rd_addr),
-    .wr_en       (ram_wr_en),
-    .wr_addr     (ram_wr_addr)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .active          (active_reg),
+    .shadow          (shadow_reg),
+    .last_good       (last_good_reg),
+    .shadow_state    (shadow_state_reg),
+    .gen             (gen_reg),
+    .rd_gen          (m_rd_gen),
+    .invalidate      (invalidate_in_reg),
+    .boundary        (boundary),
+    .judge_req       (judge_in_reg),
+    .judge_tag       (judge_gen_in_reg),
+    .rollback_req    (rollback_in_reg),
+    .rollback_tag    (rollback_gen_in_reg),
+    .judged          (judged_reg),
+    .rb_pending      (rb_pending_reg),
+    .swap            (m_swap),
+    .rollback_done   (m_rollback_done),
+    .rollback_ack    (m_rollback_ack),
+    .rollback_refused(m_rollback_refused),
+    .stale           (m_stale),
+    .rd_en           (s_rd_en),
+    .rd_addr         (ram_rd_addr),
+    .wr_en           (ram_wr_en),
+    .wr_addr         (ram_wr_addr)
 );
+
+// one chain's actuator and banks: every output sample uses one bank generation
+module gd_chain_gen_sva #(
+    parameter int NUM_BRANCH = `GD_NUM_BRANCH,
+    parameter int ADDR_W     = `GD_BANK_ADDR_W,
+    parameter int BANK_W     = `GD_BANK_W,
+    parameter int GEN_W      = `GD_BANK_GEN_W
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         rd_en,
+    input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
+    input logic                         invalidate_taken,
+    input logic                         rd_valid,
+    input logic [            GEN_W-1:0] bank_gen,
+    input logic [           BANK_W-1:0] active,
+    input logic [            GEN_W-1:0] out_gen
+);
+
+  localparam int IDX_W = ADDR_W - BANK_W;
+  localparam int DEPTH = `GD_LAT_ACT - 2;
+
+  // banks of every branch's read, kept for the answer cycle
+  logic [NUM_BRANCH*BANK_W-1:0] read_banks;
+  logic [NUM_BRANCH*BANK_W-1:0] read_banks_last;
+  logic                         read_last;
+  logic                         rst_n_last;
+  logic                         invalidate_last;
+  logic                         one_bank;
+
+  always_comb begin
+    one_bank = 1'b1;
+    for (int branch = 0; branch < NUM_BRANCH; branch++) begin
+      read_banks[branch*BANK_W+:BANK_W] = rd_addr[branch*ADDR_W+IDX_W+:BANK_W];
+      if (read_banks_last[branch*BANK_W+:BANK_W] != read_banks_last[BANK_W-1:0]) begin
+        one_bank = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_banks_last <= read_banks;
+    read_last <= rst_n && rd_en;
+    rst_n_last <= rst_n;
+    invalidate_last <= invalidate_taken;
+  end
+
+  // per output sample, from the answer of its read to the actuator output
+  logic [DEPTH-1:0]             line_valid;
+  logic [DEPTH-1:0]             line_used;
+  logic [DEPTH-1:0]             line_one_bank;
+  logic [DEPTH-1:0][BANK_W-1:0] line_bank;
+  logic [DEPTH-1:0][BANK_W-1:0] line_active;
+  logic [DEPTH-1:0][ GEN_W-1:0] line_gen;
+
+  always_ff @(posedge clk) begin
+    line_valid[0] <= rst_n && rst_n_last && read_last;
+    line_used[0] <= rd_valid;
+    line_one_bank[0] <= one_bank;
+    line_bank[0] <= read_banks_last[BANK_W-1:0];
+    line_active[0] <= active;
+    line_gen[0] <= bank_gen - GEN_W'(invalidate_last);
+    for (int k = 1; k < DEPTH; k++) begin
+      line_valid[k] <= rst_n && line_valid[k-1];
+      line_used[k] <= line_used[k-1];
+      line_one_bank[k] <= line_one_bank[k-1];
+      line_bank[k] <= line_bank[k-1];
+      line_active[k] <= line_active[k-1];
+      line_gen[k] <= line_gen[k-1];
+    end
+  end
+
+  // the sample before, to compare generations across samples
+  logic              sample_valid;
+  logic              sample_used;
+  logic [BANK_W-1:0] sample_bank;
+  logic [ GEN_W-1:0] sample_gen;
+
+  always_ff @(posedge clk) begin
+    sample_valid <= rst_n && line_valid[DEPTH-1];
+    sample_used  <= line_used[DEPTH-1];
+    sample_bank  <= line_bank[DEPTH-1];
+    sample_gen   <= out_gen;
+  end
+
+  sample_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[DEPTH-1] |-> line_one_bank[DEPTH-1]);
+
+  sample_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[DEPTH-1] |-> out_gen == line_gen[DEPTH-1]);
+
+  sample_active_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[DEPTH-1] && line_used[DEPTH-1] |-> line_bank[DEPTH-1] == line_active[DEPTH-1]);
+
+  generation_names_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[DEPTH-1] && line_used[DEPTH-1] && sample_valid && sample_used &&
+      sample_gen == out_gen |-> sample_bank == line_bank[DEPTH-1]);
+
+endmodule

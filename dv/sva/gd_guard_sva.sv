@@ -8,6 +8,7 @@ module gd_guard_sva #(
     input logic                    rst_n,
     input logic [     NUM_OBS-1:0] vrd_valid,
     input logic [   6*NUM_OBS-1:0] vrd_chain,
+    input logic [   8*NUM_OBS-1:0] vrd_gen,
     input logic [     NUM_OBS-1:0] vrd_ack,
     input logic [     NUM_OBS-1:0] vrd_go,
     input logic [8*NUM_CHAINS-1:0] ch_gen,
@@ -24,11 +25,19 @@ module gd_guard_sva #(
     input logic [  NUM_CHAINS-1:0] mute,
     input logic [  NUM_CHAINS-1:0] probation,
     input logic [  NUM_CHAINS-1:0] judge,
+    input logic [8*NUM_CHAINS-1:0] judge_gen,
+    input logic [  NUM_CHAINS-1:0] rollback_req,
+    input logic [8*NUM_CHAINS-1:0] rollback_gen,
+    input logic                    job_valid,
+    input logic [             5:0] job_chain,
+    input logic [             1:0] job_kind,
+    input logic                    job_ok,
     input logic [  NUM_CHAINS-1:0] faulted,
     input logic [  NUM_CHAINS-1:0] fault_vec,
-    input logic [             6:0] irq_event
+    input logic [   `GD_IRQ_W-1:0] irq_event
 );
 
+  localparam int CMD_INIT = 0;
   localparam int CMD_CLEAR_FAULT = 3;
 
   // verdict handshake
@@ -56,29 +65,86 @@ module gd_guard_sva #(
   logic [  NUM_CHAINS-1:0] metric_reg;
   logic [  NUM_CHAINS-1:0] has_metric;
   logic [8*NUM_CHAINS-1:0] gen_prev_reg;
+  logic [  NUM_CHAINS-1:0] init_open_reg;
+  logic [  NUM_CHAINS-1:0] init_built_reg;
+  logic [  NUM_CHAINS-1:0] init_cmd;
+  logic [  NUM_CHAINS-1:0] init_job;
+  logic [8*NUM_CHAINS-1:0] go_gen;
+  logic [8*NUM_CHAINS-1:0] done_gen;
+  logic [  NUM_CHAINS-1:0] done_chain;
 
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_chain
-    logic [NUM_OBS-1:0] go_obs;
+    assign init_cmd[chain] = cmd_valid && cmd_bits[CMD_INIT] && cmd_chain == 6'(chain);
+    assign init_job[chain] = job_valid && job_kind == `GD_JOB_INIT && job_chain == 6'(chain);
 
-    for (genvar obs = 0; obs < NUM_OBS; obs++) begin : g_go
-      assign go_obs[obs] = vrd_go[obs] && vrd_chain[6*obs+:6] == 6'(chain);
+    // answered verdicts of this chain and the generation of their capture
+    always_comb begin
+      go_chain[chain] = 1'b0;
+      done_chain[chain] = 1'b0;
+      go_gen[8*chain+:8] = '0;
+      done_gen[8*chain+:8] = '0;
+      for (int obs = 0; obs < NUM_OBS; obs++) begin
+        if (vrd_ack[obs] && vrd_chain[6*obs+:6] == 6'(chain)) begin
+          done_chain[chain] = 1'b1;
+          done_gen[8*chain+:8] = vrd_gen[8*obs+:8];
+          if (vrd_go[obs]) begin
+            go_chain[chain] = 1'b1;
+            go_gen[8*chain+:8] = vrd_gen[8*obs+:8];
+          end
+        end
+      end
     end
 
-    assign go_chain[chain]   = |go_obs;
-    assign has_metric[chain] = metric_reg[chain] || judge[chain];
+    assign has_metric[chain] = (metric_reg[chain] || judge[chain]) && !init_open_reg[chain];
 
-    // stored metric, set by every pass and dropped when the banks are invalidated
+    // stored metric, set by every pass and dropped by an init or an invalidation
     always_ff @(posedge clk) begin
       gen_prev_reg[8*chain+:8] <= ch_gen[8*chain+:8];
       if (!rst_n) begin
         metric_reg[chain] <= 1'b0;
-      end else if (ch_gen[8*chain+:8] != gen_prev_reg[8*chain+:8] &&
-                   role_valid[3*chain+:3] == 3'b000) begin
+      end else if ((ch_gen[8*chain+:8] != gen_prev_reg[8*chain+:8] &&
+                    role_valid[3*chain+:3] == 3'b000) || init_cmd[chain] ||
+                   (swap[chain] && init_open_reg[chain])) begin
         metric_reg[chain] <= 1'b0;
       end else if (judge[chain]) begin
         metric_reg[chain] <= 1'b1;
       end
     end
+
+    // an init is open from its command to the swap of its build
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        init_open_reg[chain]  <= 1'b0;
+        init_built_reg[chain] <= 1'b0;
+      end else if (init_cmd[chain]) begin
+        init_open_reg[chain]  <= 1'b1;
+        init_built_reg[chain] <= 1'b0;
+      end else if (init_job[chain]) begin
+        init_open_reg[chain]  <= job_ok;
+        init_built_reg[chain] <= job_ok;
+      end else if (swap[chain] && init_built_reg[chain]) begin
+        init_open_reg[chain]  <= 1'b0;
+        init_built_reg[chain] <= 1'b0;
+      end
+    end
+
+    // a judge names the generation of the capture that passed
+    a_judge_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        go_chain[chain] |=> judge_gen[8*chain+:8] == $past(
+        go_gen[8*chain+:8]
+    ));
+
+    // a rollback names the capture of a failed verdict or the chain's generation at the event
+    a_rollback_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rollback_req[chain] |-> rollback_gen[8*chain+:8] == $past(
+        ch_gen[8*chain+:8]
+    ) || $past(
+        done_chain[chain]
+    ) && rollback_gen[8*chain+:8] == $past(
+        done_gen[8*chain+:8]
+    ));
 
     // a mute holds until a clear command for that chain
     a_mute_holds :
@@ -96,7 +162,7 @@ module gd_guard_sva #(
     // probation starts at a swap, and only with a stored metric
     a_swap_with_metric :
     assert property (@(posedge clk) disable iff (!rst_n)
-        swap[chain] && has_metric[chain] |=> probation[chain]);
+        swap[chain] && has_metric[chain] && !init_cmd[chain] |=> probation[chain]);
 
     a_swap_without_metric :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -121,27 +187,35 @@ bind gd_guard gd_guard_sva #(
     .NUM_CHAINS(NUM_CHAINS),
     .NUM_OBS   (NUM_OBS)
 ) u_gd_guard_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .vrd_valid (s_vrd_valid),
-    .vrd_chain (s_vrd_chain),
-    .vrd_ack   (m_vrd_ack),
-    .vrd_go    (m_vrd_go),
-    .ch_gen    (s_ch_gen),
-    .role_valid(s_role_valid),
-    .swap      (s_swap),
-    .stat_req  (s_stat_req),
-    .stat_clear(s_stat_clear),
-    .stat_ack  (m_stat_ack),
-    .met_req   (s_met_req),
-    .met_ack   (m_met_ack),
-    .cmd_valid (s_cmd_valid),
-    .cmd_chain (s_cmd_chain),
-    .cmd_bits  (s_cmd_bits),
-    .mute      (m_mute),
-    .probation (m_probation),
-    .judge     (m_judge),
-    .faulted   (s_faulted),
-    .fault_vec (m_fault_vec),
-    .irq_event (m_irq_event)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .vrd_valid   (s_vrd_valid),
+    .vrd_chain   (s_vrd_chain),
+    .vrd_gen     (s_vrd_gen),
+    .vrd_ack     (m_vrd_ack),
+    .vrd_go      (m_vrd_go),
+    .ch_gen      (s_ch_gen),
+    .role_valid  (s_role_valid),
+    .swap        (s_swap),
+    .stat_req    (s_stat_req),
+    .stat_clear  (s_stat_clear),
+    .stat_ack    (m_stat_ack),
+    .met_req     (s_met_req),
+    .met_ack     (m_met_ack),
+    .cmd_valid   (s_cmd_valid),
+    .cmd_chain   (s_cmd_chain),
+    .cmd_bits    (s_cmd_bits),
+    .mute        (m_mute),
+    .probation   (m_probation),
+    .judge       (m_judge),
+    .judge_gen   (m_judge_gen),
+    .rollback_req(m_rollback_req),
+    .rollback_gen(m_rollback_gen),
+    .job_valid   (s_job_valid),
+    .job_chain   (s_job_chain),
+    .job_kind    (s_job_kind),
+    .job_ok      (s_job_ok),
+    .faulted     (s_faulted),
+    .fault_vec   (m_fault_vec),
+    .irq_event   (m_irq_event)
 );

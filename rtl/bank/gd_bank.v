@@ -24,11 +24,14 @@ module gd_bank (
     output wire                      m_build_abort,
 
     // control
-    input  wire s_rollback_req,
-    output wire m_rollback_ack,
-    output wire m_rollback_refused,
-    input  wire s_judge,
-    input  wire s_invalidate,
+    input  wire                      s_rollback_req,
+    input  wire [`GD_BANK_GEN_W-1:0] s_rollback_gen,
+    output wire                      m_rollback_ack,
+    output wire                      m_rollback_refused,
+    input  wire                      s_judge,
+    input  wire [`GD_BANK_GEN_W-1:0] s_judge_gen,
+    output wire                      m_stale,
+    input  wire                      s_invalidate,
 
     // boundary events
     output wire m_swap,
@@ -49,6 +52,7 @@ module gd_bank (
   localparam WORD_W = `GD_LUT_WORD_W;
   localparam ADDR_W = `GD_BANK_ADDR_W;
   localparam GEN_W = `GD_BANK_GEN_W;
+  localparam BRANCH_W = `GD_BRANCH_W;
 
   localparam [1:0] SHADOW_EMPTY = `GD_SHADOW_EMPTY;
   localparam [1:0] SHADOW_BUILDING = `GD_SHADOW_BUILDING;
@@ -57,6 +61,45 @@ module gd_bank (
   localparam [BANK_W-1:0] RESET_ACTIVE = 2'd0;
   localparam [BANK_W-1:0] RESET_SHADOW = 2'd1;
   localparam [BANK_W-1:0] RESET_LAST_GOOD = 2'd2;
+
+  // input stage for everything but the read side, which the latency budget leaves unregistered
+  reg                start_in_reg;
+  reg                wr_en_in_reg;
+  reg [BRANCH_W-1:0] wr_branch_in_reg;
+  reg [   IDX_W-1:0] wr_entry_in_reg;
+  reg [  WORD_W-1:0] wr_data_in_reg;
+  reg                done_in_reg;
+  reg                rollback_in_reg;
+  reg [   GEN_W-1:0] rollback_gen_in_reg;
+  reg                judge_in_reg;
+  reg [   GEN_W-1:0] judge_gen_in_reg;
+  reg                invalidate_in_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_in_reg      <= 1'b0;
+      wr_en_in_reg      <= 1'b0;
+      done_in_reg       <= 1'b0;
+      rollback_in_reg   <= 1'b0;
+      judge_in_reg      <= 1'b0;
+      invalidate_in_reg <= 1'b0;
+    end else begin
+      start_in_reg      <= s_build_start;
+      wr_en_in_reg      <= s_wr_en;
+      done_in_reg       <= s_build_done;
+      rollback_in_reg   <= s_rollback_req;
+      judge_in_reg      <= s_judge;
+      invalidate_in_reg <= s_invalidate;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_branch_in_reg    <= s_wr_branch;
+    wr_entry_in_reg     <= s_wr_entry;
+    wr_data_in_reg      <= s_wr_data;
+    rollback_gen_in_reg <= s_rollback_gen;
+    judge_gen_in_reg    <= s_judge_gen;
+  end
 
   // role table
   reg  [BANK_W-1:0] active_reg;
@@ -129,17 +172,52 @@ module gd_bank (
     end
   end
 
+  // request tags, compared with the generation after this cycle's boundary and invalidation
+  reg  [GEN_W-1:0] gen_plus1_reg;
+  reg  [GEN_W-1:0] gen_plus2_reg;
+  wire [      1:0] gen_steps;
+  reg              judge_match;
+  reg              rollback_match;
+
+  assign gen_steps = {1'b0, rollback_now || swap_now} + {1'b0, invalidate_in_reg};
+
+  always @(*) begin
+    case (gen_steps)
+      2'd0: begin
+        judge_match    = judge_gen_in_reg == gen_reg;
+        rollback_match = rollback_gen_in_reg == gen_reg;
+      end
+      2'd1: begin
+        judge_match    = judge_gen_in_reg == gen_plus1_reg;
+        rollback_match = rollback_gen_in_reg == gen_plus1_reg;
+      end
+      default: begin
+        judge_match    = judge_gen_in_reg == gen_plus2_reg;
+        rollback_match = rollback_gen_in_reg == gen_plus2_reg;
+      end
+    endcase
+  end
+
+  wire judge_take;
+  wire rollback_take;
+  wire stale;
+
+  assign judge_take = judge_in_reg && judge_match;
+  assign rollback_take = rollback_in_reg && rollback_match;
+  assign stale = (judge_in_reg && !judge_match) || (rollback_in_reg && !rollback_match);
+
   // rollback request, judged against the table after the boundary and any invalidation
   wire rollback_accept;
   wire rollback_refuse;
   wire rollback_held;
   wire build_aborted;
 
-  assign rollback_accept = s_rollback_req && !s_invalidate && read_last_good_valid &&
+  assign rollback_accept = rollback_take && !invalidate_in_reg && read_last_good_valid &&
       !(rb_pending_reg && !rollback_now);
-  assign rollback_refuse = s_rollback_req && !rollback_accept;
-  assign rollback_held = rollback_accept || (rb_pending_reg && !s_invalidate);
-  assign build_aborted = (shadow_state_reg == SHADOW_BUILDING) && (s_invalidate || rollback_accept);
+  assign rollback_refuse = rollback_take && !rollback_accept;
+  assign rollback_held = rollback_accept || (rb_pending_reg && !invalidate_in_reg);
+  assign build_aborted = (shadow_state_reg == SHADOW_BUILDING) &&
+      (invalidate_in_reg || rollback_accept);
 
   // build start, held over a boundary read
   wire start_request;
@@ -149,13 +227,13 @@ module gd_bank (
   wire done_take;
   wire write_take;
 
-  assign start_request = s_build_start || start_wait_reg;
+  assign start_request = start_in_reg || start_wait_reg;
   assign start_take = start_request && !boundary;
   assign start_refuse = start_take && rollback_held;
   assign start_go = start_take && !rollback_held;
-  assign done_take = s_build_done && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted &&
+  assign done_take = done_in_reg && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted &&
       !start_go;
-  assign write_take = rst_n && s_wr_en && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted;
+  assign write_take = rst_n && wr_en_in_reg && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted;
 
   // next table
   always @(*) begin
@@ -180,12 +258,15 @@ module gd_bank (
       shadow_valid_next = 1'b0;
       judged_next       = 1'b0;
       shadow_state_next = SHADOW_EMPTY;
-    end else if (s_judge) begin
+    end
+
+    // a judge in the boundary cycle names the new active bank
+    if (judge_take) begin
       judged_next = 1'b1;
     end
 
     // invalidation
-    if (s_invalidate) begin
+    if (invalidate_in_reg) begin
       active_valid_next    = 1'b0;
       shadow_valid_next    = 1'b0;
       last_good_valid_next = 1'b0;
@@ -223,6 +304,8 @@ module gd_bank (
       shadow_state_reg    <= SHADOW_EMPTY;
       rb_pending_reg      <= 1'b0;
       gen_reg             <= {GEN_W{1'b0}};
+      gen_plus1_reg       <= {{(GEN_W - 1) {1'b0}}, 1'b1};
+      gen_plus2_reg       <= {{(GEN_W - 2) {1'b0}}, 2'd2};
       start_wait_reg      <= 1'b0;
     end else begin
       active_reg          <= active_next;
@@ -235,6 +318,8 @@ module gd_bank (
       shadow_state_reg    <= shadow_state_next;
       rb_pending_reg      <= rb_pending_next;
       gen_reg             <= gen_next;
+      gen_plus1_reg       <= gen_next + {{(GEN_W - 1) {1'b0}}, 1'b1};
+      gen_plus2_reg       <= gen_next + {{(GEN_W - 2) {1'b0}}, 2'd2};
       start_wait_reg      <= start_request && boundary;
     end
   end
@@ -249,6 +334,7 @@ module gd_bank (
   reg rb_refused_reg;
   reg swap_reg;
   reg rb_done_reg;
+  reg stale_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,6 +347,7 @@ module gd_bank (
       rb_refused_reg <= 1'b0;
       swap_reg       <= 1'b0;
       rb_done_reg    <= 1'b0;
+      stale_reg      <= 1'b0;
     end else begin
       rd_valid_reg   <= s_rd_en && read_active_valid;
       rd_gen_reg     <= read_gen;
@@ -271,6 +358,7 @@ module gd_bank (
       rb_refused_reg <= rollback_refuse;
       swap_reg       <= swap_now;
       rb_done_reg    <= rollback_now;
+      stale_reg      <= stale;
     end
   end
 
@@ -283,6 +371,7 @@ module gd_bank (
   assign m_rollback_refused = rb_refused_reg;
   assign m_swap = swap_reg;
   assign m_rollback_done = rb_done_reg;
+  assign m_stale = stale_reg;
 
   assign m_roles = {last_good_reg, shadow_reg, active_reg};
   assign m_role_valid = {last_good_valid_reg, shadow_valid_reg, active_valid_reg};
@@ -296,13 +385,13 @@ module gd_bank (
   wire [       NUM_BRANCH-1:0] ram_wr_en;
   wire [           ADDR_W-1:0] ram_wr_addr;
 
-  assign ram_wr_addr = {shadow_reg, s_wr_entry};
+  assign ram_wr_addr = {shadow_reg, wr_entry_in_reg};
 
   genvar branch;
   generate
     for (branch = 0; branch < NUM_BRANCH; branch = branch + 1) begin : g_branch
       assign ram_rd_addr[branch*ADDR_W+:ADDR_W] = {read_active, s_rd_idx[branch*IDX_W+:IDX_W]};
-      assign ram_wr_en[branch] = write_take && (s_wr_branch == branch);
+      assign ram_wr_en[branch] = write_take && (wr_branch_in_reg == branch);
 
       gd_ram_1r1w #(
           .WIDTH (WORD_W),
@@ -312,7 +401,7 @@ module gd_bank (
           .clk      (clk),
           .s_wr_en  (ram_wr_en[branch]),
           .s_wr_addr(ram_wr_addr),
-          .s_wr_data(s_wr_data),
+          .s_wr_data(wr_data_in_reg),
           .s_rd_en  (s_rd_en),
           .s_rd_addr(ram_rd_addr[branch*ADDR_W+:ADDR_W]),
           .m_rd_data(m_rd_data[branch*WORD_W+:WORD_W])

@@ -37,11 +37,9 @@ module gd_guard #(
     input wire [               NUM_CHAINS-1:0] s_rb_pending,
     input wire [               NUM_CHAINS-1:0] s_swap,
     input wire [               NUM_CHAINS-1:0] s_rollback_done,
-    // acceptance needs no action here, the rollback wait ends when it takes effect
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [               NUM_CHAINS-1:0] s_rb_ack,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [               NUM_CHAINS-1:0] s_rb_refused,
+    input wire [               NUM_CHAINS-1:0] s_stale,
     input wire [               NUM_CHAINS-1:0] s_dpd_live,
 
     // scheduler state and events
@@ -50,6 +48,8 @@ module gd_guard #(
     input wire [            NUM_OBS-1:0] s_obs_done,
     input wire [            NUM_OBS-1:0] s_obs_abort,
     input wire [            NUM_OBS-1:0] s_ovr_fault,
+    input wire [            NUM_OBS-1:0] s_renew,
+    input wire [            NUM_OBS-1:0] s_renew_ovr,
     input wire [`GD_CHAIN_W*NUM_OBS-1:0] s_obs_chain,
 
     // solver and builder results
@@ -58,10 +58,7 @@ module gd_guard #(
     input wire [            2:0] s_res_code,
     input wire                   s_job_valid,
     input wire [`GD_CHAIN_W-1:0] s_job_chain,
-    // every failed job counts as superseded, whatever its kind
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [            1:0] s_job_kind,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire                   s_job_ok,
 
     // software commands
@@ -70,14 +67,16 @@ module gd_guard #(
     input wire [            3:0] s_cmd_bits,
 
     // decisions
-    output wire [NUM_CHAINS-1:0] m_mute,
-    output wire [NUM_CHAINS-1:0] m_rollback_req,
-    output wire [NUM_CHAINS-1:0] m_judge,
-    output wire [NUM_CHAINS-1:0] m_flag,
-    output wire [NUM_CHAINS-1:0] m_release,
-    output wire [NUM_CHAINS-1:0] m_probation,
-    output wire [           6:0] m_irq_event,
-    output wire [NUM_CHAINS-1:0] m_fault_vec,
+    output wire [               NUM_CHAINS-1:0] m_mute,
+    output wire [               NUM_CHAINS-1:0] m_rollback_req,
+    output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_rollback_gen,
+    output wire [               NUM_CHAINS-1:0] m_judge,
+    output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_judge_gen,
+    output wire [               NUM_CHAINS-1:0] m_flag,
+    output wire [               NUM_CHAINS-1:0] m_release,
+    output wire [               NUM_CHAINS-1:0] m_probation,
+    output wire [                `GD_IRQ_W-1:0] m_irq_event,
+    output wire [               NUM_CHAINS-1:0] m_fault_vec,
 
     // chain status read
     input  wire                   s_stat_req,
@@ -98,13 +97,10 @@ module gd_guard #(
   localparam [3:0] WORD_FIRST = 4'd3;
   localparam MET_W = 128;
 
-  // interrupt bits
-  localparam IRQ_FAULT = 0;
-  localparam IRQ_ROLLBACK = 3;
-  localparam IRQ_SWAP = 5;
-  localparam IRQ_WITHHELD = 6;
+  localparam IRQ_W = `GD_IRQ_W;
 
   // chain command bits
+  localparam CMD_INIT = 0;
   localparam CMD_ROLLBACK = 1;
   localparam CMD_CLEAR_FAULT = 3;
 
@@ -126,17 +122,20 @@ module gd_guard #(
   reg     [              `GD_CHAIN_W-1:0] met_chain_reg;
 
   // interrupt events and fault vector
-  reg     [                          6:0] irq_event_reg;
+  reg     [                    IRQ_W-1:0] irq_event_reg;
   reg     [               NUM_CHAINS-1:0] fault_vec_reg;
 
   // per chain events decoded from the shared ports
   reg     [               NUM_CHAINS-1:0] obs_done_hit;
   reg     [               NUM_CHAINS-1:0] obs_abort_hit;
   reg     [               NUM_CHAINS-1:0] ovr_fault_hit;
+  reg     [               NUM_CHAINS-1:0] renew_hit;
+  reg     [               NUM_CHAINS-1:0] renew_ovr_hit;
   reg     [               NUM_CHAINS-1:0] vrd_done_hit;
   reg     [               NUM_CHAINS-1:0] vrd_stale_hit;
   reg     [               NUM_CHAINS-1:0] vrd_fail_hit;
   reg     [     `GD_ERR_W*NUM_CHAINS-1:0] vrd_err_hit;
+  reg     [`GD_BANK_GEN_W*NUM_CHAINS-1:0] vrd_gen_hit;
 
   wire    [               NUM_CHAINS-1:0] gen_step;
   wire    [               NUM_CHAINS-1:0] mute;
@@ -152,6 +151,7 @@ module gd_guard #(
   wire    [                  NUM_OBS-1:0] vrd_stale;
   wire    [                  NUM_OBS-1:0] vrd_fail;
   wire    [        `GD_ERR_W*NUM_OBS-1:0] vrd_err;
+  wire    [   `GD_BANK_GEN_W*NUM_OBS-1:0] vrd_gen;
   wire                                    withheld;
 
   // generation steps of every chain
@@ -186,7 +186,8 @@ module gd_guard #(
           .m_chain     (vrd_chain[`GD_CHAIN_W*obs+:`GD_CHAIN_W]),
           .m_stale     (vrd_stale[obs]),
           .m_fail      (vrd_fail[obs]),
-          .m_err       (vrd_err[`GD_ERR_W*obs+:`GD_ERR_W])
+          .m_err       (vrd_err[`GD_ERR_W*obs+:`GD_ERR_W]),
+          .m_gen       (vrd_gen[`GD_BANK_GEN_W*obs+:`GD_BANK_GEN_W])
       );
     end
   endgenerate
@@ -196,23 +197,30 @@ module gd_guard #(
     obs_done_hit  = {NUM_CHAINS{1'b0}};
     obs_abort_hit = {NUM_CHAINS{1'b0}};
     ovr_fault_hit = {NUM_CHAINS{1'b0}};
+    renew_hit     = {NUM_CHAINS{1'b0}};
+    renew_ovr_hit = {NUM_CHAINS{1'b0}};
     vrd_done_hit  = {NUM_CHAINS{1'b0}};
     vrd_stale_hit = {NUM_CHAINS{1'b0}};
     vrd_fail_hit  = {NUM_CHAINS{1'b0}};
     vrd_err_hit   = {(`GD_ERR_W * NUM_CHAINS) {1'b0}};
+    vrd_gen_hit   = {(`GD_BANK_GEN_W * NUM_CHAINS) {1'b0}};
     for (port = 0; port < NUM_OBS; port = port + 1) begin
       for (index = 0; index < NUM_CHAINS; index = index + 1) begin
         if (s_obs_chain[`GD_CHAIN_W*port+:`GD_CHAIN_W] == index[`GD_CHAIN_W-1:0]) begin
           obs_done_hit[index]  = obs_done_hit[index] | s_obs_done[port];
           obs_abort_hit[index] = obs_abort_hit[index] | s_obs_abort[port];
           ovr_fault_hit[index] = ovr_fault_hit[index] | s_ovr_fault[port];
+          renew_hit[index]     = renew_hit[index] | s_renew[port];
+          renew_ovr_hit[index] = renew_ovr_hit[index] | (s_renew[port] & s_renew_ovr[port]);
         end
         if (vrd_done[port] && vrd_chain[`GD_CHAIN_W*port+:`GD_CHAIN_W] == index[`GD_CHAIN_W-1:0])
         begin
-          vrd_done_hit[index]                     = 1'b1;
-          vrd_stale_hit[index]                    = vrd_stale[port];
-          vrd_fail_hit[index]                     = vrd_fail[port];
+          vrd_done_hit[index] = 1'b1;
+          vrd_stale_hit[index] = vrd_stale[port];
+          vrd_fail_hit[index] = vrd_fail[port];
           vrd_err_hit[`GD_ERR_W*index+:`GD_ERR_W] = vrd_err[`GD_ERR_W*port+:`GD_ERR_W];
+          vrd_gen_hit[`GD_BANK_GEN_W*index+:`GD_BANK_GEN_W] =
+              vrd_gen[`GD_BANK_GEN_W*port+:`GD_BANK_GEN_W];
         end
       end
     end
@@ -222,6 +230,8 @@ module gd_guard #(
   generate
     for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_chain
       wire        rb_refused;
+      wire        stale;
+      wire        renewed;
       wire [ 2:0] result;
       wire [15:0] err_last;
       wire [31:0] clip_count;
@@ -247,21 +257,29 @@ module gd_guard #(
           .s_ovf          (s_ovf[2*chain+:2]),
           .s_pwr          (s_pwr[16*chain+:16]),
           .s_role_valid   (s_role_valid[3*chain+:3]),
+          .s_gen          (s_ch_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W]),
           .s_gen_step     (gen_step[chain]),
           .s_rb_pending   (s_rb_pending[chain]),
           .s_swap         (s_swap[chain]),
           .s_rollback_done(s_rollback_done[chain]),
+          .s_rb_ack       (s_rb_ack[chain]),
           .s_rb_refused   (s_rb_refused[chain]),
+          .s_stale        (s_stale[chain]),
           .s_obs_done     (obs_done_hit[chain]),
           .s_obs_abort    (obs_abort_hit[chain]),
           .s_ovr_fault    (ovr_fault_hit[chain]),
+          .s_renew        (renew_hit[chain]),
+          .s_renew_ovr    (renew_ovr_hit[chain]),
           .s_vrd_done     (vrd_done_hit[chain]),
           .s_vrd_stale    (vrd_stale_hit[chain]),
           .s_vrd_fail     (vrd_fail_hit[chain]),
           .s_vrd_err      (vrd_err_hit[`GD_ERR_W*chain+:`GD_ERR_W]),
+          .s_vrd_gen      (vrd_gen_hit[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W]),
           .s_res_valid    (s_res_valid && s_res_chain == chain),
           .s_res_code     (s_res_code),
           .s_job_fail     (s_job_valid && !s_job_ok && s_job_chain == chain),
+          .s_job_init     (s_job_valid && s_job_kind == `GD_JOB_INIT && s_job_chain == chain),
+          .s_cmd_init     (s_cmd_valid && s_cmd_bits[CMD_INIT] && s_cmd_chain == chain),
           .s_cmd_rollback (s_cmd_valid && s_cmd_bits[CMD_ROLLBACK] && s_cmd_chain == chain),
           .s_cmd_clear    (s_cmd_valid && s_cmd_bits[CMD_CLEAR_FAULT] && s_cmd_chain == chain),
           .s_clear        (stat_valid_reg && stat_clear_reg && stat_chain_reg == chain),
@@ -270,10 +288,14 @@ module gd_guard #(
           .m_mute_rise    (mute_rise[chain]),
           .m_probation    (probation[chain]),
           .m_rollback_req (m_rollback_req[chain]),
+          .m_rollback_gen (m_rollback_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W]),
           .m_judge        (m_judge[chain]),
+          .m_judge_gen    (m_judge_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W]),
           .m_flag         (m_flag[chain]),
           .m_release      (m_release[chain]),
           .m_rb_refused   (rb_refused),
+          .m_stale        (stale),
+          .m_renewed      (renewed),
           .m_result       (result),
           .m_err_stored   (err_stored[`GD_ERR_W*chain+:`GD_ERR_W]),
           .m_err_last     (err_last),
@@ -287,9 +309,9 @@ module gd_guard #(
 
       assign status = {
         s_ch_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W],
-        1'b0,
+        renewed,
         result,
-        1'b0,
+        stale,
         rb_refused,
         s_roles[`GD_ROLES_W*chain+:`GD_ROLES_W],
         s_judged[chain],
@@ -393,15 +415,16 @@ module gd_guard #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_event_reg <= 7'd0;
+      irq_event_reg <= {IRQ_W{1'b0}};
       fault_vec_reg <= {NUM_CHAINS{1'b0}};
     end else begin
-      irq_event_reg               <= 7'd0;
-      irq_event_reg[IRQ_FAULT]    <= (|mute_rise) || (|s_ovr_fault);
-      irq_event_reg[IRQ_ROLLBACK] <= |s_rollback_done;
-      irq_event_reg[IRQ_SWAP]     <= |s_swap;
-      irq_event_reg[IRQ_WITHHELD] <= withheld;
-      fault_vec_reg               <= mute | s_faulted;
+      irq_event_reg                   <= {IRQ_W{1'b0}};
+      irq_event_reg[`GD_IRQ_FAULT]    <= (|mute_rise) || (|s_ovr_fault);
+      irq_event_reg[`GD_IRQ_ROLLBACK] <= |s_rollback_done;
+      irq_event_reg[`GD_IRQ_SWAP]     <= |s_swap;
+      irq_event_reg[`GD_IRQ_WITHHELD] <= withheld;
+      irq_event_reg[`GD_IRQ_RENEWED]  <= |s_renew;
+      fault_vec_reg                   <= mute | s_faulted;
     end
   end
 

@@ -17,46 +17,58 @@ module gd_guard_chain (
     input wire [15:0] s_pwr,
 
     // bank state and events
-    input wire [2:0] s_role_valid,
-    input wire       s_gen_step,
-    input wire       s_rb_pending,
-    input wire       s_swap,
-    input wire       s_rollback_done,
-    input wire       s_rb_refused,
+    input wire [               2:0] s_role_valid,
+    input wire [`GD_BANK_GEN_W-1:0] s_gen,
+    input wire                      s_gen_step,
+    input wire                      s_rb_pending,
+    input wire                      s_swap,
+    input wire                      s_rollback_done,
+    input wire                      s_rb_ack,
+    input wire                      s_rb_refused,
+    input wire                      s_stale,
 
     // observation events
     input wire s_obs_done,
     input wire s_obs_abort,
     input wire s_ovr_fault,
+    input wire s_renew,
+    input wire s_renew_ovr,
 
     // verdict outcome
-    input wire                 s_vrd_done,
-    input wire                 s_vrd_stale,
-    input wire                 s_vrd_fail,
-    input wire [`GD_ERR_W-1:0] s_vrd_err,
+    input wire                      s_vrd_done,
+    input wire                      s_vrd_stale,
+    input wire                      s_vrd_fail,
+    input wire [     `GD_ERR_W-1:0] s_vrd_err,
+    input wire [`GD_BANK_GEN_W-1:0] s_vrd_gen,
 
     // solver and builder outcomes
     input wire       s_res_valid,
     input wire [2:0] s_res_code,
     input wire       s_job_fail,
+    input wire       s_job_init,
 
     // software commands and counter clears
+    input wire       s_cmd_init,
     input wire       s_cmd_rollback,
     input wire       s_cmd_clear,
     input wire       s_clear,
     input wire [3:0] s_clear_word,
 
     // decisions
-    output wire m_mute,
-    output wire m_mute_rise,
-    output wire m_probation,
-    output wire m_rollback_req,
-    output wire m_judge,
-    output wire m_flag,
-    output wire m_release,
+    output wire                      m_mute,
+    output wire                      m_mute_rise,
+    output wire                      m_probation,
+    output wire                      m_rollback_req,
+    output wire [`GD_BANK_GEN_W-1:0] m_rollback_gen,
+    output wire                      m_judge,
+    output wire [`GD_BANK_GEN_W-1:0] m_judge_gen,
+    output wire                      m_flag,
+    output wire                      m_release,
 
     // readout
     output wire                 m_rb_refused,
+    output wire                 m_stale,
+    output wire                 m_renewed,
     output wire [          2:0] m_result,
     output wire [`GD_ERR_W-1:0] m_err_stored,
     output wire [`GD_ERR_W-1:0] m_err_last,
@@ -76,70 +88,81 @@ module gd_guard_chain (
   localparam SLOT_W = 17;
 
   // input registers
-  reg                  clip_in_reg;
-  reg                  sat_in_reg;
-  reg  [          1:0] ovf_in_reg;
-  reg  [         15:0] pwr_in_reg;
+  reg                       clip_in_reg;
+  reg                       sat_in_reg;
+  reg  [               1:0] ovf_in_reg;
+  reg  [              15:0] pwr_in_reg;
 
   // slot accumulation
-  reg  [         15:0] pwr_lo_reg;
-  reg                  pwr_carry_reg;
-  reg  [         15:0] pwr_hi_reg;
-  reg                  pwr_full_reg;
-  reg  [   SLOT_W-1:0] clip_slot_reg;
-  reg  [   SLOT_W-1:0] sat_slot_reg;
+  reg  [              15:0] pwr_lo_reg;
+  reg                       pwr_carry_reg;
+  reg  [              15:0] pwr_hi_reg;
+  reg                       pwr_full_reg;
+  reg  [        SLOT_W-1:0] clip_slot_reg;
+  reg  [        SLOT_W-1:0] sat_slot_reg;
 
   // slot check
-  reg                  snap_valid_reg;
-  reg  [         15:0] snap_lo_reg;
-  reg                  snap_carry_reg;
-  reg  [         15:0] snap_hi_reg;
-  reg                  snap_full_reg;
-  reg  [   SLOT_W-1:0] snap_clip_reg;
-  reg  [   SLOT_W-1:0] snap_sat_reg;
-  reg                  check_valid_reg;
-  reg                  clip_over_reg;
-  reg                  sat_over_reg;
-  reg  [         31:0] power_reg;
+  reg                       snap_valid_reg;
+  reg  [              15:0] snap_lo_reg;
+  reg                       snap_carry_reg;
+  reg  [              15:0] snap_hi_reg;
+  reg                       snap_full_reg;
+  reg  [        SLOT_W-1:0] snap_clip_reg;
+  reg  [        SLOT_W-1:0] snap_sat_reg;
+  reg                       check_valid_reg;
+  reg                       clip_over_reg;
+  reg                       sat_over_reg;
+  reg  [              31:0] power_reg;
 
   // chain state
-  reg                  mute_reg;
-  reg                  mute_rise_reg;
-  reg                  probation_reg;
-  reg                  stored_valid_reg;
-  reg                  rb_wait_reg;
-  reg                  rb_refused_reg;
-  reg  [          2:0] result_reg;
-  reg  [`GD_ERR_W-1:0] err_stored_reg;
-  reg  [`GD_ERR_W-1:0] err_last_reg;
+  reg                       mute_reg;
+  reg                       mute_rise_reg;
+  reg                       probation_reg;
+  reg                       stored_valid_reg;
+  reg                       rb_wait_reg;
+  reg                       rb_refused_reg;
+  reg                       rb_out_reg;
+  reg                       stale_reg;
+  reg                       renewed_reg;
+  reg                       init_pending_reg;
+  reg                       init_built_reg;
+  reg  [               2:0] result_reg;
+  reg  [     `GD_ERR_W-1:0] err_stored_reg;
+  reg  [     `GD_ERR_W-1:0] err_last_reg;
 
   // decision pulses
-  reg                  rollback_req_reg;
-  reg                  judge_reg;
-  reg                  flag_reg;
-  reg                  release_reg;
+  reg                       rollback_req_reg;
+  reg  [`GD_BANK_GEN_W-1:0] rollback_gen_reg;
+  reg                       judge_reg;
+  reg  [`GD_BANK_GEN_W-1:0] judge_gen_reg;
+  reg                       flag_reg;
+  reg                       release_reg;
 
   // counters
-  reg  [         31:0] clip_count_reg;
-  reg  [         31:0] sat_count_reg;
-  reg  [         31:0] ovf_count_reg;
-  reg  [         15:0] swap_count_reg;
-  reg  [         15:0] rollback_count_reg;
-  reg  [         15:0] done_count_reg;
-  reg  [         15:0] abort_count_reg;
+  reg  [              31:0] clip_count_reg;
+  reg  [              31:0] sat_count_reg;
+  reg  [              31:0] ovf_count_reg;
+  reg  [              15:0] swap_count_reg;
+  reg  [              15:0] rollback_count_reg;
+  reg  [              15:0] done_count_reg;
+  reg  [              15:0] abort_count_reg;
 
-  wire [         16:0] lo_sum;
-  wire                 hi_full;
-  wire [         31:0] slot_power;
-  wire                 over;
-  wire                 mute_set;
-  wire                 mute_rollback;
-  wire                 ovr_fail;
-  wire                 vrd_pass;
-  wire                 vrd_fail;
-  wire                 vrd_stale;
-  wire                 invalidated;
-  wire [          1:0] ovf_sum;
+  wire [              16:0] lo_sum;
+  wire                      hi_full;
+  wire [              31:0] slot_power;
+  wire                      over;
+  wire                      mute_set;
+  wire                      mute_rollback;
+  wire                      ovr_fail;
+  wire                      renew_fail;
+  wire                      rb_dropped;
+  wire                      rollback_any;
+  wire                      new_set;
+  wire                      vrd_pass;
+  wire                      vrd_fail;
+  wire                      vrd_stale;
+  wire                      invalidated;
+  wire [               1:0] ovf_sum;
 
   function [31:0] add32;
     input [31:0] count;
@@ -253,10 +276,18 @@ module gd_guard_chain (
   assign mute_set = check_valid_reg && over && !mute_reg;
   assign mute_rollback = mute_set && probation_reg;
   assign ovr_fail = s_ovr_fault && probation_reg;
+  assign renew_fail = s_renew && s_renew_ovr && probation_reg;
+  assign rb_dropped = s_stale && rb_out_reg;
+  assign rollback_any = vrd_fail || ovr_fail || renew_fail || mute_rollback || s_cmd_rollback;
   assign vrd_stale = s_vrd_done && s_vrd_stale;
   assign vrd_fail = s_vrd_done && !s_vrd_stale && s_vrd_fail;
   assign vrd_pass = s_vrd_done && !s_vrd_stale && !s_vrd_fail;
   assign invalidated = s_gen_step && (s_role_valid == 3'b000);
+
+  // The swap of an init's build starts a new set with no probation and no stored metric.
+  // The command alone clears nothing, because the set on air stays until that swap and
+  // must still be judged against its metric if the init is aborted or replaced.
+  assign new_set = invalidated || (s_swap && init_built_reg);
 
   // mute, probation and the rollback wait
   always @(posedge clk) begin
@@ -266,6 +297,8 @@ module gd_guard_chain (
       probation_reg  <= 1'b0;
       rb_wait_reg    <= 1'b0;
       rb_refused_reg <= 1'b0;
+      stale_reg      <= 1'b0;
+      renewed_reg    <= 1'b0;
     end else begin
       mute_rise_reg <= mute_set;
       if (mute_set) begin
@@ -275,17 +308,21 @@ module gd_guard_chain (
       end
 
       // with no stored metric yet there is nothing to judge a swap against
-      if (s_swap) begin
+      if (new_set) begin
+        probation_reg <= 1'b0;
+      end else if (s_swap) begin
         probation_reg <= stored_valid_reg;
-      end else if (vrd_pass || vrd_fail || ovr_fail || mute_rollback || s_rollback_done ||
-                   invalidated) begin
+      end else if (vrd_pass || vrd_fail || ovr_fail || renew_fail || mute_rollback ||
+                   s_rollback_done) begin
         probation_reg <= 1'b0;
       end
 
-      // a refusal with nothing pending, or an invalidation, means no rollback will come
+      // a refusal or a dropped request with nothing pending, or an invalidation, means no
+      // rollback will come
       if (mute_rollback) begin
         rb_wait_reg <= 1'b1;
-      end else if (s_rollback_done || (s_rb_refused && !s_rb_pending) || invalidated) begin
+      end else if (s_rollback_done || ((s_rb_refused || rb_dropped) && !s_rb_pending) ||
+                   invalidated) begin
         rb_wait_reg <= 1'b0;
       end
 
@@ -294,6 +331,48 @@ module gd_guard_chain (
       end else if (s_cmd_clear) begin
         rb_refused_reg <= 1'b0;
       end
+
+      if (s_stale) begin
+        stale_reg <= 1'b1;
+      end else if (s_cmd_clear) begin
+        stale_reg <= 1'b0;
+      end
+
+      if (s_renew) begin
+        renewed_reg <= 1'b1;
+      end else if (s_cmd_clear) begin
+        renewed_reg <= 1'b0;
+      end
+    end
+  end
+
+  // a rollback request is out until the banks accept, refuse or drop it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rb_out_reg <= 1'b0;
+    end else if (rollback_req_reg) begin
+      rb_out_reg <= 1'b1;
+    end else if (s_rb_ack || s_rb_refused || s_stale) begin
+      rb_out_reg <= 1'b0;
+    end
+  end
+
+  // init in progress, up to the swap of its build
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_pending_reg <= 1'b0;
+      init_built_reg   <= 1'b0;
+    end else begin
+      if (s_cmd_init) begin
+        init_pending_reg <= 1'b1;
+        init_built_reg   <= 1'b0;
+      end else if (s_job_init) begin
+        init_pending_reg <= !s_job_fail;
+        init_built_reg   <= !s_job_fail;
+      end else if (s_swap && init_built_reg) begin
+        init_pending_reg <= 1'b0;
+        init_built_reg   <= 1'b0;
+      end
     end
   end
 
@@ -301,14 +380,24 @@ module gd_guard_chain (
   always @(posedge clk) begin
     if (!rst_n) begin
       rollback_req_reg <= 1'b0;
+      rollback_gen_reg <= {`GD_BANK_GEN_W{1'b0}};
       judge_reg        <= 1'b0;
+      judge_gen_reg    <= {`GD_BANK_GEN_W{1'b0}};
       flag_reg         <= 1'b0;
       release_reg      <= 1'b0;
     end else begin
-      rollback_req_reg <= vrd_fail || ovr_fail || mute_rollback || s_cmd_rollback;
+      rollback_req_reg <= rollback_any;
       judge_reg        <= vrd_pass;
-      flag_reg         <= vrd_fail || ovr_fail || s_rollback_done;
-      release_reg      <= vrd_stale || s_rb_refused;
+      flag_reg         <= vrd_fail || ovr_fail || renew_fail || s_rollback_done;
+      release_reg      <= vrd_stale || s_rb_refused || rb_dropped;
+
+      // a failed verdict names the capture's generation, every other source the chain's own
+      if (rollback_any) begin
+        rollback_gen_reg <= vrd_fail ? s_vrd_gen : s_gen;
+      end
+      if (vrd_pass) begin
+        judge_gen_reg <= s_vrd_gen;
+      end
     end
   end
 
@@ -320,16 +409,16 @@ module gd_guard_chain (
       err_last_reg     <= {`GD_ERR_W{1'b0}};
       result_reg       <= `GD_RES_NONE;
     end else begin
-      if (vrd_pass) begin
+      if (new_set) begin
+        stored_valid_reg <= 1'b0;
+      end else if (vrd_pass) begin
         err_stored_reg   <= s_vrd_err;
         stored_valid_reg <= 1'b1;
-      end else if (invalidated) begin
-        stored_valid_reg <= 1'b0;
       end
       if (vrd_pass || vrd_fail) begin
         err_last_reg <= s_vrd_err;
       end
-      if (vrd_fail || ovr_fail) begin
+      if (vrd_fail || ovr_fail || renew_fail) begin
         result_reg <= `GD_RES_SKIPPED;
       end else if (vrd_stale) begin
         result_reg <= `GD_RES_STALE;
@@ -394,11 +483,15 @@ module gd_guard_chain (
   assign m_mute_rise    = mute_rise_reg;
   assign m_probation    = probation_reg;
   assign m_rollback_req = rollback_req_reg;
+  assign m_rollback_gen = rollback_gen_reg;
   assign m_judge        = judge_reg;
+  assign m_judge_gen    = judge_gen_reg;
   assign m_flag         = flag_reg;
   assign m_release      = release_reg;
 
   assign m_rb_refused   = rb_refused_reg;
+  assign m_stale        = stale_reg;
+  assign m_renewed      = renewed_reg;
   assign m_result       = result_reg;
   assign m_err_stored   = err_stored_reg;
   assign m_err_last     = err_last_reg;

@@ -22,11 +22,12 @@ module gd_guard_verdict #(
     input wire [               NUM_CHAINS-1:0] s_probation,
 
     // outcome to the chain
-    output wire                   m_done,
-    output wire [`GD_CHAIN_W-1:0] m_chain,
-    output wire                   m_stale,
-    output wire                   m_fail,
-    output wire [  `GD_ERR_W-1:0] m_err
+    output wire                      m_done,
+    output wire [   `GD_CHAIN_W-1:0] m_chain,
+    output wire                      m_stale,
+    output wire                      m_fail,
+    output wire [     `GD_ERR_W-1:0] m_err,
+    output wire [`GD_BANK_GEN_W-1:0] m_gen
 );
 
   localparam VIEW_W = `GD_ERR_W + `GD_BANK_GEN_W;
@@ -170,5 +171,6 @@ module gd_guard_verdict #(
   assign m_stale   = stale_reg;
   assign m_fail    = fail_reg;
   assign m_err     = err_reg;
+  assign m_gen     = gen_reg;
 
 endmodule

@@ -22,7 +22,9 @@ module tb_gd_bank;
     bit [63:0] wr_data;
     bit build_done;
     bit rollback_req;
+    bit [7:0] rollback_gen;
     bit judge;
+    bit [7:0] judge_gen;
     bit invalidate;
   } bank_in_t;
 
@@ -38,6 +40,7 @@ module tb_gd_bank;
     bit rb_refused;
     bit swap;
     bit rb_done;
+    bit stale;
     bit [1:0] active;
     bit [1:0] shadow;
     bit [1:0] last_good;
@@ -61,6 +64,8 @@ module tb_gd_bank;
     bit pending;
     bit [7:0] gen;
     bit start_wait;
+    // every input but the read side reaches the table one cycle after the port
+    bank_in_t held;
     logic [63:0] mem[3][NUM_BRANCH][ENTRIES];
     bank_out_t out;
 
@@ -75,6 +80,9 @@ module tb_gd_bank;
     int replaced_ready;
     int invalidations;
     int dropped_writes;
+    int stale_judges;
+    int stale_rollbacks;
+    int judges_taken;
 
     function new();
       foreach (mem[bank, branch, entry]) mem[bank][branch][entry] = 'x;
@@ -94,9 +102,11 @@ module tb_gd_bank;
       pending = 1'b0;
       gen = 8'd0;
       start_wait = 1'b0;
+      held = '{default: 0};
     endfunction
 
-    function void step(bank_in_t in);
+    function void step(bank_in_t port);
+      bank_in_t in;
       bit boundary;
       bit building;
       bit accepted;
@@ -114,14 +124,23 @@ module tb_gd_bank;
       out.rb_refused = 1'b0;
       out.swap = 1'b0;
       out.rb_done = 1'b0;
+      out.stale = 1'b0;
+
+      // read side from the port, the rest from the input stage
+      in = held;
+      in.rst_n = port.rst_n;
+      in.rd_en = port.rd_en;
+      in.rd_bnd = port.rd_bnd;
+      in.rd_idx = port.rd_idx;
 
       if (!in.rst_n) begin
         reset();
       end else begin
+        held = port;
         boundary = in.rd_en && in.rd_bnd;
         building = (state == BUILDING);
         accepted = 1'b0;
-        started  = 1'b0;
+        started = 1'b0;
 
         // boundary event, seen by the read that carries the boundary
         if (boundary && pending) begin
@@ -156,8 +175,6 @@ module tb_gd_bank;
           state = EMPTY;
           gen++;
           out.swap = 1'b1;
-        end else if (in.judge) begin
-          judged = 1'b1;
         end
 
         // read
@@ -180,7 +197,21 @@ module tb_gd_bank;
           invalidations++;
         end
 
-        if (in.rollback_req) begin
+        // requests are taken after this cycle's boundary and invalidation
+        if (in.judge) begin
+          if (in.judge_gen == gen) begin
+            judged = 1'b1;
+            judges_taken++;
+          end else begin
+            out.stale = 1'b1;
+            stale_judges++;
+          end
+        end
+
+        if (in.rollback_req && in.rollback_gen != gen) begin
+          out.stale = 1'b1;
+          stale_rollbacks++;
+        end else if (in.rollback_req) begin
           if (last_good_valid && !pending) begin
             pending = 1'b1;
             shadow_valid = 1'b0;
@@ -264,9 +295,12 @@ module tb_gd_bank;
   logic s_build_done;
   logic m_build_abort;
   logic s_rollback_req;
+  logic [7:0] s_rollback_gen;
   logic m_rollback_ack;
   logic m_rollback_refused;
   logic s_judge;
+  logic [7:0] s_judge_gen;
+  logic m_stale;
   logic s_invalidate;
   logic m_swap;
   logic m_rollback_done;
@@ -296,9 +330,12 @@ module tb_gd_bank;
       .s_build_done      (s_build_done),
       .m_build_abort     (m_build_abort),
       .s_rollback_req    (s_rollback_req),
+      .s_rollback_gen    (s_rollback_gen),
       .m_rollback_ack    (m_rollback_ack),
       .m_rollback_refused(m_rollback_refused),
       .s_judge           (s_judge),
+      .s_judge_gen       (s_judge_gen),
+      .m_stale           (m_stale),
       .s_invalidate      (s_invalidate),
       .m_swap            (m_swap),
       .m_rollback_done   (m_rollback_done),
@@ -348,6 +385,7 @@ module tb_gd_bank;
       mismatch("m_rollback_refused", seen.rb_refused, e.rb_refused);
     if (seen.swap !== e.swap) mismatch("m_swap", seen.swap, e.swap);
     if (seen.rb_done !== e.rb_done) mismatch("m_rollback_done", seen.rb_done, e.rb_done);
+    if (seen.stale !== e.stale) mismatch("m_stale", seen.stale, e.stale);
     if ({seen.last_good, seen.shadow, seen.active} !== {e.last_good, e.shadow, e.active}) begin
       mismatch("m_roles", {seen.last_good, seen.shadow, seen.active}, {
                e.last_good, e.shadow, e.active});
@@ -373,7 +411,9 @@ module tb_gd_bank;
     s_wr_data <= in.wr_data;
     s_build_done <= in.build_done;
     s_rollback_req <= in.rollback_req;
+    s_rollback_gen <= in.rollback_gen;
     s_judge <= in.judge;
+    s_judge_gen <= in.judge_gen;
     s_invalidate <= in.invalidate;
   endtask
 
@@ -403,6 +443,7 @@ module tb_gd_bank;
     seen.rb_refused = m_rollback_refused;
     seen.swap = m_swap;
     seen.rb_done = m_rollback_done;
+    seen.stale = m_stale;
     {seen.last_good, seen.shadow, seen.active} = m_roles;
     seen.valid = m_role_valid;
     seen.judged = m_judged;
@@ -440,6 +481,7 @@ module tb_gd_bank;
   task automatic settle();
     tick();
     tick();
+    tick();
   endtask
 
   task automatic expect_table(int active, int shadow, int last_good, bit [2:0] valid, bit judged,
@@ -457,6 +499,7 @@ module tb_gd_bank;
   // build a whole image into the shadow bank, which must be the given one
   task automatic build(int id, int bank);
     nxt.build_start = 1'b1;
+    tick();
     tick();
     tick();
     expect_now("build started", m_build_started, 1);
@@ -504,10 +547,176 @@ module tb_gd_bank;
 
   task automatic rollback_request(bit accept);
     nxt.rollback_req = 1'b1;
+    nxt.rollback_gen = m_gen;
+    tick();
     tick();
     tick();
     expect_now(accept ? "rollback ack" : "rollback refused",
                accept ? m_rollback_ack : m_rollback_refused, 1);
+  endtask
+
+  task automatic judge_now();
+    nxt.judge = 1'b1;
+    nxt.judge_gen = m_gen;
+    tick();
+    tick();
+  endtask
+
+  // count the answers of the next cycles
+  int seen_stale;
+  int seen_ack;
+  int seen_refused;
+
+  task automatic tick_counted();
+    tick();
+    seen_stale += m_stale;
+    seen_ack += m_rollback_ack;
+    seen_refused += m_rollback_refused;
+  endtask
+
+  // active valid and not judged, last-good valid, shadow empty, nothing pending
+  task automatic prepare();
+    build(20, m_roles[3:2]);
+    boundary();
+    tick();
+    judge_now();
+    build(21, m_roles[3:2]);
+    boundary();
+    tick();
+    settle();
+    expect_now("prepared valid bits", m_role_valid, 3'b101);
+    expect_now("prepared judged", m_judged, 0);
+  endtask
+
+  // A judge or rollback request reaches the table (one cycle after its port) at offset
+  // -1, 0 or +1 from the cycle of a swap, a rollback or an invalidation. The generation in force
+  // for it is the old one before the event and the new one from the event's cycle on.
+  typedef enum {
+    EV_SWAP,
+    EV_ROLLBACK,
+    EV_INVALIDATE
+  } event_t;
+
+  task automatic request_at_event(event_t ev, bit is_judge, int offset, bit new_tag);
+    bit [7:0] old_gen;
+    bit [7:0] tag;
+    bit [5:0] roles_before;
+    bit after;
+    bit taken;
+    bit accept;
+    bit judged;
+    bit [5:0] roles;
+    bit [2:0] valid;
+
+    prepare();
+    if (ev == EV_SWAP) begin
+      build(22, m_roles[3:2]);
+    end else if (ev == EV_ROLLBACK) begin
+      rollback_request(1);
+    end
+    settle();
+    old_gen = m_gen;
+    roles_before = m_roles;
+    tag = new_tag ? old_gen + 8'd1 : old_gen;
+    seen_stale = 0;
+    seen_ack = 0;
+    seen_refused = 0;
+
+    // the event's table cycle is the third driven cycle, the request port one cycle earlier
+    for (int k = 0; k < 6; k++) begin
+      if (k == 1 + offset) begin
+        if (is_judge) begin
+          nxt.judge = 1'b1;
+          nxt.judge_gen = tag;
+        end else begin
+          nxt.rollback_req = 1'b1;
+          nxt.rollback_gen = tag;
+        end
+      end
+      if (ev == EV_INVALIDATE && k == 1) nxt.invalidate = 1'b1;
+      if (ev != EV_INVALIDATE && k == 2) nxt.rd_bnd = 1'b1;
+      tick_counted();
+    end
+    for (int k = 0; k < 4; k++) tick_counted();
+
+    // expected outcome from the tag and the event
+    after = offset >= 0;
+    taken = (tag == (after ? old_gen + 8'd1 : old_gen));
+    {roles, valid, judged} = {roles_before, 3'b101, 1'b0};
+    case (ev)
+      EV_SWAP: begin
+        // a judge before the swap sends the old active to last-good, a rollback accepted before
+        // it replaces the swap
+        accept = taken && !is_judge;
+        if (!is_judge && taken && !after) begin
+          roles  = {roles_before[1:0], roles_before[3:2], roles_before[5:4]};
+          valid  = 3'b001;
+          judged = 1'b1;
+        end else if (is_judge && taken && !after) begin
+          roles = {roles_before[1:0], roles_before[5:4], roles_before[3:2]};
+          valid = 3'b101;
+        end else begin
+          roles  = {roles_before[5:4], roles_before[1:0], roles_before[3:2]};
+          valid  = 3'b101;
+          judged = is_judge && taken;
+          // the rolled-back roles after a later accepted rollback wait for the next boundary
+        end
+      end
+      EV_ROLLBACK: begin
+        // pending before, last-good invalid after: a fresh rollback is refused either way
+        accept = 1'b0;
+        roles  = {roles_before[1:0], roles_before[3:2], roles_before[5:4]};
+        valid  = 3'b001;
+        judged = 1'b1;
+      end
+      default: begin
+        // accepted before the invalidation, which then drops it, refused after
+        accept = taken && !is_judge && !after;
+        valid  = 3'b000;
+        judged = is_judge && taken;
+      end
+    endcase
+
+    expect_now($sformatf(
+               "event %0d judge %0d offset %0d new tag %0d: stale", ev, is_judge, offset, new_tag),
+               seen_stale, !taken);
+    if (!is_judge) begin
+      expect_now($sformatf("event %0d offset %0d new tag %0d: accepted", ev, offset, new_tag),
+                 seen_ack, accept);
+      expect_now($sformatf("event %0d offset %0d new tag %0d: refused", ev, offset, new_tag),
+                 seen_refused, taken && !accept);
+    end
+    expect_now($sformatf(
+               "event %0d judge %0d offset %0d new tag %0d: roles", ev, is_judge, offset, new_tag),
+               m_roles, roles);
+    expect_now($sformatf(
+               "event %0d judge %0d offset %0d new tag %0d: valid", ev, is_judge, offset, new_tag),
+               m_role_valid, valid);
+    expect_now($sformatf(
+               "event %0d judge %0d offset %0d new tag %0d: judged", ev, is_judge, offset, new_tag),
+               m_judged, judged);
+
+    // an accepted rollback after the swap is still pending, so let it take effect
+    if (m_rb_pending) begin
+      boundary();
+      settle();
+    end
+  endtask
+
+  task automatic requests_at_events();
+    int cases;
+    cases = 0;
+    for (int ev = EV_SWAP; ev <= EV_INVALIDATE; ev++) begin
+      for (int is_judge = 0; is_judge < 2; is_judge++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          for (int new_tag = 0; new_tag < 2; new_tag++) begin
+            request_at_event(event_t'(ev), is_judge[0], offset, new_tag[0]);
+            cases++;
+          end
+        end
+      end
+    end
+    $display("requests at events: %0d cases", cases);
   endtask
 
   task automatic directed();
@@ -524,8 +733,7 @@ module tb_gd_bank;
     check_active(1);
 
     // judged active goes to last-good
-    nxt.judge = 1'b1;
-    tick();
+    judge_now();
     build(2, 0);
     boundary();
     tick();
@@ -576,6 +784,7 @@ module tb_gd_bank;
     nxt.build_start = 1'b1;
     tick();
     tick();
+    tick();
     expect_now("build started", m_build_started, 1);
     for (int i = 0; i < 100; i++) begin
       nxt.wr_en = 1'b1;
@@ -584,12 +793,13 @@ module tb_gd_bank;
       nxt.wr_data = image_word(7, i / ENTRIES, i % ENTRIES);
       if (i == 70) begin
         nxt.rollback_req = 1'b1;
+        nxt.rollback_gen = m_gen;
       end
       if (i < 70) begin
         image[2][i/ENTRIES][i%ENTRIES] = 7;
       end
       tick();
-      if (i == 71) begin
+      if (i == 72) begin
         expect_now("rollback ack", m_rollback_ack, 1);
         expect_now("build abort", m_build_abort, 1);
       end
@@ -599,6 +809,7 @@ module tb_gd_bank;
     settle();
     expect_table(0, 2, 1, 3'b101, 0, EMPTY, 1, 9);
     nxt.build_start = 1'b1;
+    tick();
     tick();
     tick();
     expect_now("build refused", m_build_refused, 1);
@@ -627,10 +838,12 @@ module tb_gd_bank;
     expect_table(2, 0, 1, 3'b101, 0, EMPTY, 0, 11);
     check_active(2);
 
-    // build start in the cycle of the boundary read waits one cycle and builds the new shadow
+    // build start reaching the table in the cycle of the boundary read waits one cycle and
+    // builds the new shadow
     build(9, 0);
-    nxt.rd_bnd = 1'b1;
     nxt.build_start = 1'b1;
+    tick();
+    nxt.rd_bnd = 1'b1;
     tick();
     tick();
     expect_now("swap pulse", m_swap, 1);
@@ -651,14 +864,14 @@ module tb_gd_bank;
     check_active(2);
 
     // invalidation during a build drops the pending rollback too
-    nxt.judge = 1'b1;
-    tick();
+    judge_now();
     build(11, 0);
     boundary();
     tick();
     expect_table(0, 1, 2, 3'b101, 0, EMPTY, 0, 14);
     rollback_request(1);
     nxt.invalidate = 1'b1;
+    tick();
     tick();
     tick();
     expect_table(0, 1, 2, 3'b000, 0, EMPTY, 0, 15);
@@ -670,6 +883,7 @@ module tb_gd_bank;
     nxt.wr_en = 1'b1;
     tick();
     nxt.invalidate = 1'b1;
+    tick();
     tick();
     tick();
     expect_now("build abort", m_build_abort, 1);
@@ -687,6 +901,12 @@ module tb_gd_bank;
     check_active(1);
   endtask
 
+  // mostly the generation in force, sometimes one behind or ahead
+  function automatic bit [7:0] random_tag();
+    int pick = $urandom_range(0, 9);
+    return (pick == 0) ? m_gen - 8'd1 : (pick == 1) ? m_gen + 8'd1 : m_gen;
+  endfunction
+
   // random traffic with a builder that behaves, plus stray requests
   task automatic random_traffic(int cycles);
     int words_left;
@@ -701,7 +921,9 @@ module tb_gd_bank;
       nxt.rd_en = ($urandom_range(0, 9) != 0);
       nxt.rd_bnd = ($urandom_range(0, 24) == 0);
       nxt.rollback_req = ($urandom_range(0, 39) == 0);
+      nxt.rollback_gen = random_tag();
       nxt.judge = ($urandom_range(0, 29) == 0);
+      nxt.judge_gen = random_tag();
       nxt.invalidate = ($urandom_range(0, 399) == 0);
 
       if (waiting) begin
@@ -759,6 +981,7 @@ module tb_gd_bank;
     settle();
 
     directed();
+    requests_at_events();
     $display("directed sequences done, %0d errors", errors);
 
     random_traffic(RANDOM_CYCLES);
@@ -768,9 +991,12 @@ module tb_gd_bank;
              model.rb_refusals, model.aborts, model.deferred_starts);
     $display("random: %0d starts refused, %0d ready shadows replaced, %0d invalidations",
              model.start_refusals, model.replaced_ready, model.invalidations);
+    $display("random: %0d judges taken, %0d judges and %0d rollbacks dropped as stale",
+             model.judges_taken, model.stale_judges, model.stale_rollbacks);
     if (model.swaps_to_last_good == 0 || model.swaps_keeping_last_good == 0 || model.rollbacks == 0 ||
         model.rb_refusals == 0 || model.aborts == 0 || model.deferred_starts == 0 ||
-        model.start_refusals == 0 || model.replaced_ready == 0 || model.invalidations == 0) begin
+        model.start_refusals == 0 || model.replaced_ready == 0 || model.invalidations == 0 ||
+        model.judges_taken == 0 || model.stale_judges == 0 || model.stale_rollbacks == 0) begin
       errors++;
       $error("an event class was never reached");
     end

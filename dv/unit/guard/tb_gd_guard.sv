@@ -30,6 +30,20 @@ module tb_gd_guard;
   localparam int ST_MUTED = 1;
   localparam int ST_PROBATION = 3;
   localparam int ST_RB_REFUSED = 18;
+  localparam int ST_STALE = 19;
+  localparam int ST_RENEWED = 23;
+
+  // interrupt causes
+  localparam int IRQ_FAULT = 0;
+  localparam int IRQ_ROLLBACK = 3;
+  localparam int IRQ_SWAP = 5;
+  localparam int IRQ_WITHHELD = 6;
+  localparam int IRQ_RENEWED = 7;
+
+  // chain commands
+  localparam logic [3:0] CMD_INIT = 4'h1;
+  localparam logic [3:0] CMD_ROLLBACK = 4'h2;
+  localparam logic [3:0] CMD_CLEAR = 4'h8;
 
   logic                     clk = 1'b0;
   logic                     rst_n;
@@ -58,12 +72,15 @@ module tb_gd_guard;
   logic [   NUM_CHAINS-1:0] s_rollback_done;
   logic [   NUM_CHAINS-1:0] s_rb_ack;
   logic [   NUM_CHAINS-1:0] s_rb_refused;
+  logic [   NUM_CHAINS-1:0] s_stale;
   logic [   NUM_CHAINS-1:0] s_dpd_live;
   logic [   NUM_CHAINS-1:0] s_in_flight;
   logic [   NUM_CHAINS-1:0] s_faulted;
   logic [      NUM_OBS-1:0] s_obs_done;
   logic [      NUM_OBS-1:0] s_obs_abort;
   logic [      NUM_OBS-1:0] s_ovr_fault;
+  logic [      NUM_OBS-1:0] s_renew;
+  logic [      NUM_OBS-1:0] s_renew_ovr;
   logic [    6*NUM_OBS-1:0] s_obs_chain;
   logic                     s_res_valid;
   logic [              5:0] s_res_chain;
@@ -77,11 +94,13 @@ module tb_gd_guard;
   logic [              3:0] s_cmd_bits;
   wire  [   NUM_CHAINS-1:0] m_mute;
   wire  [   NUM_CHAINS-1:0] m_rollback_req;
+  wire  [ 8*NUM_CHAINS-1:0] m_rollback_gen;
   wire  [   NUM_CHAINS-1:0] m_judge;
+  wire  [ 8*NUM_CHAINS-1:0] m_judge_gen;
   wire  [   NUM_CHAINS-1:0] m_flag;
   wire  [   NUM_CHAINS-1:0] m_release;
   wire  [   NUM_CHAINS-1:0] m_probation;
-  wire  [              6:0] m_irq_event;
+  wire  [              7:0] m_irq_event;
   wire  [   NUM_CHAINS-1:0] m_fault_vec;
   logic                     s_stat_req;
   logic                     s_stat_clear;
@@ -127,12 +146,15 @@ module tb_gd_guard;
       .s_rollback_done(s_rollback_done),
       .s_rb_ack       (s_rb_ack),
       .s_rb_refused   (s_rb_refused),
+      .s_stale        (s_stale),
       .s_dpd_live     (s_dpd_live),
       .s_in_flight    (s_in_flight),
       .s_faulted      (s_faulted),
       .s_obs_done     (s_obs_done),
       .s_obs_abort    (s_obs_abort),
       .s_ovr_fault    (s_ovr_fault),
+      .s_renew        (s_renew),
+      .s_renew_ovr    (s_renew_ovr),
       .s_obs_chain    (s_obs_chain),
       .s_res_valid    (s_res_valid),
       .s_res_chain    (s_res_chain),
@@ -146,7 +168,9 @@ module tb_gd_guard;
       .s_cmd_bits     (s_cmd_bits),
       .m_mute         (m_mute),
       .m_rollback_req (m_rollback_req),
+      .m_rollback_gen (m_rollback_gen),
       .m_judge        (m_judge),
+      .m_judge_gen    (m_judge_gen),
       .m_flag         (m_flag),
       .m_release      (m_release),
       .m_probation    (m_probation),
@@ -199,12 +223,20 @@ module tb_gd_guard;
     return (NUM_OBS == 2 && chain >= NUM_CHAINS / 2) ? 1 : 0;
   endfunction
 
-  // bank model: rollback accepted when last-good is valid and none is pending
+  // bank model: a request whose generation is not the chain's is dropped as stale, otherwise a
+  // rollback is accepted when last-good is valid and none is pending. requests reach it
+  // bank_delay cycles after they leave the guard.
+  localparam int LINE = 4;
   logic [7:0] gen[NUM_CHAINS];
   bit lg_valid[NUM_CHAINS];
   bit rb_pending[NUM_CHAINS];
   bit swap_ready[NUM_CHAINS];
   bit refuse_all = 1'b0;
+  int bank_delay = 0;
+  bit rb_line[NUM_CHAINS][LINE];
+  logic [7:0] rb_tag_line[NUM_CHAINS][LINE];
+  bit judge_line[NUM_CHAINS][LINE];
+  logic [7:0] judge_tag_line[NUM_CHAINS][LINE];
 
   // decision pulse counts
   int rollback_reqs[NUM_CHAINS];
@@ -217,15 +249,39 @@ module tb_gd_guard;
   int withheld_events = 0;
   int foreign_events = 0;
   int refusals[NUM_CHAINS];
+  int stales[NUM_CHAINS];
+  int renewed_events = 0;
+  logic [7:0] last_rb_gen[NUM_CHAINS];
+  logic [7:0] last_judge_gen[NUM_CHAINS];
 
   always @(negedge clk) begin
     if (rst_n) begin
       s_rb_ack = '0;
       s_rb_refused = '0;
+      s_stale = '0;
       for (int c = 0; c < NUM_CHAINS; c++) begin
+        for (int k = LINE - 1; k > 0; k--) begin
+          rb_line[c][k] = rb_line[c][k-1];
+          rb_tag_line[c][k] = rb_tag_line[c][k-1];
+          judge_line[c][k] = judge_line[c][k-1];
+          judge_tag_line[c][k] = judge_tag_line[c][k-1];
+        end
+        rb_line[c][0] = m_rollback_req[c];
+        rb_tag_line[c][0] = m_rollback_gen[8*c+:8];
+        judge_line[c][0] = m_judge[c];
+        judge_tag_line[c][0] = m_judge_gen[8*c+:8];
         if (m_rollback_req[c]) begin
           rollback_reqs[c]++;
-          if (lg_valid[c] && !rb_pending[c] && !refuse_all) begin
+          last_rb_gen[c] = m_rollback_gen[8*c+:8];
+        end
+        if (m_judge[c]) begin
+          judges[c]++;
+          last_judge_gen[c] = m_judge_gen[8*c+:8];
+        end
+        if (rb_line[c][bank_delay]) begin
+          if (rb_tag_line[c][bank_delay] != gen[c]) begin
+            s_stale[c] = 1'b1;
+          end else if (lg_valid[c] && !rb_pending[c] && !refuse_all) begin
             s_rb_ack[c]   = 1'b1;
             rb_pending[c] = 1'b1;
           end else begin
@@ -233,16 +289,20 @@ module tb_gd_guard;
             refusals[c]++;
           end
         end
-        if (m_judge[c]) judges[c]++;
+        if (judge_line[c][bank_delay] && judge_tag_line[c][bank_delay] != gen[c]) begin
+          s_stale[c] = 1'b1;
+        end
+        stales[c] += s_stale[c];
         if (m_flag[c]) flags[c]++;
         if (m_release[c]) releases[c]++;
         s_rb_pending[c]  = rb_pending[c];
         s_ch_gen[8*c+:8] = gen[c];
       end
-      if (m_irq_event[0]) fault_events++;
-      if (m_irq_event[3]) rollback_events++;
-      if (m_irq_event[5]) swap_events++;
-      if (m_irq_event[6]) withheld_events++;
+      if (m_irq_event[IRQ_FAULT]) fault_events++;
+      if (m_irq_event[IRQ_ROLLBACK]) rollback_events++;
+      if (m_irq_event[IRQ_SWAP]) swap_events++;
+      if (m_irq_event[IRQ_WITHHELD]) withheld_events++;
+      if (m_irq_event[IRQ_RENEWED]) renewed_events++;
       if (m_irq_event[1] || m_irq_event[2] || m_irq_event[4]) foreign_events++;
     end
   end
@@ -254,8 +314,10 @@ module tb_gd_guard;
       flags[c] = 0;
       releases[c] = 0;
       refusals[c] = 0;
+      stales[c] = 0;
     end
     fault_events = 0;
+    renewed_events = 0;
     rollback_events = 0;
     swap_events = 0;
     withheld_events = 0;
@@ -300,7 +362,7 @@ module tb_gd_guard;
 
   // aligner model: valid held until the ack
   task automatic verdict(int chain, logic [7:0] vrd_gen, logic [15:0] err, output bit go,
-                         input int step_after = -1);
+                         input int step_after = -1, input bit step_at_ack = 1'b0);
     int port = obs_of(chain);
     int waited = 0;
     s_vrd_valid[port] = 1'b1;
@@ -322,6 +384,10 @@ module tb_gd_guard;
     end
     go = m_vrd_go[port];
     s_vrd_valid[port] = 1'b0;
+    if (step_at_ack) begin
+      gen[chain] = gen[chain] + 8'd1;
+      s_ch_gen[8*chain+:8] = gen[chain];
+    end
     tick(3);
   endtask
 
@@ -793,6 +859,242 @@ module tb_gd_guard;
     if (metrics[63:32] !== data) fail("metrics power word");
   endtask
 
+  // one observation event on the chain's input
+  task automatic obs_event(int chain, bit abort, bit ovr_fault, bit renew, bit renew_ovr,
+                           bit step = 1'b0);
+    int port = obs_of(chain);
+    s_obs_chain[6*port+:6] = 6'(chain);
+    s_obs_abort[port] = abort;
+    s_ovr_fault[port] = ovr_fault;
+    s_renew[port] = renew;
+    s_renew_ovr[port] = renew_ovr;
+    tick();
+    s_obs_abort = '0;
+    s_ovr_fault = '0;
+    s_renew = '0;
+    s_renew_ovr = '0;
+    if (step) begin
+      gen[chain] = gen[chain] + 8'd1;
+      s_ch_gen[8*chain+:8] = gen[chain];
+    end
+    tick(6);
+  endtask
+
+  task automatic expect_status_bit(int chain, int bit_index, bit value, string what);
+    logic [31:0] data;
+    stat_read(chain, CH_STATUS, data);
+    if (data[bit_index] !== value)
+      fail($sformatf("%s: status bit %0d is %b", what, bit_index, data[bit_index]));
+  endtask
+
+  task automatic start_probation(int chain);
+    store_metric(chain, 16'h1000);
+    swap_in(chain);
+    lg_valid[chain] = 1'b1;
+    if (!m_probation[chain]) fail("probation not started");
+  endtask
+
+  // every judge and rollback request names the generation it was decided on, and the bank
+  // model, two cycles away, drops one whose generation has moved
+  task automatic check_tags();
+    int chain = chain_of(1);
+    logic [7:0] decided;
+    bit go;
+    bit muted;
+    clear_counts();
+    s_role_valid = '1;
+    s_in_flight  = '0;
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+    bank_delay = 2;
+
+    // passing and failing verdicts carry the capture's generation
+    start_probation(chain);
+    if (last_judge_gen[chain] !== gen[chain] - 8'd1) fail("judge tag");
+    decided = gen[chain];
+    verdict(chain, decided, 16'h8000, go, -1, 1'b1);
+    tick(6);
+    if (go || rollback_reqs[chain] != 1 || last_rb_gen[chain] !== decided)
+      fail("failed verdict tag");
+    if (stales[chain] != 1 || rb_pending[chain] || refusals[chain] != 0 || releases[chain] != 1)
+      fail("rollback of a moved generation not dropped as stale");
+    expect_status_bit(chain, ST_STALE, 1'b1, "stale after a dropped rollback");
+    expect_status_bit(chain, ST_RB_REFUSED, 1'b0, "stale rollback counted as refused");
+    command(chain, CMD_CLEAR);
+    expect_status_bit(chain, ST_STALE, 1'b0, "stale after clear fault");
+
+    // software rollback, accepted, then one whose generation moves a cycle later
+    decided = gen[chain];
+    command(chain, CMD_ROLLBACK);
+    tick(4);
+    if (rollback_reqs[chain] != 2 || last_rb_gen[chain] !== decided || !rb_pending[chain] ||
+        stales[chain] != 1)
+      fail("software rollback tag");
+    boundary();
+    tick(3);
+    lg_valid[chain] = 1'b1;
+    decided = gen[chain];
+    s_cmd_valid = 1'b1;
+    s_cmd_chain = 6'(chain);
+    s_cmd_bits = CMD_ROLLBACK;
+    tick();
+    s_cmd_valid = 1'b0;
+    gen[chain] = gen[chain] + 8'd1;
+    s_ch_gen[8*chain+:8] = gen[chain];
+    tick(6);
+    if (last_rb_gen[chain] !== decided || stales[chain] != 2 || rb_pending[chain] ||
+        refusals[chain] != 0)
+      fail("software rollback of a moved generation");
+
+    // overrange fault and renewal on probation carry the chain's generation at the event
+    start_probation(chain);
+    decided = gen[chain];
+    obs_event(chain, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1);
+    if (rollback_reqs[chain] != 4 || last_rb_gen[chain] !== decided || stales[chain] != 3)
+      fail("overrange fault tag");
+    start_probation(chain);
+    decided = gen[chain];
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0);
+    if (rollback_reqs[chain] != 5 || last_rb_gen[chain] !== decided || !rb_pending[chain])
+      fail("renewal tag");
+    boundary();
+    tick(3);
+    lg_valid[chain] = 1'b1;
+
+    // mute on probation
+    start_probation(chain);
+    decided = gen[chain];
+    s_clip_limit = 16'd2;
+    slot_with(chain, 3, 0, 0, 16'h0, muted);
+    s_clip_limit = 16'hffff;
+    tick(4);
+    if (!muted || rollback_reqs[chain] != 6 || last_rb_gen[chain] !== decided || !rb_pending[chain])
+      fail("mute tag");
+    boundary();
+    tick(3);
+    command(chain, CMD_CLEAR);
+    if (m_mute[chain]) fail("mute kept after its rollback");
+    lg_valid[chain] = 1'b1;
+    bank_delay = 0;
+  endtask
+
+  // renewal from the scheduler: status, interrupt, and a failed verdict only with overrange on
+  // probation
+  task automatic check_renewal();
+    int chain = chain_of(3);
+    clear_counts();
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+
+    store_metric(chain, 16'h1000);
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b0);
+    if (renewed_events != 1 || rollback_reqs[chain] != 0) fail("renewal off probation");
+    expect_status_bit(chain, ST_RENEWED, 1'b1, "renewed");
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b1);
+    if (renewed_events != 2 || rollback_reqs[chain] != 0 || flags[chain] != 0)
+      fail("renewal with overrange off probation");
+    command(chain, CMD_CLEAR);
+    expect_status_bit(chain, ST_RENEWED, 1'b0, "renewed after clear fault");
+
+    swap_in(chain);
+    if (!m_probation[chain]) fail("probation before renewal");
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b0);
+    if (rollback_reqs[chain] != 0 || !m_probation[chain] || renewed_events != 3)
+      fail("renewal without overrange on probation");
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b1);
+    if (rollback_reqs[chain] != 1 || flags[chain] != 1 || m_probation[chain] ||
+        last_rb_gen[chain] !== gen[chain] || !rb_pending[chain] || renewed_events != 4)
+      fail("renewal with overrange on probation");
+    expect_result(chain, RES_SKIPPED);
+    expect_status_bit(chain, ST_RENEWED, 1'b1, "renewed on probation");
+    boundary();
+    tick(3);
+    lg_valid[chain] = 1'b1;
+    command(chain, CMD_CLEAR);
+  endtask
+
+  // overrange aborts in a row on probation: the fault comes at OVR_LIMIT and the renewal at the
+  // third abort, and the first of them fails the chain, once
+  task automatic check_overrange_limits();
+    int chain = chain_of(0);
+    int limits[3] = '{2, 3, 5};
+    foreach (limits[i]) begin
+      int limit = limits[i];
+      int first = limit < `GD_OBS_RETRY + 1 ? limit : `GD_OBS_RETRY + 1;
+      clear_counts();
+      command(chain, CMD_CLEAR);
+      lg_valid[chain] = 1'b1;
+      start_probation(chain);
+      for (int abort = 1; abort <= limit; abort++) begin
+        bit renew = (abort % (`GD_OBS_RETRY + 1)) == 0;
+        obs_event(chain, 1'b1, abort == limit, renew, renew);
+        if (rollback_reqs[chain] != (abort >= first ? 1 : 0))
+          fail($sformatf(
+               "limit %0d abort %0d: %0d rollback requests", limit, abort, rollback_reqs[chain]));
+      end
+      if (fault_events != 1 || last_rb_gen[chain] !== gen[chain])
+        fail($sformatf("limit %0d: fault or tag", limit));
+      boundary();
+      tick(3);
+    end
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+  endtask
+
+  // the swap of an init's build or an invalidation forgets the stored metric and ends probation
+  task automatic check_new_set();
+    int chain = chain_of(2);
+    int judged;
+    bit go;
+    clear_counts();
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+
+    // init command, verdict before the init's swap
+    store_metric(chain, 16'h0100);
+    swap_in(chain);
+    if (!m_probation[chain]) fail("probation before the init");
+    command(chain, CMD_INIT);
+    if (!m_probation[chain]) fail("probation dropped by the init command before its swap");
+    judged = judges[chain];
+    verdict(chain, gen[chain], 16'h0080, go);
+    if (!go || judges[chain] != judged + 1 || rollback_reqs[chain] != 0)
+      fail("verdict on the set still on air after an init command");
+    expect_word(chain, CH_ERR, 32'h0080_0080);
+
+    // init whose build swaps in
+    store_metric(chain, 16'h0100);
+    command(chain, CMD_INIT);
+    s_job_valid = 1'b1;
+    s_job_chain = 6'(chain);
+    s_job_kind  = `GD_JOB_INIT;
+    s_job_ok    = 1'b1;
+    tick();
+    s_job_valid = 1'b0;
+    s_job_kind  = '0;
+    tick(2);
+    swap_in(chain);
+    if (m_probation[chain]) fail("the init's swap started probation");
+    verdict(chain, gen[chain], 16'hf000, go);
+    if (!go || rollback_reqs[chain] != 0) fail("worse verdict after the init's swap");
+    expect_word(chain, CH_ERR, 32'hf000_f000);
+
+    // invalidation by a shift change
+    store_metric(chain, 16'h0100);
+    swap_in(chain);
+    if (!m_probation[chain]) fail("probation before the invalidation");
+    s_role_valid[3*chain+:3] = 3'b000;
+    lg_valid[chain] = 1'b0;
+    gen[chain] = gen[chain] + 8'd1;
+    tick(4);
+    if (m_probation[chain]) fail("probation kept over an invalidation");
+    verdict(chain, gen[chain], 16'hf000, go);
+    if (!go || rollback_reqs[chain] != 0) fail("worse verdict after an invalidation");
+    expect_word(chain, CH_ERR, 32'hf000_f000);
+    s_role_valid[3*chain+:3] = 3'b111;
+    lg_valid[chain] = 1'b1;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ seed;
@@ -827,6 +1129,9 @@ module tb_gd_guard;
     s_obs_done = '0;
     s_obs_abort = '0;
     s_ovr_fault = '0;
+    s_renew = '0;
+    s_renew_ovr = '0;
+    s_stale = '0;
     s_obs_chain = '0;
     s_res_valid = 1'b0;
     s_res_chain = '0;
@@ -870,6 +1175,10 @@ module tb_gd_guard;
     check_overrange();
     check_refused_probation_mute();
     check_counters();
+    check_tags();
+    check_renewal();
+    check_overrange_limits();
+    check_new_set();
     if (foreign_events != 0) fail("dma or commit event bits driven");
     tick(4);
 

@@ -1,0 +1,11 @@
++incdir+rtl
+-f rtl/lib/gd_lib.f
+-f rtl/sim/models.f
+rtl/act/gd_act_addr.v
+rtl/act/gd_act_branch.v
+rtl/act/gd_act_tree.v
+rtl/act/gd_act.v
+rtl/bank/gd_bank.v
+dv/sva/gd_bank_sva.sv
+dv/unit/bank/tb_gd_chain_gen.sv
+--timescale 1ns/1ps
