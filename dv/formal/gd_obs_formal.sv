@@ -39,6 +39,8 @@ module gd_obs_formal #(
   logic                  m_pick;
   logic                  m_abort;
   logic                  m_ovr_fault;
+  logic                  m_renew;
+  logic                  m_renew_ovr;
   logic [           5:0] m_event_chain;
 
   gd_obs #(
@@ -75,6 +77,8 @@ module gd_obs_formal #(
       .m_pick            (m_pick),
       .m_abort           (m_abort),
       .m_ovr_fault       (m_ovr_fault),
+      .m_renew           (m_renew),
+      .m_renew_ovr       (m_renew_ovr),
       .m_event_chain     (m_event_chain)
   );
 

@@ -1,11 +1,10 @@
 `include "gd_defs.vh"
 
 module gd_obs_revisit_formal #(
-    parameter int NUM_CHAINS    = 4,
-    parameter int BASE          = 0,
-    parameter int COUNT         = 4,
-    parameter int SHARE         = 1,
-    parameter bit COUNT_ABORTED = 1'b0
+    parameter int NUM_CHAINS = 4,
+    parameter int BASE       = 0,
+    parameter int COUNT      = 4,
+    parameter int SHARE      = 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -25,10 +24,13 @@ module gd_obs_revisit_formal #(
     input logic                  s_cap_commit,
     input logic                  s_cap_roles_change,
     input logic                  s_cap_free,
-    input logic                  s_cap_done
+    input logic                  s_cap_done,
+    input logic [           5:0] s_watch
 );
 
-  localparam int PICK_W = $clog2(2 * COUNT + 1) + 1;
+  localparam int RETRY = `GD_OBS_RETRY;
+  localparam int PICK_W = $clog2((RETRY + 2) * COUNT + 1);
+  localparam logic [PICK_W-1:0] PICK_LAST = '1;
   localparam int NUMBER_W = $clog2(COUNT + 1);
   localparam int CEIL_W = NUMBER_W + 6;
 
@@ -42,6 +44,8 @@ module gd_obs_revisit_formal #(
   logic                  m_pick;
   logic                  m_abort;
   logic                  m_ovr_fault;
+  logic                  m_renew;
+  logic                  m_renew_ovr;
   logic [           5:0] m_event_chain;
 
   gd_obs #(
@@ -78,6 +82,8 @@ module gd_obs_revisit_formal #(
       .m_pick            (m_pick),
       .m_abort           (m_abort),
       .m_ovr_fault       (m_ovr_fault),
+      .m_renew           (m_renew),
+      .m_renew_ovr       (m_renew_ovr),
       .m_event_chain     (m_event_chain)
   );
 
@@ -101,71 +107,229 @@ module gd_obs_revisit_formal #(
   // eligible chains as the ports show them
   wire [COUNT-1:0] eligible = s_elig[BASE+:COUNT] & {COUNT{s_enable}} &
       ~m_in_flight[BASE+:COUNT] & ~m_faulted[BASE+:COUNT];
-  wire [4:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
+  localparam int SHARE_LIMIT = (SHARE == 0) ? 1 : SHARE;
 
-  // one wait per chain, from the cycle it becomes eligible to its pick. A pick shows one cycle
-  // after its decision, so it counts against a chain that was eligible in the cycle before.
-  logic [COUNT-1:0] waiting_reg;
-  logic [COUNT-1:0] aborted_reg;
-  logic [COUNT*COUNT-1:0] seen_reg;
-  logic [COUNT*PICK_W-1:0] picks_reg;
-  logic [COUNT*5-1:0] share_min_reg;
+  // one watched chain, any of the served ones and the same for the whole run
+  logic [5:0] watch_reg;
 
-  logic [COUNT-1:0] aborted;
-  logic [COUNT*COUNT-1:0] seen;
-  logic [COUNT*PICK_W-1:0] picks;
-  logic [COUNT*5-1:0] share_min;
-  logic [COUNT-1:0] within_bound;
+  always_ff @(posedge clk) watch_reg <= s_watch;
+
+  watch_served :
+  assume property (@(posedge clk) int'(s_watch) < COUNT);
+
+  watch_fixed :
+  assume property (@(posedge clk) init || s_watch == watch_reg);
+
+  // the watched chain's wait, from the cycle it becomes eligible to its pick. A pick shows one
+  // cycle after its decision, so it counts against a chain that was eligible in the cycle before.
+  logic waiting_reg;
+  logic [COUNT-1:0] seen_reg;
+  logic [PICK_W-1:0] picks_reg;
+
+  wire watched = eligible[s_watch];
+  wire [COUNT-1:0] seen = (waiting_reg ? seen_reg : '0) | eligible;
+  wire other_pick = waiting_reg && m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+  wire  [PICK_W-1:0] picks = (waiting_reg ? picks_reg : '0) +
+      PICK_W'(other_pick && picks_reg != PICK_LAST);
+
+  // picks of other chains stay below P = (1 + T) N + ceil(N / SHARE)
+  wire [NUMBER_W-1:0] number = ones(seen);
+  wire  [  PICK_W-1:0] shared = PICK_W'((CEIL_W'(number) + CEIL_W'(SHARE_LIMIT - 1)) /
+      CEIL_W'(SHARE_LIMIT));
+  wire [PICK_W-1:0] bound = PICK_W'(RETRY + 1) * PICK_W'(number) + shared - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_reg <= 1'b0;
+      seen_reg    <= '0;
+      picks_reg   <= '0;
+    end else begin
+      waiting_reg <= watched;
+      seen_reg    <= seen;
+      picks_reg   <= picks;
+    end
+  end
+
+  revisit_bound :
+  assert property (@(posedge clk) !rst_n || !watched || picks <= bound);
+
+  // lemmas, so that induction closes. Every pick of the wait is of an older chain, a flagged or
+  // forced pick of a younger chain, or one oldest pick decided in the first cycle of the wait.
+  localparam int LOCAL_W = (COUNT > 2) ? $clog2(COUNT) : 1;
+  localparam int RETRY_W = $clog2(RETRY + 1);
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_SWITCH = 3'd1;
+
+  wire [LOCAL_W-1:0] sel = u_obs.sel_reg;
+  wire [2:0] state = u_obs.state_reg;
+  wire renewing = u_obs.age_renew_reg;
+  wire [COUNT*LOCAL_W-1:0] ranks = u_obs.rank_reg;
+  wire [COUNT*RETRY_W-1:0] retries = u_obs.retry_reg;
+
+  logic ranks_distinct;
+  logic retries_in_range;
 
   always_comb begin
-    for (int chain = 0; chain < COUNT; chain++) begin
-      logic                waiting;
-      logic [  PICK_W-1:0] so_far;
-      logic [         4:0] share_least;
-      logic [NUMBER_W-1:0] number;
-      logic [  PICK_W-1:0] bound;
-
-      waiting = waiting_reg[chain];
-      aborted[chain] = waiting && (aborted_reg[chain] || m_abort);
-      seen[chain*COUNT+:COUNT] = (waiting ? seen_reg[chain*COUNT+:COUNT] : '0) | eligible;
-
-      so_far = waiting ? picks_reg[chain*PICK_W+:PICK_W] : '0;
-      if (waiting && m_pick && m_event_chain != 6'(BASE + chain) && so_far != '1) begin
-        so_far = so_far + 1'b1;
+    ranks_distinct   = 1'b1;
+    retries_in_range = 1'b1;
+    for (int first = 0; first < COUNT; first++) begin
+      if (retries[first*RETRY_W+:RETRY_W] > RETRY_W'(RETRY)) retries_in_range = 1'b0;
+      for (int second = first + 1; second < COUNT; second++) begin
+        if (ranks[first*LOCAL_W+:LOCAL_W] == ranks[second*LOCAL_W+:LOCAL_W]) ranks_distinct = 1'b0;
       end
-      picks[chain*PICK_W+:PICK_W] = so_far;
+    end
+  end
 
-      share_least = share_min_reg[chain*5+:5];
-      if (!waiting || share_limit < share_least) share_least = share_limit;
-      share_min[chain*5+:5] = share_least;
+  ranks_permutation :
+  assert property (@(posedge clk) init || ranks_distinct);
 
-      // picks of other chains stay below N + ceil(N / SHARE). A wait with an abort is judged
-      // only with COUNT_ABORTED set, because the aborted chain keeps its age and is picked again.
-      number = ones(seen[chain*COUNT+:COUNT]);
-      bound = PICK_W'(number) - 1'b1 +
-          PICK_W'((CEIL_W'(number) + CEIL_W'(share_least) - 1'b1) / CEIL_W'(share_least));
-      within_bound[chain] = !eligible[chain] || (aborted[chain] && !COUNT_ABORTED) ||
-          so_far <= bound;
+  retry_limit :
+  assert property (@(posedge clk) init || retries_in_range);
+
+  renew_while_idle :
+  assert property (@(posedge clk) init || !renewing || (state == STATE_IDLE && u_obs.fresh_reg != '0));
+
+  pick_switches :
+  assert property (@(posedge clk) init || !m_pick || (state == STATE_SWITCH &&
+      m_event_chain == 6'(BASE + int'(sel))));
+
+  // picks of the wait by kind: an older chain, a flagged or forced pick of a younger chain, and
+  // an oldest pick of a younger chain decided on candidates that did not yet hold the watched one
+  logic               waiting_early_reg;
+  logic [COUNT*2-1:0] older_reg;
+  logic [        2:0] priority_count_reg;
+  logic [        2:0] priority_younger_reg;
+  logic [        1:0] stale_reg;
+  logic [  COUNT-1:0] credit_reg;
+
+  logic [COUNT*2-1:0] older;
+  logic [        2:0] priority_count;
+  logic [        2:0] priority_younger;
+  logic [        1:0] stale;
+  logic [  COUNT-1:0] credit;
+  logic [ PICK_W-1:0] kinds;
+  logic [        3:0] credits;
+
+  wire  [LOCAL_W-1:0] watch_rank = ranks[int'(s_watch)*LOCAL_W+:LOCAL_W];
+  wire  [LOCAL_W-1:0] sel_rank = ranks[int'(sel)*LOCAL_W+:LOCAL_W];
+  wire  [RETRY_W-1:0] sel_retry = retries[int'(sel)*RETRY_W+:RETRY_W];
+  wire                sel_older = sel_rank < watch_rank;
+  wire                earns = !u_obs.priority_reg && sel_retry == '0;
+
+  always_comb begin
+    older = waiting_reg ? older_reg : '0;
+    priority_count = waiting_reg ? priority_count_reg : '0;
+    priority_younger = waiting_reg ? priority_younger_reg : '0;
+    stale = waiting_reg ? stale_reg : '0;
+    credit = waiting_reg ? credit_reg : '0;
+    if (other_pick) begin
+      if (sel_older) older[int'(sel)*2+:2] = older[int'(sel)*2+:2] + 1'b1;
+      if (u_obs.priority_reg) priority_count = priority_count + 1'b1;
+      if (u_obs.priority_reg && !sel_older) priority_younger = priority_younger + 1'b1;
+      if (!u_obs.priority_reg && !sel_older) stale = stale + 1'b1;
+      if (earns) credit[int'(sel)] = 1'b1;
+    end
+    kinds   = PICK_W'(priority_younger) + PICK_W'(stale);
+    credits = '0;
+    for (int chain = 0; chain < COUNT; chain++) begin
+      kinds   = kinds + PICK_W'(older[chain*2+:2]);
+      credits = credits + 4'(credit[chain]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      waiting_reg   <= '0;
-      aborted_reg   <= '0;
-      seen_reg      <= '0;
-      picks_reg     <= '0;
-      share_min_reg <= '0;
+      waiting_early_reg    <= 1'b0;
+      older_reg            <= '0;
+      priority_count_reg   <= '0;
+      priority_younger_reg <= '0;
+      stale_reg            <= '0;
+      credit_reg           <= '0;
     end else begin
-      waiting_reg   <= eligible;
-      aborted_reg   <= aborted;
-      seen_reg      <= seen;
-      picks_reg     <= picks;
-      share_min_reg <= share_min;
+      waiting_early_reg    <= waiting_reg && watched;
+      older_reg            <= older;
+      priority_count_reg   <= priority_count;
+      priority_younger_reg <= priority_younger;
+      stale_reg            <= stale;
+      credit_reg           <= credit;
     end
   end
 
-  revisit_bound :
-  assert property (@(posedge clk) !rst_n || &within_bound);
+  picks_by_kind :
+  assert property (@(posedge clk) !rst_n || !watched || picks == kinds);
+
+  priority_younger_counted :
+  assert property (@(posedge clk) !rst_n || !watched || priority_younger <= priority_count);
+
+  // an oldest pick of a younger chain comes only on the first decision of the wait
+  stale_first :
+  assert property (@(posedge clk) !rst_n || !other_pick || u_obs.priority_reg || sel_older ||
+      !waiting_early_reg);
+
+  stale_once :
+  assert property (@(posedge clk) !rst_n || !watched || stale <= 2'd1);
+
+  // the watched chain's own capture or renewal comes before any pick of its wait
+  own_first :
+  assert property (@(posedge clk) !rst_n || !watched || sel != LOCAL_W'(s_watch) ||
+      (state == STATE_IDLE && !renewing) ||
+      (picks == '0 && older == '0 && credit == '0 && priority_count == '0 && stale == '0));
+
+  // the watched chain has no picks and no credit of its own
+  own_none :
+  assert property (@(posedge clk) !rst_n || !watched || (older[int'(s_watch)*2+:2] == '0 &&
+      !credit[int'(s_watch)]));
+
+  // an older chain is picked at most once per abort it has had and once more while it is out,
+  // and earns share credit on its first pick only
+  logic [COUNT-1:0] older_ok;
+  logic [COUNT-1:0] credit_ok;
+
+  always_comb begin
+    for (int chain = 0; chain < COUNT; chain++) begin
+      logic current;
+      logic counts;
+      logic [RETRY_W-1:0] chain_retry;
+      chain_retry = retries[chain*RETRY_W+:RETRY_W];
+      current = int'(sel) == chain && state != STATE_IDLE;
+      counts = chain != int'(s_watch) && ranks[chain*LOCAL_W+:LOCAL_W] < watch_rank &&
+          !(renewing && int'(sel) == chain);
+      older_ok[chain] = (!counts || 3'(older[chain*2+:2]) <= 3'(chain_retry) + 3'(current)) &&
+          (older[chain*2+:2] == '0 || seen[chain]);
+      credit_ok[chain] = (!counts || !credit[chain] || chain_retry != '0 || current) &&
+          (!credit[chain] || seen[chain]);
+    end
+  end
+
+  older_bounded :
+  assert property (@(posedge clk) !rst_n || !watched || &older_ok);
+
+  credit_bounded :
+  assert property (@(posedge clk) !rst_n || !watched || &credit_ok);
+
+  credit_once :
+  assert property (@(posedge clk) !rst_n || !other_pick || !earns || !credit_reg[int'(sel)]);
+
+  // one flagged or forced pick, then one per SHARE credits
+  logic [5:0] share_after;
+
+  always_comb begin
+    share_after = 6'(u_obs.share_count_reg);
+    if (state == STATE_SWITCH) begin
+      if (u_obs.priority_reg) share_after = '0;
+      else if (sel_retry == '0 && u_obs.share_count_reg != 5'd31) share_after = share_after + 1'b1;
+    end
+  end
+
+  share_counted :
+  assert property (@(posedge clk) !rst_n || !watched || priority_count == '0 ||
+      8'(priority_count - 1'b1) * 8'(SHARE_LIMIT) + 8'(share_after) <= 8'(credits));
+
+  // a renewal ends an abort, and only a renewal on an overrange is marked
+  renew_with_abort :
+  assert property (@(posedge clk) !rst_n || !m_renew || m_abort);
+
+  renew_ovr_with_renew :
+  assert property (@(posedge clk) !rst_n || !m_renew_ovr || m_renew);
 
 endmodule

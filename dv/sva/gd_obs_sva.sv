@@ -23,6 +23,8 @@ module gd_obs_sva #(
     input logic [NUM_CHAINS-1:0] m_faulted,
     input logic                  m_pick,
     input logic                  m_abort,
+    input logic                  m_renew,
+    input logic                  m_renew_ovr,
     input logic [           5:0] m_event_chain
 );
 
@@ -157,10 +159,50 @@ module gd_obs_sva #(
   window_holds_select :
   assert property (@(posedge clk) disable iff (!rst_n) capturing |-> m_obs_sel == cap_sel);
 
+  // consecutive aborts of each chain since its last renewal or completed capture. The third
+  // abort in a row renews, and only a renewal marks an overrange.
+  localparam int RETRY = `GD_OBS_RETRY;
+  localparam int RETRY_W = $clog2(RETRY + 2);
+
+  logic [COUNT*RETRY_W-1:0] retries_reg;
+  logic [5:0] running_chain;
+
+  wire event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
+  wire [RETRY_W-1:0] event_retries = event_local ?
+      retries_reg[(int'(m_event_chain) - BASE)*RETRY_W+:RETRY_W] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retries_reg   <= '0;
+      running_chain <= '0;
+    end else begin
+      if (m_cap_start) running_chain <= m_obs_sel;
+      for (int chain = 0; chain < COUNT; chain++) begin
+        if (m_abort && m_event_chain == 6'(BASE + chain)) begin
+          retries_reg[chain*RETRY_W+:RETRY_W] <= m_renew ? '0 :
+              retries_reg[chain*RETRY_W+:RETRY_W] + 1'b1;
+        end else if (running && s_cap_done && !m_cap_abort && running_chain == 6'(BASE + chain)) begin
+          retries_reg[chain*RETRY_W+:RETRY_W] <= '0;
+        end
+      end
+    end
+  end
+
+  renew_at_retry_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_abort |-> m_renew == (event_retries == RETRY_W'(RETRY)));
+
+  renew_with_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) m_renew |-> m_abort);
+
+  renew_ovr_with_renew :
+  assert property (@(posedge clk) disable iff (!rst_n) m_renew_ovr |-> m_renew);
+
   // revisit bound, judged while a chain stays eligible. The picks of other chains stay below
-  // N + ceil(N / SHARE), N being the chains eligible at some time of the wait. A wait in which a
-  // capture aborts is not judged, because the aborted chain keeps its age and is picked again.
-  localparam int PICK_W = $clog2(2 * COUNT + 1) + 1;
+  // P = (1 + T) N + ceil(N / SHARE), N being the chains eligible at some time of the wait and
+  // SHARE its smallest setting. The downlink gate needs no qualification, because a closed gate
+  // only delays picks and a gate fall is an abort like any other.
+  localparam int PICK_W = $clog2((RETRY + 2) * COUNT + 1) + 1;
   localparam int NUMBER_W = $clog2(COUNT + 1);
   localparam int CEIL_W = NUMBER_W + 6;
 
@@ -174,12 +216,10 @@ module gd_obs_sva #(
   wire [4:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
 
   logic [COUNT-1:0] waiting_reg;
-  logic [COUNT-1:0] aborted_reg;
   logic [COUNT*COUNT-1:0] seen_reg;
   logic [COUNT*PICK_W-1:0] picks_reg;
   logic [COUNT*5-1:0] share_min_reg;
 
-  logic [COUNT-1:0] aborted;
   logic [COUNT*COUNT-1:0] seen;
   logic [COUNT*PICK_W-1:0] picks;
   logic [COUNT*5-1:0] share_min;
@@ -194,7 +234,6 @@ module gd_obs_sva #(
       logic [  PICK_W-1:0] bound;
 
       waiting = waiting_reg[chain];
-      aborted[chain] = waiting && (aborted_reg[chain] || m_abort);
       seen[chain*COUNT+:COUNT] = (waiting ? seen_reg[chain*COUNT+:COUNT] : '0) | eligible;
 
       so_far = waiting ? picks_reg[chain*PICK_W+:PICK_W] : '0;
@@ -208,22 +247,20 @@ module gd_obs_sva #(
       share_min[chain*5+:5] = share_least;
 
       number = ones(seen[chain*COUNT+:COUNT]);
-      bound = PICK_W'(number) - 1'b1 +
+      bound = PICK_W'(RETRY + 1) * PICK_W'(number) - 1'b1 +
           PICK_W'((CEIL_W'(number) + CEIL_W'(share_least) - 1'b1) / CEIL_W'(share_least));
-      within_bound[chain] = !eligible[chain] || aborted[chain] || so_far <= bound;
+      within_bound[chain] = !eligible[chain] || so_far <= bound;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_reg <= '0;
-      aborted_reg <= '0;
       seen_reg <= '0;
       picks_reg <= '0;
       share_min_reg <= '0;
     end else begin
       waiting_reg <= eligible;
-      aborted_reg <= aborted;
       seen_reg <= seen;
       picks_reg <= picks;
       share_min_reg <= share_min;
@@ -259,5 +296,7 @@ bind gd_obs gd_obs_sva #(
     .m_faulted    (m_faulted),
     .m_pick       (m_pick),
     .m_abort      (m_abort),
+    .m_renew      (m_renew),
+    .m_renew_ovr  (m_renew_ovr),
     .m_event_chain(m_event_chain)
 );

@@ -51,6 +51,8 @@ module gd_obs #(
     output wire                   m_pick,
     output wire                   m_abort,
     output wire                   m_ovr_fault,
+    output wire                   m_renew,
+    output wire                   m_renew_ovr,
     output wire [`GD_CHAIN_W-1:0] m_event_chain
 );
 
@@ -84,6 +86,11 @@ module gd_obs #(
   localparam [OVR_W-1:0] OVR_MAX = {OVR_W{1'b1}};
   localparam SHARE_W = 5;
   localparam [SHARE_W-1:0] SHARE_MAX = {SHARE_W{1'b1}};
+
+  // consecutive aborts that keep the age
+  localparam integer RETRY = `GD_OBS_RETRY;
+  localparam RETRY_W = (RETRY > 0) ? clog2(RETRY + 1) : 1;
+  localparam [RETRY_W-1:0] RETRY_LAST = RETRY[RETRY_W-1:0];
 
   // full-scale codes of one component
   localparam [`GD_SAMPLE_W-1:0] FULL_POS = 16'h7fff;
@@ -143,6 +150,12 @@ module gd_obs #(
   reg  [  COUNT*OVR_W-1:0] ovr_count_next;
   reg  [COUNT*LOCAL_W-1:0] rank_reg;
   reg  [COUNT*LOCAL_W-1:0] rank_next;
+  reg  [COUNT*RETRY_W-1:0] retry_reg;
+  reg  [COUNT*RETRY_W-1:0] retry_next;
+  reg                      priority_reg;
+  reg                      priority_next;
+  reg                      age_renew_reg;
+  reg                      age_renew_next;
 
   reg  [        COUNT-1:0] cand_elig_reg;
   reg  [        COUNT-1:0] cand_flag_reg;
@@ -156,6 +169,10 @@ module gd_obs #(
   reg                      abort_next;
   reg                      ovr_fault_reg;
   reg                      ovr_fault_next;
+  reg                      renew_reg;
+  reg                      renew_next;
+  reg                      renew_ovr_reg;
+  reg                      renew_ovr_next;
   reg  [  `GD_CHAIN_W-1:0] event_chain_reg;
   reg  [  `GD_CHAIN_W-1:0] event_chain_next;
 
@@ -291,6 +308,8 @@ module gd_obs #(
   wire [OVR_W-1:0] sel_ovr_inc = (sel_ovr == OVR_MAX) ? OVR_MAX : sel_ovr + 4'd1;
   wire sel_fault = sel_ovr_inc >= s_ovr_limit;
   wire [LOCAL_W-1:0] sel_rank = rank_reg[sel_reg*LOCAL_W+:LOCAL_W];
+  wire [RETRY_W-1:0] sel_retry = retry_reg[sel_reg*RETRY_W+:RETRY_W];
+  wire sel_renew = sel_retry >= RETRY_LAST;
 
   integer chain;
 
@@ -307,10 +326,15 @@ module gd_obs #(
     faulted_next     = faulted_reg & ~clear_now;
     ovr_count_next   = ovr_count_reg;
     rank_next        = rank_reg;
+    retry_next       = retry_reg;
+    priority_next    = priority_reg;
+    age_renew_next   = 1'b0;
     cap_abort_next   = 1'b0;
     pick_next        = 1'b0;
     abort_next       = 1'b0;
     ovr_fault_next   = 1'b0;
+    renew_next       = 1'b0;
+    renew_ovr_next   = 1'b0;
     event_chain_next = event_chain_reg;
 
     for (chain = 0; chain < COUNT; chain = chain + 1) begin
@@ -319,8 +343,19 @@ module gd_obs #(
       end
     end
 
-    // the tree result is used only after the candidates have been still for its latency
-    if (candidates_changed || (state_reg != STATE_IDLE)) begin
+    // renew the age one cycle after the observation or the renewing abort, so the chain becomes
+    // the youngest
+    if (age_renew_reg) begin
+      for (chain = 0; chain < COUNT; chain = chain + 1) begin
+        if (rank_reg[chain*LOCAL_W+:LOCAL_W] > sel_rank) begin
+          rank_next[chain*LOCAL_W+:LOCAL_W] = rank_reg[chain*LOCAL_W+:LOCAL_W] - 1'b1;
+        end
+      end
+      rank_next[sel_reg*LOCAL_W+:LOCAL_W] = LOCAL_LAST;
+    end
+
+    // the tree result is used only after the candidates and ages have been still for its latency
+    if (candidates_changed || age_renew_reg || (state_reg != STATE_IDLE)) begin
       fresh_next = FRESH_LOAD;
     end else if (fresh_reg != {FRESH_W{1'b0}}) begin
       fresh_next = fresh_reg - 1'b1;
@@ -337,15 +372,17 @@ module gd_obs #(
           in_flight_next[pick_index] = 1'b1;
           pick_next                  = 1'b1;
           event_chain_next           = pick_chain;
-          if (priority_pick) begin
-            share_count_next = {SHARE_W{1'b0}};
-          end else if (share_count_reg != SHARE_MAX) begin
-            share_count_next = share_count_reg + 1'b1;
-          end
+          priority_next              = priority_pick;
         end
       end
 
+      // a retry of an aborted chain earns no share credit
       STATE_SWITCH: begin
+        if (priority_reg) begin
+          share_count_next = {SHARE_W{1'b0}};
+        end else if ((sel_retry == {RETRY_W{1'b0}}) && (share_count_reg != SHARE_MAX)) begin
+          share_count_next = share_count_reg + 1'b1;
+        end
         state_next  = STATE_SETTLE;
         en_next     = 1'b1;
         settle_next = s_settle;
@@ -368,6 +405,14 @@ module gd_obs #(
             abort_next              = 1'b1;
             event_chain_next        = chain_reg;
             in_flight_next[sel_reg] = 1'b0;
+            if (sel_renew) begin
+              retry_next[sel_reg*RETRY_W+:RETRY_W] = {RETRY_W{1'b0}};
+              age_renew_next                       = 1'b1;
+              renew_next                           = 1'b1;
+              renew_ovr_next                       = ovr_abort;
+            end else begin
+              retry_next[sel_reg*RETRY_W+:RETRY_W] = sel_retry + 1'b1;
+            end
             if (!ovr_abort) begin
               ovr_count_next[sel_reg*OVR_W+:OVR_W] = {OVR_W{1'b0}};
             end else if (sel_fault) begin
@@ -388,14 +433,8 @@ module gd_obs #(
           state_next                           = STATE_IDLE;
           en_next                              = 1'b0;
           ovr_count_next[sel_reg*OVR_W+:OVR_W] = {OVR_W{1'b0}};
-
-          // renew the age, so the chain becomes the youngest
-          for (chain = 0; chain < COUNT; chain = chain + 1) begin
-            if (rank_reg[chain*LOCAL_W+:LOCAL_W] > sel_rank) begin
-              rank_next[chain*LOCAL_W+:LOCAL_W] = rank_reg[chain*LOCAL_W+:LOCAL_W] - 1'b1;
-            end
-          end
-          rank_next[sel_reg*LOCAL_W+:LOCAL_W] = LOCAL_LAST;
+          retry_next[sel_reg*RETRY_W+:RETRY_W] = {RETRY_W{1'b0}};
+          age_renew_next                       = 1'b1;
         end
       end
 
@@ -421,6 +460,9 @@ module gd_obs #(
       faulted_reg     <= {COUNT{1'b0}};
       ovr_count_reg   <= {(COUNT * OVR_W) {1'b0}};
       rank_reg        <= RANK_RESET;
+      retry_reg       <= {(COUNT * RETRY_W) {1'b0}};
+      priority_reg    <= 1'b0;
+      age_renew_reg   <= 1'b0;
       cand_elig_reg   <= {COUNT{1'b0}};
       cand_flag_reg   <= {COUNT{1'b0}};
       cand_force_reg  <= {COUNT{1'b0}};
@@ -428,6 +470,8 @@ module gd_obs #(
       pick_reg        <= 1'b0;
       abort_reg       <= 1'b0;
       ovr_fault_reg   <= 1'b0;
+      renew_reg       <= 1'b0;
+      renew_ovr_reg   <= 1'b0;
       event_chain_reg <= BASE_CHAIN;
     end else begin
       state_reg       <= state_next;
@@ -443,6 +487,9 @@ module gd_obs #(
       faulted_reg     <= faulted_next;
       ovr_count_reg   <= ovr_count_next;
       rank_reg        <= rank_next;
+      retry_reg       <= retry_next;
+      priority_reg    <= priority_next;
+      age_renew_reg   <= age_renew_next;
       cand_elig_reg   <= elig_now;
       cand_flag_reg   <= flag_now;
       cand_force_reg  <= force_now;
@@ -450,6 +497,8 @@ module gd_obs #(
       pick_reg        <= pick_next;
       abort_reg       <= abort_next;
       ovr_fault_reg   <= ovr_fault_next;
+      renew_reg       <= renew_next;
+      renew_ovr_reg   <= renew_ovr_next;
       event_chain_reg <= event_chain_next;
     end
   end
@@ -478,6 +527,8 @@ module gd_obs #(
   assign m_pick        = pick_reg;
   assign m_abort       = abort_reg;
   assign m_ovr_fault   = ovr_fault_reg;
+  assign m_renew       = renew_reg;
+  assign m_renew_ovr   = renew_ovr_reg;
   assign m_event_chain = event_chain_reg;
 
 endmodule

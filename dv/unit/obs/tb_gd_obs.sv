@@ -7,7 +7,9 @@ module tb_gd_obs #(
 );
 
   localparam int CAP_LEN = `GD_CAP_LEN;
+  localparam int RETRY = 2;
   localparam int PICK_WAIT = 16;
+  localparam int RANDOM_PICKS = 400;
   localparam logic [15:0] FULL_POS = 16'h7fff;
   localparam logic [15:0] FULL_NEG = 16'h8000;
 
@@ -45,6 +47,8 @@ module tb_gd_obs #(
   logic                  pick;
   logic                  abort;
   logic                  ovr_fault;
+  logic                  renew;
+  logic                  renew_ovr;
   logic [           5:0] event_chain;
 
   gd_obs #(
@@ -81,6 +85,8 @@ module tb_gd_obs #(
       .m_pick            (pick),
       .m_abort           (abort),
       .m_ovr_fault       (ovr_fault),
+      .m_renew           (renew),
+      .m_renew_ovr       (renew_ovr),
       .m_event_chain     (event_chain)
   );
 
@@ -130,6 +136,7 @@ module tb_gd_obs #(
   bit                    model_flight    [COUNT];
   bit                    model_fault     [COUNT];
   int                    ovr_count       [COUNT];
+  int                    retries         [COUNT];
   int                    sequence_number;
   int                    share_count;
   int                    picks_total;
@@ -137,6 +144,8 @@ module tb_gd_obs #(
   int                    done_total;
   int                    abort_total;
   int                    fault_total;
+  int                    renew_total;
+  int                    renew_ovr_total;
   int                    pick_log        [    $];
 
   // a pick seen in one cycle was decided in the cycle before, so it is judged on those inputs
@@ -246,10 +255,11 @@ module tb_gd_obs #(
         if (obs_en) fail("enable high in the pick cycle");
         current = int'(event_chain) - BASE;
         model_flight[current] = 1'b1;
+        // a retry of an aborted chain earns no share credit
         if (priority_class) begin
           share_count = 0;
           priority_picks++;
-        end else if (share_count < 31) begin
+        end else if (share_count < 31 && retries[current] == 0) begin
           share_count++;
         end
         picks_total++;
@@ -295,6 +305,19 @@ module tb_gd_obs #(
         if (obs_en) fail("enable still high after the abort");
         model_flight[current] = 1'b0;
         abort_total++;
+
+        // the abort after RETRY in a row renews the age, and the overrange count carries over
+        if (retries[current] == RETRY) begin
+          retries[current] = 0;
+          stamp[current]   = ++sequence_number;
+          renew_total++;
+          if (!renew) fail($sformatf("no renewal at abort %0d in a row", RETRY + 1));
+          if (renew_ovr != abort_ovr) fail($sformatf("renewal overrange mark %b", renew_ovr));
+          if (abort_ovr) renew_ovr_total++;
+        end else begin
+          retries[current]++;
+          if (renew || renew_ovr) fail("renewal before the retry limit");
+        end
         if (abort_ovr) begin
           ovr_count[current]++;
           if (ovr_count[current] >= ovr_limit) begin
@@ -310,7 +333,7 @@ module tb_gd_obs #(
           if (ovr_fault) fail("fault on an abort that was not an overrange");
         end
         sw_state = SW_IDLE;
-      end else if (cap_abort || abort || ovr_fault) begin
+      end else if (cap_abort || abort || ovr_fault || renew || renew_ovr) begin
         fail("abort without a condition");
       end
 
@@ -325,6 +348,7 @@ module tb_gd_obs #(
         if (cap_done) begin
           stamp[current] = ++sequence_number;
           ovr_count[current] = 0;
+          retries[current] = 0;
           done_total++;
           sw_state   = SW_IDLE;
           idle_ready = cycle + 1;
@@ -373,6 +397,53 @@ module tb_gd_obs #(
       if (waiting == PICK_WAIT) fail("no pick although a chain is eligible");
     end else begin
       waiting <= 0;
+    end
+  end
+
+  // pick bound over each wait of a chain, P = (1 + T) N + ceil(N / SHARE) with N the chains
+  // eligible in some cycle of the wait and SHARE its smallest setting
+  int             bound_picks  [COUNT];
+  bit             bound_waiting[COUNT];
+  bit [COUNT-1:0] bound_seen   [COUNT];
+  int             bound_share  [COUNT];
+  int             bound_worst;
+  int             bound_checks;
+
+  always @(posedge clk) begin
+    logic [COUNT-1:0] now_elig;
+    int number;
+    int limit;
+    int bound;
+    for (int i = 0; i < COUNT; i++) begin
+      now_elig[i] = enable && elig[BASE+i] && !in_flight[BASE+i] && !faulted[BASE+i];
+    end
+    limit = (share == 0) ? 1 : int'(share);
+    for (int i = 0; i < COUNT; i++) begin
+      if (!rst_n || !bound_waiting[i]) begin
+        bound_picks[i] = 0;
+        bound_seen[i]  = '0;
+        bound_share[i] = limit;
+      end else if (pick && event_chain != 6'(BASE + i)) begin
+        bound_picks[i]++;
+      end
+      if (rst_n && now_elig[i]) begin
+        bound_seen[i] |= now_elig;
+        if (limit < bound_share[i]) bound_share[i] = limit;
+        number = $countones(bound_seen[i]);
+        bound  = (1 + RETRY) * number + (number + bound_share[i] - 1) / bound_share[i];
+        bound_checks++;
+        if (bound_picks[i] + 1 > bound) begin
+          fail($sformatf(
+               "chain %0d waits past %0d picks, N %0d, share %0d",
+               BASE + i,
+               bound,
+               number,
+               bound_share[i]
+               ));
+        end
+        if (bound_picks[i] + 1 - bound > bound_worst) bound_worst = bound_picks[i] + 1 - bound;
+      end
+      bound_waiting[i] = rst_n && now_elig[i];
     end
   end
 
@@ -449,6 +520,76 @@ module tb_gd_obs #(
     end
   endtask
 
+  // one picked capture ended by an abort cause at a cycle offset from the start
+  task automatic abort_pick(input string cause, input int offset, output int chain);
+    wait_pick(chain);
+    flag[chain] = 1'b0;
+    force_pick[chain] = 1'b0;
+    wait_start();
+    step(offset);
+    case (cause)
+      "gate": dl_gate = 1'b0;
+      "live": cap_live = 1'b0;
+      "commit": cap_commit = 1'b1;
+      "roles": cap_roles = 1'b1;
+      "overrange": obs_data = {FULL_POS, 16'h0004};
+      default: fail("unknown cause");
+    endcase
+    step();
+    dl_gate = 1'b1;
+    cap_live = 1'b1;
+    cap_commit = 1'b0;
+    cap_roles = 1'b0;
+    obs_data = 32'h0100_0200;
+    wait_idle();
+  endtask
+
+  // a chain that aborts with the given causes in a row, picked again until its renewal
+  task automatic abort_run(input string causes[$], output int chain);
+    int again;
+    abort_pick(causes[0], 3, chain);
+    for (int n = 1; n < causes.size(); n++) begin
+      abort_pick(causes[n], 3, again);
+      if (again != chain)
+        fail($sformatf("%s: chain %0d not picked again, %0d was", causes[n], chain, again));
+    end
+  endtask
+
+  // the renewed chain is the youngest, so the other chains go first
+  task automatic expect_youngest(input int chain, input int others = COUNT - 1);
+    int other;
+    for (int n = 0; n < others; n++) begin
+      wait_pick(other);
+      if (other == chain) fail($sformatf("renewed chain %0d picked before the others", chain));
+      wait_start();
+      wait_idle();
+      release_local(other - BASE);
+    end
+  endtask
+
+  // clear a fault while another chain captures, so that the pipelined pick cannot race the clear
+  task automatic clear_in_capture(input int chain);
+    int other;
+    wait_pick(other);
+    wait_start();
+    clear_fault[chain] = 1'b1;
+    step();
+    clear_fault = '0;
+    wait_idle();
+    release_local(other - BASE);
+  endtask
+
+  // release and clear every chain with the scheduler held off, so that no pick goes unseen
+  task automatic restart_all();
+    enable = 1'b0;
+    release_all();
+    for (int i = 0; i < COUNT; i++) clear_fault[BASE+i] = model_fault[i];
+    step();
+    clear_fault = '0;
+    step(2);
+    enable = 1'b1;
+  endtask
+
   // inject one abort cause at a cycle offset from the start and check that the chain comes back
   task automatic abort_case(input string cause, input int offset);
     int chain;
@@ -497,6 +638,9 @@ module tb_gd_obs #(
     int first;
     int done_before;
     int abort_before;
+    int renew_before;
+    string causes[$];
+    causes = '{"gate", "live", "commit", "roles", "overrange"};
     rst_n = 1'b0;
     enable = 1'b0;
     share = 5'd16;
@@ -517,11 +661,13 @@ module tb_gd_obs #(
     hold_cycles = 5;
     sequence_number = 0;
     share_count = 31;
+    bound_worst = -1000;
     foreach (stamp[i]) begin
       stamp[i] = 0;
       model_flight[i] = 1'b0;
       model_fault[i] = 1'b0;
       ovr_count[i] = 0;
+      retries[i] = 0;
     end
     step(5);
     rst_n = 1'b1;
@@ -636,6 +782,142 @@ module tb_gd_obs #(
     release_local(chain - BASE);
     ovr_limit = 4'd4;
 
+    // three aborts in a row renew the age, for every cause
+    ovr_limit = 4'd8;
+    cdelay = 8'd0;
+    foreach (causes[i]) begin
+      renew_before = renew_total;
+      abort_run('{causes[i], causes[i], causes[i]}, chain);
+      if (renew_total != renew_before + 1)
+        fail($sformatf("%s: no renewal at the third abort", causes[i]));
+      expect_youngest(chain);
+    end
+
+    // the overrange mark follows the count after the renewing abort
+    renew_before = renew_ovr_total;
+    abort_run('{"overrange", "overrange", "gate"}, chain);
+    if (renew_ovr_total != renew_before) fail("renewal after a gate abort marked as overrange");
+    abort_run('{"commit", "roles", "overrange"}, chain);
+    if (renew_ovr_total != renew_before + 1) fail("renewal on an overrange not marked");
+    abort_run('{"live", "overrange", "overrange"}, chain);
+    if (renew_ovr_total != renew_before + 2) fail("renewal on overrange not marked");
+
+    // a completed capture restarts the abort count
+    renew_before = renew_total;
+    abort_run('{"gate", "gate"}, chain);
+    wait_pick(first);
+    if (first != chain) fail("chain with two aborts not picked again");
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+    run_plain(COUNT - 1, 1'b1);
+    abort_run('{"gate", "gate"}, first);
+    if (first != chain) fail("chain not the oldest after a full sweep");
+    if (renew_total != renew_before) fail("renewal after a completed capture restarted the count");
+    abort_pick("live", 3, first);
+    if (renew_total != renew_before + 1) fail("no renewal at the third abort after a completion");
+
+    // overrange limit below T + 1: the fault comes first, and the abort count survives the clear
+    ovr_limit = 4'd2;
+    abort_before = fault_total;
+    renew_before = renew_total;
+    abort_run('{"overrange", "overrange"}, chain);
+    if (fault_total != abort_before + 1 || !faulted[chain])
+      fail("limit 2: no fault at the second overrange");
+    if (renew_total != renew_before) fail("limit 2: renewal before the third abort");
+    clear_in_capture(chain);
+    abort_pick("gate", 3, first);
+    if (first != chain) fail("limit 2: cleared chain lost its age");
+    if (renew_total != renew_before + 1) fail("limit 2: no renewal at the third abort in a row");
+    expect_youngest(chain);
+
+    // overrange limit at T + 1: fault and renewal together
+    ovr_limit = 4'd3;
+    abort_before = fault_total;
+    renew_before = renew_ovr_total;
+    abort_run('{"overrange", "overrange", "overrange"}, chain);
+    if (fault_total != abort_before + 1 || !faulted[chain])
+      fail("limit 3: no fault at the third overrange");
+    if (renew_ovr_total != renew_before + 1) fail("limit 3: no overrange renewal with the fault");
+    clear_in_capture(chain);
+    expect_youngest(chain, COUNT - 2);
+    wait_pick(first);
+    if (first != chain) fail("limit 3: cleared chain not picked after the sweep");
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+
+    // overrange limit above T + 1: the count carries across the renewal
+    ovr_limit = 4'd4;
+    abort_before = fault_total;
+    renew_before = renew_ovr_total;
+    abort_run('{"overrange", "overrange", "overrange"}, chain);
+    if (fault_total != abort_before) fail("limit 4: fault before the limit");
+    if (renew_ovr_total != renew_before + 1) fail("limit 4: no overrange renewal");
+    expect_youngest(chain);
+    abort_pick("overrange", 3, first);
+    if (first != chain) fail("limit 4: renewed chain not picked after the sweep");
+    if (fault_total != abort_before + 1 || !faulted[chain])
+      fail("limit 4: overrange count not carried");
+    clear_in_capture(chain);
+    ovr_limit = 4'd4;
+
+    // share 1 with every capture aborting and every renewed chain flagged: the youngest chain
+    // waits behind all retries of the older ones and a flagged pick after each
+    share = 5'd1;
+    ovr_limit = 4'd15;
+    first = 0;
+    for (int i = 1; i < COUNT; i++) begin
+      if (stamp[i] >= stamp[first]) first = i;
+    end
+    renew_before = picks_total;
+    cap_live = 1'b0;
+    forever begin
+      abort_before = renew_total;
+      wait_pick(chain);
+      if (chain < 0 || chain == BASE + first) break;
+      step();
+      wait_idle();
+      if (renew_total != abort_before) flag[chain] = 1'b1;
+    end
+    step();
+    wait_idle();
+    cap_live = 1'b1;
+    flag = '0;
+    $display("youngest chain picked at pick %0d of its wait, bound %0d",
+             picks_total - renew_before, (2 + RETRY) * COUNT);
+    if (picks_total - renew_before > (2 + RETRY) * COUNT)
+      fail("youngest chain waited past the bound");
+    restart_all();
+
+    // random aborts, flags, forces and shares under the pick bound
+    for (int n = 0; n < RANDOM_PICKS; n++) begin
+      first = 0;
+      for (int i = 0; i < COUNT; i++) first += candidate(i, 1'b0);
+      if (first == 0) restart_all();
+      if ($urandom_range(7) == 0) flag[BASE+$urandom_range(COUNT-1)] = 1'b1;
+      if ($urandom_range(7) == 0) force_pick[BASE+$urandom_range(COUNT-1)] = 1'b1;
+      if ($urandom_range(15) == 0) share = 5'($urandom_range(3));
+      if ($urandom_range(3) == 0) ovr_limit = 4'($urandom_range(8, 2));
+      if ($urandom_range(99) < 80) begin
+        abort_pick(causes[$urandom_range(causes.size()-1)], $urandom_range(20), chain);
+      end else begin
+        wait_pick(chain);
+        flag[chain] = 1'b0;
+        force_pick[chain] = 1'b0;
+        wait_start();
+        wait_idle();
+        if ($urandom_range(1) == 0) release_local(chain - BASE);
+      end
+      if ($urandom_range(7) == 0) restart_all();
+    end
+    flag = '0;
+    force_pick = '0;
+    share = 5'd16;
+    ovr_limit = 4'd4;
+    restart_all();
+    if (bound_checks == 0) fail("pick bound never judged");
+
     // disabling the scheduler lets a running capture complete and stops picks
     wait_pick(chain);
     wait_start();
@@ -654,8 +936,10 @@ module tb_gd_obs #(
 
     release_all();
     step(20);
-    $display("%0d picks, %0d priority, %0d completed, %0d aborts, %0d faults", picks_total,
-             priority_picks, done_total, abort_total, fault_total);
+    $display("%0d picks, %0d priority, %0d completed, %0d aborts, %0d faults, %0d renewals",
+             picks_total, priority_picks, done_total, abort_total, fault_total, renew_total);
+    $display("pick bound judged %0d times, closest wait %0d picks from the bound", bound_checks,
+             -bound_worst);
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin
