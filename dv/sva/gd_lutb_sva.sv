@@ -12,7 +12,10 @@ module gd_lutb_sva #(
     input logic                  m_bld_done,
     input logic                  m_job_valid,
     input logic                  s_crd_req,
-    input logic                  crd_fifo_ready
+    input logic                  crd_fifo_ready,
+    input logic                  m_crd_valid,
+    input logic                  m_crd_last,
+    input logic [           2:0] m_crd_count
 );
 
   logic abort_now;
@@ -74,6 +77,12 @@ module gd_lutb_sva #(
   a_crd_room :
   assert property (@(posedge clk) disable iff (!rst_n) s_crd_req |-> crd_fifo_ready);
 
+  // one count for the whole set
+  a_crd_count_set :
+  assert property (@(posedge clk) disable iff (!rst_n) m_crd_valid && !m_crd_last |=> $stable(
+      m_crd_count
+  ));
+
 endmodule
 
 bind gd_lutb gd_lutb_sva #(
@@ -90,5 +99,8 @@ bind gd_lutb gd_lutb_sva #(
     .m_bld_done    (m_bld_done),
     .m_job_valid   (m_job_valid),
     .s_crd_req     (s_crd_req),
-    .crd_fifo_ready(crd_fifo_ready)
+    .crd_fifo_ready(crd_fifo_ready),
+    .m_crd_valid   (m_crd_valid),
+    .m_crd_last    (m_crd_last),
+    .m_crd_count   (m_crd_count)
 );

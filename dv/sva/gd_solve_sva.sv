@@ -13,6 +13,7 @@ module gd_solve_sva #(
     input logic [        5:0] m_upd_chain,
     input logic [       63:0] m_upd_coef,
     input logic               m_upd_last,
+    input logic [        2:0] m_upd_count,
     input logic               m_res_valid,
     input logic [        2:0] m_res_code
 );
@@ -60,11 +61,15 @@ module gd_solve_sva #(
       m_upd_last
   ) && $stable(
       m_upd_chain
+  ) && $stable(
+      m_upd_count
   ));
 
   a_upd_chain_job :
   assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid && beats != 0 |-> $stable(
       m_upd_chain
+  ) && $stable(
+      m_upd_count
   ));
 
   a_upd_length :
@@ -97,6 +102,7 @@ bind gd_solve gd_solve_sva #(
     .m_upd_chain(m_upd_chain),
     .m_upd_coef (m_upd_coef),
     .m_upd_last (m_upd_last),
+    .m_upd_count(m_upd_count),
     .m_res_valid(m_res_valid),
     .m_res_code (m_res_code)
 );

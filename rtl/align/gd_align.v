@@ -14,6 +14,7 @@ module gd_align (
     output wire [`GD_CAP_ADDR_W-1:0] m_rd_ref_addr,
     output wire [`GD_CAP_ADDR_W-1:0] m_rd_obs_addr,
     input  wire [    4*`GD_IQ_W-1:0] s_rd_ref,
+    input  wire                      s_rd_clip,
     input  wire [      `GD_IQ_W-1:0] s_rd_obs,
     output wire                      m_cap_release,
 
@@ -33,6 +34,7 @@ module gd_align (
     output wire                m_sv_valid,
     input  wire                s_sv_ready,
     output wire [`GD_IQ_W-1:0] m_sv_x,
+    output wire                m_sv_clip,
     output wire [`GD_IQ_W-1:0] m_sv_a,
     output wire [`GD_IQ_W-1:0] m_sv_b,
     output wire [`GD_IQ_W-1:0] m_sv_e,
@@ -75,7 +77,7 @@ module gd_align (
   // stream buffer
   localparam FIFO_DEPTH = 32;
   localparam LEVEL_W = 6;
-  localparam FIFO_W = 4 * IQ_W + 1;
+  localparam FIFO_W = 4 * IQ_W + 2;
   localparam [LEVEL_W-1:0] CREDIT_LIMIT = FIFO_DEPTH - 2;
 
   // states
@@ -299,20 +301,20 @@ module gd_align (
       .m_data     (fir_data)
   );
 
-  // references and flags follow the interpolator, then the error stage
-  wire [3*IQ_W-1:0] ref_fir;
-  wire [       1:0] flags_fir;
-  wire [3*IQ_W-1:0] ref_err;
-  wire [       1:0] flags_err;
+  // references, clip hit and flags follow the interpolator, then the error stage
+  wire [3*IQ_W:0] ref_fir;
+  wire [     1:0] flags_fir;
+  wire [3*IQ_W:0] ref_err;
+  wire [     1:0] flags_err;
 
   gd_delay #(
-      .WIDTH(3 * IQ_W),
+      .WIDTH(3 * IQ_W + 1),
       .DELAY(FIR_LATENCY),
       .RESET(0)
   ) u_ref_fir (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({s_rd_ref[4*IQ_W-1:2*IQ_W], s_rd_ref[IQ_W-1:0]}),
+      .d    ({s_rd_clip, s_rd_ref[4*IQ_W-1:2*IQ_W], s_rd_ref[IQ_W-1:0]}),
       .q    (ref_fir)
   );
 
@@ -328,7 +330,7 @@ module gd_align (
   );
 
   gd_delay #(
-      .WIDTH(3 * IQ_W),
+      .WIDTH(3 * IQ_W + 1),
       .DELAY(ERR_LATENCY),
       .RESET(0)
   ) u_ref_err (
@@ -355,6 +357,7 @@ module gd_align (
   wire [IQ_W-1:0] x_err = ref_err[IQ_W-1:0];
   wire [IQ_W-1:0] a_err = ref_err[2*IQ_W-1:IQ_W];
   wire [IQ_W-1:0] b_err = ref_err[3*IQ_W-1:2*IQ_W];
+  wire clip_err = ref_err[3*IQ_W];
   wire [IQ_W-1:0] err_data;
 
   gd_align_err u_err (
@@ -402,7 +405,7 @@ module gd_align (
       .rst_n  (rst_n),
       .s_valid(push),
       .s_ready(push_ready),
-      .s_data ({flags_err[1], err_data, b_err, a_err, x_err}),
+      .s_data ({flags_err[1], clip_err, err_data, b_err, a_err, x_err}),
       .m_valid(m_sv_valid),
       .m_ready(s_sv_ready),
       .m_data (stream_data),
@@ -593,6 +596,7 @@ module gd_align (
   assign m_sv_a        = stream_data[2*IQ_W-1:IQ_W];
   assign m_sv_b        = stream_data[3*IQ_W-1:2*IQ_W];
   assign m_sv_e        = stream_data[4*IQ_W-1:3*IQ_W];
+  assign m_sv_clip     = stream_data[4*IQ_W];
   assign m_sv_last     = stream_data[FIFO_W-1];
   assign m_sv_chain    = sv_chain_reg;
   assign m_sv_gen      = sv_gen_reg;

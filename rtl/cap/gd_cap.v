@@ -22,6 +22,7 @@ module gd_cap (
     input wire [`GD_IQ_W-1:0] s_ref_y,
     input wire [`GD_IQ_W-1:0] s_ref_a,
     input wire [`GD_IQ_W-1:0] s_ref_b,
+    input wire                s_ref_clip,
     input wire [`GD_IQ_W-1:0] s_obs_data,
 
     // held capture
@@ -35,6 +36,7 @@ module gd_cap (
     input  wire [`GD_CAP_ADDR_W-1:0] s_rd_ref_addr,
     input  wire [`GD_CAP_ADDR_W-1:0] s_rd_obs_addr,
     output wire [    4*`GD_IQ_W-1:0] m_rd_ref,
+    output wire                      m_rd_clip,
     output wire [      `GD_IQ_W-1:0] m_rd_obs,
     input  wire                      s_release,
 
@@ -49,6 +51,7 @@ module gd_cap (
   localparam ADDR_W = `GD_CAP_ADDR_W;
   localparam COUNT_W = ADDR_W + 1;
   localparam REF_W = 4 * `GD_IQ_W;
+  localparam WORD_W = REF_W + 1;
   localparam [COUNT_W-1:0] CAP_LEN = `GD_CAP_LEN;
   localparam [ADDR_W-1:0] ADDR_LAST = {ADDR_W{1'b1}};
 
@@ -80,7 +83,7 @@ module gd_cap (
   reg ref_we_reg;
   reg ref_we_next;
   reg [ADDR_W-1:0] ref_waddr_reg;
-  reg [REF_W-1:0] ref_wdata_reg;
+  reg [WORD_W-1:0] ref_wdata_reg;
   reg obs_we_reg;
   reg obs_we_next;
   reg [ADDR_W-1:0] obs_waddr_reg;
@@ -177,7 +180,7 @@ module gd_cap (
 
   always @(posedge clk) begin
     ref_waddr_reg <= cycle[ADDR_W-1:0];
-    ref_wdata_reg <= {s_ref_b, s_ref_a, s_ref_y, s_ref_x};
+    ref_wdata_reg <= {s_ref_clip, s_ref_b, s_ref_a, s_ref_y, s_ref_x};
     obs_waddr_reg <= obs_index;
     obs_wdata_reg <= s_obs_data;
   end
@@ -197,12 +200,12 @@ module gd_cap (
     end
   end
 
-  // memories
-  wire [REF_W-1:0] ref_rdata;
+  // memories, the clip hit rides above the four reference streams in one word
+  wire [  WORD_W-1:0] ref_rdata;
   wire [`GD_IQ_W-1:0] obs_rdata;
 
   gd_ram_1rw #(
-      .WIDTH (REF_W),
+      .WIDTH (WORD_W),
       .DEPTH (`GD_CAP_LEN),
       .ADDR_W(ADDR_W)
   ) u_ref_ram (
@@ -228,15 +231,16 @@ module gd_cap (
   );
 
   // outputs
-  assign m_free        = free;
-  assign m_done        = done_reg;
-  assign m_chain       = chain_reg;
-  assign m_gen         = gen_reg;
-  assign m_nbr_live    = nbr_live_reg;
-  assign m_env_max     = env_max_reg;
-  assign m_rd_ref      = ref_rdata;
-  assign m_rd_obs      = obs_rdata;
+  assign m_free = free;
+  assign m_done = done_reg;
+  assign m_chain = chain_reg;
+  assign m_gen = gen_reg;
+  assign m_nbr_live = nbr_live_reg;
+  assign m_env_max = env_max_reg;
+  assign m_rd_ref = ref_rdata[REF_W-1:0];
+  assign m_rd_clip = ref_rdata[REF_W];
+  assign m_rd_obs = obs_rdata;
   assign m_exp_granted = granted_reg;
-  assign m_exp_data    = exp_obs_reg ? {{(REF_W - `GD_IQ_W) {1'b0}}, obs_rdata} : ref_rdata;
+  assign m_exp_data = exp_obs_reg ? {{(REF_W - `GD_IQ_W) {1'b0}}, obs_rdata} : ref_rdata[REF_W-1:0];
 
 endmodule

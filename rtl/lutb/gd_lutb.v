@@ -12,6 +12,7 @@ module gd_lutb #(
     input  wire [    `GD_CHAIN_W-1:0] s_upd_chain,
     input  wire [`GD_COEF_CPLX_W-1:0] s_upd_coef,
     input  wire                       s_upd_last,
+    input  wire [      `GD_ACQ_W-1:0] s_upd_count,
 
     // image job from the dma
     input  wire                       s_img_valid,
@@ -31,7 +32,7 @@ module gd_lutb #(
     output wire                       m_crd_valid,
     output wire [`GD_COEF_CPLX_W-1:0] m_crd_coef,
     output wire                       m_crd_last,
-    output wire                       m_crd_init,
+    output wire [      `GD_ACQ_W-1:0] m_crd_count,
 
     // bank roles of every chain
     input wire [`GD_ROLES_W*NUM_CHAINS-1:0] s_roles,
@@ -65,6 +66,7 @@ module gd_lutb #(
   localparam [COL_W-1:0] LAST_COLUMN = SET_WORDS - 1;
   localparam [STORE_ADDR_W-1:0] CHAIN_STRIDE = CHAIN_WORDS;
   localparam [STORE_ADDR_W-1:0] SET_STRIDE = SET_WORDS;
+  localparam ACQ_W = `GD_ACQ_W;
 
   localparam INIT_DEPTH = 4;
   localparam INIT_LEVEL_W = 3;
@@ -98,6 +100,7 @@ module gd_lutb #(
   reg upd_pending_reg;
   reg [TICKET_W-1:0] upd_ticket_reg;
   reg [`GD_CHAIN_W-1:0] upd_chain_reg;
+  reg [ACQ_W-1:0] upd_count_reg;
   reg img_pending_reg;
   reg [TICKET_W-1:0] img_ticket_reg;
   reg [`GD_CHAIN_W-1:0] img_chain_reg;
@@ -154,10 +157,10 @@ module gd_lutb #(
   reg [`GD_BANK_W-1:0] crd_bank_reg;
   reg [STORE_ADDR_W-1:0] crd_base_reg;
   reg [COL_W-1:0] crd_col_reg;
-  reg crd_init_reg;
+  reg [ACQ_W-1:0] crd_count_reg;
 
-  // init tag per chain and physical bank
-  reg [SETS*NUM_CHAINS-1:0] init_tag_reg;
+  // update count of the set in each physical bank of each chain
+  reg [ACQ_W*SETS*NUM_CHAINS-1:0] set_count_reg;
 
   // picks at the head of the order
   wire init_head = init_fifo_valid && init_fifo_data[`GD_CHAIN_W+:TICKET_W] == serve_reg;
@@ -171,13 +174,13 @@ module gd_lutb #(
   reg                  abort_now;
   reg [`GD_BANK_W-1:0] job_shadow;
   reg [`GD_BANK_W-1:0] crd_active;
-  reg [      SETS-1:0] crd_tags;
+  reg [ACQ_W*SETS-1:0] crd_counts;
 
   always @(*) begin
     abort_now  = 1'b0;
     job_shadow = {`GD_BANK_W{1'b0}};
     crd_active = {`GD_BANK_W{1'b0}};
-    crd_tags   = {SETS{1'b0}};
+    crd_counts = {(ACQ_W * SETS) {1'b0}};
     for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
       if (job_chain_reg == chain_index[`GD_CHAIN_W-1:0]) begin
         abort_now  = s_bld_abort[chain_index];
@@ -185,7 +188,7 @@ module gd_lutb #(
       end
       if (crd_chain_reg == chain_index[`GD_CHAIN_W-1:0]) begin
         crd_active = s_roles[chain_index*`GD_ROLES_W+:`GD_BANK_W];
-        crd_tags   = init_tag_reg[chain_index*SETS+:SETS];
+        crd_counts = set_count_reg[chain_index*ACQ_W*SETS+:ACQ_W*SETS];
       end
     end
   end
@@ -275,6 +278,7 @@ module gd_lutb #(
       upd_pending_reg <= 1'b0;
       upd_ticket_reg  <= {TICKET_W{1'b0}};
       upd_chain_reg   <= {`GD_CHAIN_W{1'b0}};
+      upd_count_reg   <= {ACQ_W{1'b0}};
       img_pending_reg <= 1'b0;
       img_ticket_reg  <= {TICKET_W{1'b0}};
       img_chain_reg   <= {`GD_CHAIN_W{1'b0}};
@@ -290,6 +294,7 @@ module gd_lutb #(
         upd_pending_reg <= 1'b1;
         upd_ticket_reg  <= ticket_reg;
         upd_chain_reg   <= s_upd_chain;
+        upd_count_reg   <= s_upd_count;
       end else if (upd_last_take) begin
         upd_pending_reg <= 1'b0;
       end
@@ -402,16 +407,19 @@ module gd_lutb #(
     end
   end
 
-  // init tags travel with the physical bank
+  // counts travel with the physical bank, so a rollback brings back the count of last-good
+  wire [ACQ_W-1:0] job_count = job_is_init ? {ACQ_W{1'b0}} :
+      job_is_img ? `GD_ACQ_MAX : upd_count_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_tag_reg <= {(SETS * NUM_CHAINS) {1'b0}};
+      set_count_reg <= {(ACQ_W * SETS * NUM_CHAINS) {1'b0}};
     end else if (job_state_reg == JOB_BASE && !abort_now) begin
       for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
         for (bank_index = 0; bank_index < SETS; bank_index = bank_index + 1) begin
           if (job_chain_reg == chain_index[`GD_CHAIN_W-1:0] &&
               job_bank_reg == bank_index[`GD_BANK_W-1:0]) begin
-            init_tag_reg[chain_index*SETS+bank_index] <= job_is_init;
+            set_count_reg[(chain_index*SETS+bank_index)*ACQ_W+:ACQ_W] <= job_count;
           end
         end
       end
@@ -448,7 +456,7 @@ module gd_lutb #(
       crd_bank_reg  <= {`GD_BANK_W{1'b0}};
       crd_base_reg  <= {STORE_ADDR_W{1'b0}};
       crd_col_reg   <= {COL_W{1'b0}};
-      crd_init_reg  <= 1'b0;
+      crd_count_reg <= {ACQ_W{1'b0}};
     end else begin
       case (crd_state_reg)
         CRD_IDLE: begin
@@ -463,8 +471,8 @@ module gd_lutb #(
         end
         CRD_BASE: begin
           crd_base_reg <= crd_chain_reg * CHAIN_STRIDE + crd_bank_reg * SET_STRIDE;
-          crd_init_reg  <= (crd_bank_reg == 2'd2) ? crd_tags[2] :
-              (crd_bank_reg == 2'd1) ? crd_tags[1] : crd_tags[0];
+          crd_count_reg <= (crd_bank_reg == 2'd2) ? crd_counts[2*ACQ_W+:ACQ_W] :
+              (crd_bank_reg == 2'd1) ? crd_counts[ACQ_W+:ACQ_W] : crd_counts[0+:ACQ_W];
           crd_col_reg <= {COL_W{1'b0}};
           crd_state_reg <= CRD_READ;
         end
@@ -483,7 +491,7 @@ module gd_lutb #(
   reg                       crd_landing_last_reg;
   reg                       crd_valid_reg;
   reg                       crd_last_reg;
-  reg                       crd_out_init_reg;
+  reg [          ACQ_W-1:0] crd_out_count_reg;
   reg [`GD_COEF_CPLX_W-1:0] crd_coef_reg;
 
   always @(posedge clk) begin
@@ -492,13 +500,13 @@ module gd_lutb #(
       crd_landing_last_reg <= 1'b0;
       crd_valid_reg        <= 1'b0;
       crd_last_reg         <= 1'b0;
-      crd_out_init_reg     <= 1'b0;
+      crd_out_count_reg    <= {ACQ_W{1'b0}};
     end else begin
       crd_landing_reg      <= crd_read;
       crd_landing_last_reg <= crd_read && crd_col_reg == LAST_COLUMN;
       crd_valid_reg        <= crd_landing_reg;
       crd_last_reg         <= crd_landing_last_reg;
-      crd_out_init_reg     <= crd_init_reg;
+      crd_out_count_reg    <= crd_count_reg;
     end
   end
 
@@ -515,7 +523,7 @@ module gd_lutb #(
   assign m_crd_valid  = crd_valid_reg;
   assign m_crd_coef   = crd_coef_reg;
   assign m_crd_last   = crd_last_reg;
-  assign m_crd_init   = crd_out_init_reg;
+  assign m_crd_count  = crd_out_count_reg;
 
   assign m_bld_start  = bld_start_reg;
   assign m_bld_chain  = job_chain_reg;

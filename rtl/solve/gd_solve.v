@@ -11,7 +11,7 @@ module gd_solve #(
     input wire [                          1:0] s_mu,
     input wire [                          4:0] s_tikh,
     input wire [                          4:0] s_pivot,
-    input wire                                 s_full_first,
+    input wire [                `GD_ACQ_W-1:0] s_acq,
     input wire [                         31:0] s_min_drive,
     input wire [                         31:0] s_coef_bound,
     input wire [   `GD_SHIFT_W*NUM_CHAINS-1:0] s_ch_shift,
@@ -21,6 +21,7 @@ module gd_solve #(
     input  wire [               NUM_OBS-1:0] s_sv_valid,
     output wire [               NUM_OBS-1:0] s_sv_ready,
     input  wire [      `GD_IQ_W*NUM_OBS-1:0] s_sv_x,
+    input  wire [               NUM_OBS-1:0] s_sv_clip,
     input  wire [      `GD_IQ_W*NUM_OBS-1:0] s_sv_a,
     input  wire [      `GD_IQ_W*NUM_OBS-1:0] s_sv_b,
     input  wire [      `GD_IQ_W*NUM_OBS-1:0] s_sv_e,
@@ -38,7 +39,7 @@ module gd_solve #(
     input  wire                       s_crd_valid,
     input  wire [`GD_COEF_CPLX_W-1:0] s_crd_coef,
     input  wire                       s_crd_last,
-    input  wire                       s_crd_init,
+    input  wire [      `GD_ACQ_W-1:0] s_crd_count,
 
     // update job
     output wire                       m_upd_valid,
@@ -46,6 +47,7 @@ module gd_solve #(
     output wire [    `GD_CHAIN_W-1:0] m_upd_chain,
     output wire [`GD_COEF_CPLX_W-1:0] m_upd_coef,
     output wire                       m_upd_last,
+    output wire [      `GD_ACQ_W-1:0] m_upd_count,
 
     // result
     output wire                   m_res_valid,
@@ -70,6 +72,7 @@ module gd_solve #(
   localparam GEN_W = `GD_BANK_GEN_W;
   localparam COEF_W = `GD_COEF_CPLX_W;
   localparam IDX_W = `GD_COEF_IDX_W;
+  localparam ACQ_W = `GD_ACQ_W;
   localparam [2:0] DRAIN_STEP = 3'd3;
 
   localparam ACC_IDLE = 3'd0;
@@ -118,21 +121,21 @@ module gd_solve #(
     end
   endfunction
 
-  integer        col;
+  integer             col;
 
   // registered settings
-  reg     [ 1:0] mu_reg;
-  reg     [ 4:0] tikh_reg;
-  reg     [ 4:0] pivot_reg;
-  reg            full_first_reg;
-  reg     [31:0] min_drive_reg;
-  reg     [31:0] coef_bound_reg;
+  reg     [      1:0] mu_reg;
+  reg     [      4:0] tikh_reg;
+  reg     [      4:0] pivot_reg;
+  reg     [ACQ_W-1:0] acq_reg;
+  reg     [     31:0] min_drive_reg;
+  reg     [     31:0] coef_bound_reg;
 
   always @(posedge clk) begin
     mu_reg <= s_mu;
     tikh_reg <= s_tikh;
     pivot_reg <= s_pivot;
-    full_first_reg <= s_full_first;
+    acq_reg <= s_acq;
     min_drive_reg <= s_min_drive;
     coef_bound_reg <= s_coef_bound;
   end
@@ -173,6 +176,7 @@ module gd_solve #(
   reg                       in_valid;
   reg                       in_last;
   reg     [   `GD_IQ_W-1:0] in_x;
+  reg                       in_clip;
   reg     [   `GD_IQ_W-1:0] in_a;
   reg     [   `GD_IQ_W-1:0] in_b;
   reg     [   `GD_IQ_W-1:0] in_e;
@@ -182,6 +186,7 @@ module gd_solve #(
     in_valid = 1'b0;
     in_last = 1'b0;
     in_x = {`GD_IQ_W{1'b0}};
+    in_clip = 1'b0;
     in_a = {`GD_IQ_W{1'b0}};
     in_b = {`GD_IQ_W{1'b0}};
     in_e = {`GD_IQ_W{1'b0}};
@@ -190,6 +195,7 @@ module gd_solve #(
         in_valid = s_sv_valid[obs];
         in_last = s_sv_last[obs];
         in_x = s_sv_x[obs*`GD_IQ_W+:`GD_IQ_W];
+        in_clip = s_sv_clip[obs];
         in_a = s_sv_a[obs*`GD_IQ_W+:`GD_IQ_W];
         in_b = s_sv_b[obs*`GD_IQ_W+:`GD_IQ_W];
         in_e = s_sv_e[obs*`GD_IQ_W+:`GD_IQ_W];
@@ -216,7 +222,7 @@ module gd_solve #(
   reg handoff_reg;
   reg [2:0] fact_state_reg;
   wire crd_done;
-  wire crd_init;
+  wire [ACQ_W-1:0] crd_count;
   wire fact_idle = (fact_state_reg == FACT_IDLE) && !handoff_reg;
 
   wire discard_end = (acc_state_reg == ACC_DISCARD) && in_valid && in_last;
@@ -348,6 +354,7 @@ module gd_solve #(
       .s_valid      ((acc_state_reg == ACC_RUN) && in_valid),
       .s_ready      (basis_ready),
       .s_x          (in_x),
+      .s_clip       (in_clip),
       .s_a          (in_a),
       .s_b          (in_b),
       .s_e          (in_e),
@@ -396,6 +403,7 @@ module gd_solve #(
   reg  [           4:0] job_tikh_reg;
   reg  [           4:0] job_pivot_reg;
   reg  [           1:0] job_mu_shift_reg;
+  reg  [     ACQ_W-1:0] job_count_reg;
   reg  [          31:0] job_bound_reg;
   reg  [     GEN_W-1:0] fact_cur_gen_reg;
 
@@ -419,7 +427,9 @@ module gd_solve #(
       end
       job_tikh_reg <= tikh_reg;
       job_pivot_reg <= pivot_reg;
-      job_mu_shift_reg <= (full_first_reg && crd_init) ? 2'd0 : mu_reg;
+      // a set still in acquisition takes the full step
+      job_mu_shift_reg <= (crd_count < acq_reg) ? 2'd0 : mu_reg;
+      job_count_reg <= (crd_count == `GD_ACQ_MAX) ? `GD_ACQ_MAX : crd_count + 1'b1;
       job_bound_reg <= coef_bound_reg;
     end
     fact_cur_gen_reg <= {GEN_W{1'b0}};
@@ -557,9 +567,9 @@ module gd_solve #(
       .s_crd_valid  (s_crd_valid),
       .s_crd_coef   (s_crd_coef),
       .s_crd_last   (s_crd_last),
-      .s_crd_init   (s_crd_init),
+      .s_crd_count  (s_crd_count),
       .m_crd_done   (crd_done),
-      .m_crd_init   (crd_init),
+      .m_crd_count  (crd_count),
       .s_handoff    (handoff_reg),
       .s_upd_rd_en  (upd_rd_en),
       .s_upd_rd_addr(upd_rd_addr),
@@ -577,6 +587,7 @@ module gd_solve #(
   );
 
   assign m_upd_chain = job_chain_reg;
+  assign m_upd_count = job_count_reg;
 
   // factorization sequence and its result
   reg       fact_res_valid;

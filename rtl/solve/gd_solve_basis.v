@@ -17,6 +17,7 @@ module gd_solve_basis #(
     input  wire                s_valid,
     output wire                s_ready,
     input  wire [`GD_IQ_W-1:0] s_x,
+    input  wire                s_clip,
     input  wire [`GD_IQ_W-1:0] s_a,
     input  wire [`GD_IQ_W-1:0] s_b,
     input  wire [`GD_IQ_W-1:0] s_e,
@@ -202,10 +203,12 @@ module gd_solve_basis #(
   reg [`GD_IQ_W-1:0] in_a_reg;
   reg [`GD_IQ_W-1:0] in_b_reg;
   reg [`GD_IQ_W-1:0] in_e_reg;
+  reg in_clip_reg;
 
   always @(posedge clk) begin
     if (take_sample) begin
       in_x_reg <= s_x;
+      in_clip_reg <= s_clip;
       in_a_reg <= s_a;
       in_b_reg <= s_b;
       in_e_reg <= s_e;
@@ -233,6 +236,8 @@ module gd_solve_basis #(
   reg [30:0] square_i_reg;
   reg [30:0] square_q_reg;
   reg [31:0] power_sum_reg;
+  reg square_clip_reg;
+  reg sum_clip_reg;
   reg [30:0] env_reg;
   reg [5:0] index_reg;
   reg [9:0] frac_reg;
@@ -240,14 +245,22 @@ module gd_solve_basis #(
   wire signed [SAMPLE_W-1:0] x_i = in_x_reg[15:0];
   wire signed [SAMPLE_W-1:0] x_q = in_x_reg[31:16];
   wire [32:0] header_bound = 33'd1 << (31 - 2 * exp_x);
-  wire [32:0] env_source = kind_reg[3][1] ? header_bound : {1'b0, power_sum_reg};
+  wire [30:0] header_env = (header_bound > {2'b00, s_env_max}) ? s_env_max : header_bound[30:0];
+  wire [30:0] power_env = power_sum_reg[31] ? `GD_ENV_MAX : power_sum_reg[30:0];
   wire [37:0] env_shifted = {7'd0, env_reg} << s_shift;
 
   always @(posedge clk) begin
     square_i_reg <= x_i * x_i;
     square_q_reg <= x_q * x_q;
     power_sum_reg <= square_i_reg + square_q_reg;
-    env_reg <= (env_source > {2'b00, s_env_max}) ? s_env_max : env_source[30:0];
+    square_clip_reg <= in_clip_reg;
+    sum_clip_reg <= square_clip_reg;
+
+    // a clipped sample takes the clip level, the others their own power, as the actuator does
+    if (kind_reg[3][1]) env_reg <= header_env;
+    else if (sum_clip_reg) env_reg <= s_env_max;
+    else env_reg <= power_env;
+
     if (env_shifted > 38'h007fffffff) begin
       index_reg <= 6'd63;
       frac_reg  <= 10'd1023;

@@ -9,9 +9,9 @@ module gd_solve_coef (
     input  wire                       s_crd_valid,
     input  wire [`GD_COEF_CPLX_W-1:0] s_crd_coef,
     input  wire                       s_crd_last,
-    input  wire                       s_crd_init,
+    input  wire [      `GD_ACQ_W-1:0] s_crd_count,
     output wire                       m_crd_done,
-    output wire                       m_crd_init,
+    output wire [      `GD_ACQ_W-1:0] m_crd_count,
 
     // the slot of the accumulation side passes to the factorization side
     input wire s_handoff,
@@ -38,11 +38,12 @@ module gd_solve_coef (
   localparam COEF_W = `GD_COEF_CPLX_W;
   localparam IDX_W = `GD_COEF_IDX_W;
   localparam SEND_DEPTH = 4;
+  localparam ACQ_W = `GD_ACQ_W;
 
   reg             acc_slot_reg;
   reg             fact_slot_reg;
   reg [IDX_W-1:0] crd_count_reg;
-  reg [      1:0] slot_init_reg;
+  reg [ACQ_W-1:0] slot_count_reg[0:1];
   reg [      1:0] crd_done_reg;
 
   always @(posedge clk) begin
@@ -60,8 +61,9 @@ module gd_solve_coef (
   always @(posedge clk) begin
     if (!rst_n) begin
       crd_count_reg <= {IDX_W{1'b0}};
-      slot_init_reg <= 2'b00;
-      crd_done_reg  <= 2'b00;
+      slot_count_reg[0] <= {ACQ_W{1'b0}};
+      slot_count_reg[1] <= {ACQ_W{1'b0}};
+      crd_done_reg <= 2'b00;
     end else begin
       if (s_crd_start) begin
         crd_count_reg <= {IDX_W{1'b0}};
@@ -69,15 +71,15 @@ module gd_solve_coef (
       end else if (s_crd_valid) begin
         crd_count_reg <= crd_count_reg + 1'b1;
         if (s_crd_last) begin
-          slot_init_reg[acc_slot_reg] <= s_crd_init;
-          crd_done_reg[acc_slot_reg]  <= 1'b1;
+          slot_count_reg[acc_slot_reg] <= s_crd_count;
+          crd_done_reg[acc_slot_reg]   <= 1'b1;
         end
       end
     end
   end
 
-  assign m_crd_done = crd_done_reg[acc_slot_reg];
-  assign m_crd_init = slot_init_reg[acc_slot_reg];
+  assign m_crd_done  = crd_done_reg[acc_slot_reg];
+  assign m_crd_count = slot_count_reg[acc_slot_reg];
 
   // coefficient slots: the accumulation side fills one, the factorization side owns the other
   reg               send_rd_en;

@@ -22,6 +22,7 @@ module tb_gd_cap;
   logic [      `GD_IQ_W-1:0] ref_y;
   logic [      `GD_IQ_W-1:0] ref_a;
   logic [      `GD_IQ_W-1:0] ref_b;
+  logic                      ref_clip;
   logic [      `GD_IQ_W-1:0] obs_data;
   logic [   `GD_CHAIN_W-1:0] held_chain;
   logic [`GD_BANK_GEN_W-1:0] held_gen;
@@ -31,6 +32,7 @@ module tb_gd_cap;
   logic [`GD_CAP_ADDR_W-1:0] rd_ref_addr;
   logic [`GD_CAP_ADDR_W-1:0] rd_obs_addr;
   logic [    4*`GD_IQ_W-1:0] rd_ref;
+  logic                      rd_clip;
   logic [      `GD_IQ_W-1:0] rd_obs;
   logic                      release_cap;
   logic                      exp_lock;
@@ -55,6 +57,7 @@ module tb_gd_cap;
       .s_ref_y      (ref_y),
       .s_ref_a      (ref_a),
       .s_ref_b      (ref_b),
+      .s_ref_clip   (ref_clip),
       .s_obs_data   (obs_data),
       .m_chain      (held_chain),
       .m_gen        (held_gen),
@@ -64,6 +67,7 @@ module tb_gd_cap;
       .s_rd_ref_addr(rd_ref_addr),
       .s_rd_obs_addr(rd_obs_addr),
       .m_rd_ref     (rd_ref),
+      .m_rd_clip    (rd_clip),
       .m_rd_obs     (rd_obs),
       .s_release    (release_cap),
       .s_exp_lock   (exp_lock),
@@ -81,8 +85,8 @@ module tb_gd_cap;
     $error("%s", text);
   endtask
 
-  // every stream carries new random data each cycle, logged by cycle
-  logic [127:0] ref_log[LOG_LEN];
+  // every stream carries new random data each cycle, logged by cycle, clip hit on top
+  logic [128:0] ref_log[LOG_LEN];
   logic [ 31:0] obs_log[LOG_LEN];
 
   always @(posedge clk) begin
@@ -91,16 +95,17 @@ module tb_gd_cap;
     ref_y <= $urandom;
     ref_a <= $urandom;
     ref_b <= $urandom;
+    ref_clip <= 1'($urandom);
     obs_data <= $urandom;
   end
 
   always @(negedge clk) begin
-    ref_log[cycle%LOG_LEN] = {ref_b, ref_a, ref_y, ref_x};
+    ref_log[cycle%LOG_LEN] = {ref_clip, ref_b, ref_a, ref_y, ref_x};
     obs_log[cycle%LOG_LEN] = obs_data;
   end
 
   // what a completed capture holds
-  logic [127:0] model_ref[CAP_LEN];
+  logic [128:0] model_ref[CAP_LEN];
   logic [31:0] model_obs[CAP_LEN];
   int start_cycle;
   int start_delay;
@@ -171,6 +176,8 @@ module tb_gd_cap;
     end
   endtask
 
+  bit clip_seen[2];
+
   // the aligner reads both memories in one cycle, in a scrambled order
   task automatic check_contents();
     int ref_index;
@@ -183,7 +190,13 @@ module tb_gd_cap;
       rd_obs_addr = 12'(obs_index);
       step();
       rd_en = 1'b0;
-      if (rd_ref !== model_ref[ref_index]) fail($sformatf("reference word %0d differs", ref_index));
+      if (rd_ref !== model_ref[ref_index][127:0]) begin
+        fail($sformatf("reference word %0d differs", ref_index));
+      end
+      if (rd_clip !== model_ref[ref_index][128]) begin
+        fail($sformatf("clip hit %0d differs", ref_index));
+      end
+      clip_seen[rd_clip] = 1'b1;
       if (rd_obs !== model_obs[obs_index]) fail($sformatf("observation %0d differs", obs_index));
       if (free) fail("buffer free while held");
     end
@@ -207,7 +220,9 @@ module tb_gd_cap;
       step();
       exp_rd_en = 1'b0;
       if (index < CAP_LEN) begin
-        if (exp_data !== model_ref[index]) fail($sformatf("export word %0d differs", index));
+        if (exp_data !== model_ref[index][127:0]) begin
+          fail($sformatf("export word %0d differs", index));
+        end
       end else if (exp_data !== {96'd0, model_obs[index-CAP_LEN]}) begin
         fail($sformatf("export observation %0d differs", index - CAP_LEN));
       end
@@ -327,6 +342,8 @@ module tb_gd_cap;
     exp_lock = 1'b0;
     step(3);
     if (!free) fail("buffer not free at the end");
+
+    if (!clip_seen[0] || !clip_seen[1]) fail("clip hit not read back both ways");
 
     if (errors != 0) begin
       $error("%0d errors", errors);

@@ -24,6 +24,7 @@ module tb_gd_lutb;
   logic [             5:0] s_upd_chain;
   logic [            63:0] s_upd_coef;
   logic                    s_upd_last;
+  logic [             2:0] s_upd_count;
   logic                    s_img_valid;
   logic                    s_img_ready;
   logic [             5:0] s_img_chain;
@@ -37,7 +38,7 @@ module tb_gd_lutb;
   logic                    m_crd_valid;
   logic [            63:0] m_crd_coef;
   logic                    m_crd_last;
-  logic                    m_crd_init;
+  logic [             2:0] m_crd_count;
   logic [6*NUM_CHAINS-1:0] s_roles;
   logic [  NUM_CHAINS-1:0] s_swap;
   logic                    m_bld_start;
@@ -67,6 +68,7 @@ module tb_gd_lutb;
       .s_upd_chain  (s_upd_chain),
       .s_upd_coef   (s_upd_coef),
       .s_upd_last   (s_upd_last),
+      .s_upd_count  (s_upd_count),
       .s_img_valid  (s_img_valid),
       .s_img_ready  (s_img_ready),
       .s_img_chain  (s_img_chain),
@@ -80,7 +82,7 @@ module tb_gd_lutb;
       .m_crd_valid  (m_crd_valid),
       .m_crd_coef   (m_crd_coef),
       .m_crd_last   (m_crd_last),
-      .m_crd_init   (m_crd_init),
+      .m_crd_count  (m_crd_count),
       .s_roles      (s_roles),
       .s_swap       (s_swap),
       .m_bld_start  (m_bld_start),
@@ -350,13 +352,13 @@ module tb_gd_lutb;
 
   // active set reads
   logic [63:0] crd_beats     [$];
-  bit          crd_init_seen [$];
+  int          crd_count_seen[$];
   int          crd_sets_done;
 
   always @(posedge clk) begin
     if (rst_n && m_crd_valid) begin
       crd_beats.push_back(m_crd_coef);
-      crd_init_seen.push_back(m_crd_init);
+      crd_count_seen.push_back(m_crd_count);
       if (m_crd_last != (crd_beats.size() % NUM_COEF == 0)) begin
         $error("m_crd_last %0d at beat %0d", m_crd_last, crd_beats.size());
         errors++;
@@ -373,7 +375,7 @@ module tb_gd_lutb;
     s_crd_req = 1'b0;
   endtask
 
-  task automatic check_read(coef_set_t set, bit init, string label);
+  task automatic check_read(coef_set_t set, int count, string label);
     int waited = 0;
     while (crd_sets_done == 0 && waited < 400) begin
       @(posedge clk);
@@ -386,13 +388,13 @@ module tb_gd_lutb;
     end
     for (int c = 0; c < NUM_COEF; c++) begin
       logic [63:0] beat = crd_beats.pop_front();
-      bit flag = crd_init_seen.pop_front();
+      int seen = crd_count_seen.pop_front();
       if (beat !== set[c]) begin
         $error("%s: column %0d read %h, expected %h", label, c, beat, set[c]);
         errors++;
       end
-      if (flag !== init) begin
-        $error("%s: column %0d init flag %0d, expected %0d", label, c, flag, init);
+      if (seen != count) begin
+        $error("%s: column %0d update count %0d, expected %0d", label, c, seen, count);
         errors++;
       end
     end
@@ -405,6 +407,9 @@ module tb_gd_lutb;
   int upd_beats_taken;
   int img_beats_taken;
 
+  // update count that the solver sends with the next update
+  int upd_count = 1;
+
   task automatic send_update(int chain, coef_set_t set);
     for (int c = 0; c < NUM_COEF; c++) begin
       @(negedge clk);
@@ -416,6 +421,7 @@ module tb_gd_lutb;
       end
       s_upd_valid = 1'b1;
       s_upd_chain = 6'(chain);
+      s_upd_count = 3'(upd_count);
       s_upd_coef  = set[c];
       s_upd_last  = c == NUM_COEF - 1;
       #1;
@@ -484,12 +490,27 @@ module tb_gd_lutb;
   // expected store contents, per chain and physical bank
   coef_set_t store_model[NUM_CHAINS][3];
   bit        store_known[NUM_CHAINS][3];
-  bit        store_init [NUM_CHAINS][3];
+  int        store_count[NUM_CHAINS][3];
 
-  function automatic void note_built(int chain, int bank, coef_set_t set, bit init);
+  function automatic void note_built(int chain, int bank, coef_set_t set, int count);
     store_model[chain][bank] = set;
     store_known[chain][bank] = 1'b1;
-    store_init[chain][bank]  = init;
+    store_count[chain][bank] = count;
+  endfunction
+
+  // count of a built set: 0 for an init, 7 for an image, the solver's count for an update
+  function automatic int built_count(int kind);
+    case (kind)
+      KIND_INIT: return 0;
+      KIND_IMAGE: return 7;
+      default: return upd_count;
+    endcase
+  endfunction
+
+  // what the solver sends with an update computed from the active set of a chain
+  function automatic int next_count(int chain);
+    int active_count = store_count[chain][role_active[chain]];
+    return (active_count >= 7) ? 7 : active_count + 1;
   endfunction
 
   function automatic void check_bank(int chain, int bank, coef_set_t set, string label);
@@ -524,7 +545,7 @@ module tb_gd_lutb;
       $error("%s: build took %0d cycles", label, build_cycles);
       errors++;
     end
-    note_built(chain, bank, set, kind == KIND_INIT);
+    note_built(chain, bank, set, built_count(kind));
   endtask
 
   int max_build_cycles = 0;
@@ -537,12 +558,14 @@ module tb_gd_lutb;
       int active_after;
       upd_gap_pct = (n > 4) ? 30 : 0;
       img_gap_pct = (n > 4) ? 30 : 0;
+      upd_count   = next_count(chain);
       run_build(kind, chain, set, $sformatf("random build %0d", n));
       if (build_cycles > max_build_cycles) max_build_cycles = build_cycles;
       swap_chain(chain);
       active_after = role_active[chain];
       request_read(chain);
-      check_read(store_model[chain][active_after], 1'b0, $sformatf("read after build %0d", n));
+      check_read(store_model[chain][active_after], store_count[chain][active_after], $sformatf(
+                 "read after build %0d", n));
     end
     upd_gap_pct = 0;
     img_gap_pct = 0;
@@ -564,12 +587,13 @@ module tb_gd_lutb;
     end
     swap_chain(2);
     request_read(2);
-    check_read(identity, 1'b1, "read of the identity set");
+    check_read(identity, 0, "read of the identity set");
 
+    upd_count = next_count(2);
     run_build(KIND_UPDATE, 2, set, "update after init");
     swap_chain(2);
     request_read(2);
-    check_read(set, 1'b0, "read after the update");
+    check_read(set, 1, "read after the update");
   endtask
 
   task automatic test_set_travels();
@@ -581,10 +605,10 @@ module tb_gd_lutb;
     run_build(KIND_IMAGE, 1, second, "build into bank 1");
     set_roles(1, 0, 2, 1);
     request_read(1);
-    check_read(first, 1'b0, "bank 0 set");
+    check_read(first, store_count[1][0], "bank 0 set");
     set_roles(1, 1, 2, 0);
     request_read(1);
-    check_read(second, 1'b0, "bank 1 set");
+    check_read(second, 7, "bank 1 set");
   endtask
 
   task automatic test_refused();
@@ -605,7 +629,7 @@ module tb_gd_lutb;
     end
     set_roles(1, 0, 1, 2);
     request_read(1);
-    check_read(store_model[1][0], store_init[1][0], "set behind a refused build");
+    check_read(store_model[1][0], store_count[1][0], "set behind a refused build");
   endtask
 
   task automatic test_abort();
@@ -665,7 +689,7 @@ module tb_gd_lutb;
     run_build(KIND_UPDATE, 0, after, "build after aborts");
     swap_chain(0);
     request_read(0);
-    check_read(after, 1'b0, "read after aborts");
+    check_read(after, store_count[0][role_active[0]], "read after aborts");
   endtask
 
   task automatic test_order();
@@ -706,7 +730,7 @@ module tb_gd_lutb;
 
     // both builds for chain 2 landed in one shadow, the later one stays
     check_bank(2, role_shadow[2], update_set, "later build replaces the earlier");
-    note_built(2, role_shadow[2], update_set, 1'b0);
+    note_built(2, role_shadow[2], update_set, upd_count);
     for (int c = 0; c < 4; c++) swap_chain(c);
 
     // same-cycle arrivals go update, image, init
@@ -744,7 +768,7 @@ module tb_gd_lutb;
     expect_job(3, KIND_UPDATE, 1'b1);
     for (int i = 0; i < 4; i++) expect_job(i, KIND_INIT, 1'b1);
     for (int c = 0; c < 4; c++) begin
-      note_built(c, role_shadow[c], identity_set(), 1'b1);
+      note_built(c, role_shadow[c], identity_set(), 0);
       swap_chain(c);
     end
   endtask
@@ -754,19 +778,71 @@ module tb_gd_lutb;
     int target = 1;
     coef_set_t expected_first = store_model[2][role_active[2]];
     coef_set_t expected_second = store_model[3][role_active[3]];
-    bit init_first = store_init[2][role_active[2]];
-    bit init_second = store_init[3][role_active[3]];
+    int count_first = store_count[2][role_active[2]];
+    int count_second = store_count[3][role_active[3]];
     fork
       run_build(KIND_IMAGE, target, set, "build beside reads");
       begin
         while (build_writes < 300 || shadow_state[target] != SHADOW_BUILDING) @(posedge clk);
         request_read(2);
         request_read(3);
-        check_read(expected_first, init_first, "read during a build");
-        check_read(expected_second, init_second, "second read during a build");
+        check_read(expected_first, count_first, "read during a build");
+        check_read(expected_second, count_second, "second read during a build");
       end
     join
     swap_chain(target);
+  endtask
+
+  // counts per set: 0 after an init, one more per update up to 7, 7 after an image, and a
+  // rollback brings back the count of last-good
+  task automatic test_counts();
+    int chain = 3;
+    int old_active;
+    coef_set_t set;
+    coef_set_t rolled_back;
+    run_build(KIND_INIT, chain, identity_set(), "init for the counts");
+    swap_chain(chain);
+    request_read(chain);
+    check_read(identity_set(), 0, "count after an init");
+    for (int n = 1; n <= 9; n++) begin
+      set = random_set(n % 3);
+      upd_count = next_count(chain);
+      run_build(KIND_UPDATE, chain, set, $sformatf("update %0d after init", n));
+      swap_chain(chain);
+      request_read(chain);
+      check_read(set, (n > 7) ? 7 : n, $sformatf("count after update %0d", n));
+    end
+
+    set = random_set(2);
+    run_build(KIND_IMAGE, chain, set, "image for the counts");
+    swap_chain(chain);
+    request_read(chain);
+    check_read(set, 7, "count after an image");
+
+    // init, one update, then a rollback to the init set
+    run_build(KIND_INIT, chain, identity_set(), "second init");
+    swap_chain(chain);
+    rolled_back = identity_set();
+    set = random_set(1);
+    upd_count = next_count(chain);
+    run_build(KIND_UPDATE, chain, set, "update before the rollback");
+    swap_chain(chain);
+    request_read(chain);
+    check_read(set, 1, "count before the rollback");
+    old_active = role_active[chain];
+    set_roles(chain, role_last[chain], role_shadow[chain], old_active);
+    request_read(chain);
+    check_read(rolled_back, 0, "count after the rollback");
+    upd_count = next_count(chain);
+    if (upd_count != 1) begin
+      $error("update after the rollback counts from %0d", upd_count - 1);
+      errors++;
+    end
+    set = random_set(0);
+    run_build(KIND_UPDATE, chain, set, "update after the rollback");
+    swap_chain(chain);
+    request_read(chain);
+    check_read(set, 1, "count of the update after the rollback");
   endtask
 
   task automatic test_reset_in_build();
@@ -792,14 +868,20 @@ module tb_gd_lutb;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       shadow_state[c] = SHADOW_EMPTY;
       store_known[c]  = '{default: 1'b0};
+      store_count[c]  = '{default: 0};
     end
     answer_count = 0;
 
     // the first job after reset runs normally
+    upd_count = next_count(2);
+    if (upd_count != 1) begin
+      $error("count model not cleared by the reset");
+      errors++;
+    end
     run_build(KIND_UPDATE, 2, after, "build after reset");
     swap_chain(2);
     request_read(2);
-    check_read(after, 1'b0, "read after reset");
+    check_read(after, upd_count, "read after reset");
   endtask
 
   initial begin
@@ -807,6 +889,7 @@ module tb_gd_lutb;
     rst_n          = 1'b0;
     s_upd_valid    = 1'b0;
     s_upd_chain    = '0;
+    s_upd_count    = '0;
     s_upd_coef     = '0;
     s_upd_last     = 1'b0;
     s_img_valid    = 1'b0;
@@ -853,6 +936,8 @@ module tb_gd_lutb;
     test_init_queue_full();
     $display("%0d: read during build", cycle);
     test_read_during_build();
+    $display("%0d: counts", cycle);
+    test_counts();
     $display("%0d: reset in build", cycle);
     test_reset_in_build();
 
