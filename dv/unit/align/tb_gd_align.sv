@@ -32,6 +32,7 @@ module tb_gd_align;
   logic [`GD_CAP_ADDR_W-1:0] rd_ref_addr;
   logic [`GD_CAP_ADDR_W-1:0] rd_obs_addr;
   logic [    4*`GD_IQ_W-1:0] rd_ref;
+  logic                      rd_clip;
   logic [      `GD_IQ_W-1:0] rd_obs;
   logic                      cap_release;
 
@@ -47,6 +48,7 @@ module tb_gd_align;
   logic                      sv_valid;
   logic                      sv_ready;
   logic [      `GD_IQ_W-1:0] sv_x;
+  logic                      sv_clip;
   logic [      `GD_IQ_W-1:0] sv_a;
   logic [      `GD_IQ_W-1:0] sv_b;
   logic [      `GD_IQ_W-1:0] sv_e;
@@ -70,6 +72,7 @@ module tb_gd_align;
       .m_rd_ref_addr (rd_ref_addr),
       .m_rd_obs_addr (rd_obs_addr),
       .s_rd_ref      (rd_ref),
+      .s_rd_clip     (rd_clip),
       .s_rd_obs      (rd_obs),
       .m_cap_release (cap_release),
       .m_vrd_valid   (vrd_valid),
@@ -83,6 +86,7 @@ module tb_gd_align;
       .m_sv_valid    (sv_valid),
       .s_sv_ready    (sv_ready),
       .m_sv_x        (sv_x),
+      .m_sv_clip     (sv_clip),
       .m_sv_a        (sv_a),
       .m_sv_b        (sv_b),
       .m_sv_e        (sv_e),
@@ -96,17 +100,20 @@ module tb_gd_align;
   );
 
   // capture memory with one cycle of read latency, unknown data when not read
-  logic [4*`GD_IQ_W-1:0] ref_mem[CAP_LEN];
-  logic [  `GD_IQ_W-1:0] obs_mem[CAP_LEN];
+  logic [4*`GD_IQ_W-1:0] ref_mem [CAP_LEN];
+  logic [  `GD_IQ_W-1:0] obs_mem [CAP_LEN];
+  logic                  clip_mem[CAP_LEN];
   bit                    held;
 
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_ref <= ref_mem[rd_ref_addr];
-      rd_obs <= obs_mem[rd_obs_addr];
+      rd_ref  <= ref_mem[rd_ref_addr];
+      rd_clip <= clip_mem[rd_ref_addr];
+      rd_obs  <= obs_mem[rd_obs_addr];
     end else begin
-      rd_ref <= 'x;
-      rd_obs <= 'x;
+      rd_ref  <= 'x;
+      rd_clip <= 1'bx;
+      rd_obs  <= 'x;
     end
   end
 
@@ -195,6 +202,9 @@ module tb_gd_align;
     real   b_dbfs;
   } case_t;
 
+  // clip hits come from a generator of their own, so the signal noise is the same as without them
+  int clip_seed = 1;
+
   function automatic void build(input case_t c);
     tone_set x_tones;
     tone_set a_tones;
@@ -214,6 +224,7 @@ module tb_gd_align;
       ref_mem[n][95:64] = pack(sat16(ai), sat16(aq));
       ref_mem[n][63:32] = pack(sat16(yi), sat16(yq));
       ref_mem[n][31:0] = pack(sat16(xi), sat16(xq));
+      clip_mem[n] = 1'($random(clip_seed));
 
       // the receiver sees the actuator output delayed, scaled and compressed, with a little noise
       x_tones.at(real'(n) - c.delay, xi, xq);
@@ -428,8 +439,9 @@ module tb_gd_align;
   int last_seen;
   int stalls;
   logic [31:0] held_x, held_e;
-  bit held_valid;
-  int e_max_diff;
+  logic held_clip;
+  bit   held_valid;
+  int   e_max_diff;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -441,11 +453,13 @@ module tb_gd_align;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (held_valid && !(sv_valid && sv_x == held_x && sv_e == held_e)) begin
+      if (held_valid && !(sv_valid && sv_x == held_x && sv_e == held_e && sv_clip == held_clip))
+      begin
         fail("stream beat changed or dropped under backpressure");
       end
       held_valid <= sv_valid && !sv_ready;
       held_x <= sv_x;
+      held_clip <= sv_clip;
       held_e <= sv_e;
       if (sv_valid && !sv_ready) stalls++;
       if (cap_release) begin
@@ -463,6 +477,7 @@ module tb_gd_align;
           if (sv_x != ref_mem[n][31:0] || sv_a != ref_mem[n][95:64] || sv_b != ref_mem[n][127:96]) begin
             fail($sformatf("beat %0d: reference words differ", beats));
           end
+          if (sv_clip !== clip_mem[n]) fail($sformatf("beat %0d: clip hit differs", beats));
           di = lo16(sv_e) - sat16(model_e_i[beats]);
           dq = hi16(sv_e) - sat16(model_e_q[beats]);
           if (di < 0) di = -di;

@@ -12,6 +12,8 @@ module tb_gd_solve;
   localparam real TWO24 = 16777216.0;
   localparam int RESULT_TIMEOUT = 60000;
   localparam int PIVOT_RESET = 24;
+  localparam longint ENV_MAX = 64'h7fffffff;
+  localparam int ACQ_RESET = 2;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -22,7 +24,7 @@ module tb_gd_solve;
   logic [                          1:0] mu;
   logic [                          4:0] tikh;
   logic [                          4:0] pivot;
-  logic                                 full_first;
+  logic [                          2:0] acq;
   logic [                         31:0] min_drive;
   logic [                         31:0] coef_bound;
   logic [   `GD_SHIFT_W*NUM_CHAINS-1:0] ch_shift;
@@ -32,6 +34,7 @@ module tb_gd_solve;
   logic [                  NUM_OBS-1:0] sv_valid;
   logic [                  NUM_OBS-1:0] sv_ready;
   logic [               32*NUM_OBS-1:0] sv_x;
+  logic [                  NUM_OBS-1:0] sv_clip;
   logic [               32*NUM_OBS-1:0] sv_a;
   logic [               32*NUM_OBS-1:0] sv_b;
   logic [               32*NUM_OBS-1:0] sv_e;
@@ -49,12 +52,13 @@ module tb_gd_solve;
   logic                                 crd_valid;
   logic [                         63:0] crd_coef;
   logic                                 crd_last;
-  logic                                 crd_init;
+  logic [                          2:0] crd_count;
   logic                                 upd_valid;
   logic                                 upd_ready;
   logic [                          5:0] upd_chain;
   logic [                         63:0] upd_coef;
   logic                                 upd_last;
+  logic [                          2:0] upd_count;
   logic                                 res_valid;
   logic [                          5:0] res_chain;
   logic [                          2:0] res_code;
@@ -70,7 +74,7 @@ module tb_gd_solve;
       .s_mu         (mu),
       .s_tikh       (tikh),
       .s_pivot      (pivot),
-      .s_full_first (full_first),
+      .s_acq        (acq),
       .s_min_drive  (min_drive),
       .s_coef_bound (coef_bound),
       .s_ch_shift   (ch_shift),
@@ -78,6 +82,7 @@ module tb_gd_solve;
       .s_sv_valid   (sv_valid),
       .s_sv_ready   (sv_ready),
       .s_sv_x       (sv_x),
+      .s_sv_clip    (sv_clip),
       .s_sv_a       (sv_a),
       .s_sv_b       (sv_b),
       .s_sv_e       (sv_e),
@@ -93,12 +98,13 @@ module tb_gd_solve;
       .s_crd_valid  (crd_valid),
       .s_crd_coef   (crd_coef),
       .s_crd_last   (crd_last),
-      .s_crd_init   (crd_init),
+      .s_crd_count  (crd_count),
       .m_upd_valid  (upd_valid),
       .m_upd_ready  (upd_ready),
       .m_upd_chain  (upd_chain),
       .m_upd_coef   (upd_coef),
       .m_upd_last   (upd_last),
+      .m_upd_count  (upd_count),
       .m_res_valid  (res_valid),
       .m_res_chain  (res_chain),
       .m_res_code   (res_code),
@@ -124,6 +130,8 @@ module tb_gd_solve;
   int stim_b_q[NUM_OBS][WINDOW];
   int stim_e_i[NUM_OBS][WINDOW];
   int stim_e_q[NUM_OBS][WINDOW];
+  bit stim_clip[NUM_OBS][WINDOW];
+  longint stim_u[NUM_OBS][WINDOW];
   longint stim_env_max[NUM_OBS];
   int stim_shift[NUM_OBS];
 
@@ -146,6 +154,7 @@ module tb_gd_solve;
           sv_x[obs*32+:32] <= {
             stim_x_q[obs][beat_index[obs]][15:0], stim_x_i[obs][beat_index[obs]][15:0]
           };
+          sv_clip[obs] <= stim_clip[obs][beat_index[obs]];
           sv_a[obs*32+:32] <= {
             stim_a_q[obs][beat_index[obs]][15:0], stim_a_i[obs][beat_index[obs]][15:0]
           };
@@ -166,7 +175,7 @@ module tb_gd_solve;
 
   int active_i[NUM_CHAINS][NUM_COEF];
   int active_q[NUM_CHAINS][NUM_COEF];
-  bit active_init[NUM_CHAINS];
+  int active_count[NUM_CHAINS];
   int crd_beat = -1;
   int crd_from;
 
@@ -181,7 +190,7 @@ module tb_gd_solve;
       crd_valid <= 1'b1;
       crd_coef  <= {active_q[crd_from][crd_beat], active_i[crd_from][crd_beat]};
       crd_last  <= (crd_beat == NUM_COEF - 1);
-      crd_init  <= active_init[crd_from];
+      crd_count <= 3'(active_count[crd_from]);
       crd_beat = (crd_beat == NUM_COEF - 1) ? -1 : crd_beat + 1;
     end
   end
@@ -191,6 +200,9 @@ module tb_gd_solve;
   int job_chain_q[$];
   int job_coef_i[$][NUM_COEF];
   int job_coef_q[$][NUM_COEF];
+  int job_count_q[$];
+  int job_now_count;
+  int last_job_count;
   int job_beats = 0;
   int job_now_i[NUM_COEF];
   int job_now_q[NUM_COEF];
@@ -201,7 +213,7 @@ module tb_gd_solve;
   always @(posedge clk) cycle <= cycle + 1;
 
   // cycle watchdog, about three times the longest passing run
-  localparam int WATCHDOG_CYCLES = 900_000;
+  localparam int WATCHDOG_CYCLES = 1_500_000;
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
@@ -212,8 +224,12 @@ module tb_gd_solve;
 
   always @(posedge clk) begin
     if (rst_n && upd_valid && upd_ready) begin
-      if (job_beats == 0) job_now_chain = upd_chain;
-      else if (upd_chain != job_now_chain) fail("update chain changed within a job");
+      if (job_beats == 0) begin
+        job_now_chain = upd_chain;
+        job_now_count = upd_count;
+      end else if (upd_chain != job_now_chain || upd_count != job_now_count) begin
+        fail("update chain or count changed within a job");
+      end
       job_now_i[job_beats] = $signed(upd_coef[31:0]);
       job_now_q[job_beats] = $signed(upd_coef[63:32]);
       job_beats++;
@@ -222,6 +238,7 @@ module tb_gd_solve;
         job_chain_q.push_back(job_now_chain);
         job_coef_i.push_back(job_now_i);
         job_coef_q.push_back(job_now_q);
+        job_count_q.push_back(job_now_count);
         job_beats = 0;
       end
     end
@@ -261,6 +278,46 @@ module tb_gd_solve;
       busy_acc_cycles  <= busy_acc_cycles + busy_acc;
       busy_fact_cycles <= busy_fact_cycles + busy_fact;
       busy_both_cycles <= busy_both_cycles + (busy_acc && busy_fact);
+    end
+  end
+
+  // basis envelope address of every sample against the actuator's LUT address, taken from the
+  // clipper's envelope u with the chain's shift
+  int addr_obs;
+  int addr_sample;
+  int addr_checked[2];
+  int addr_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_basis.kind_reg[5][1]) begin
+      addr_obs = dut.acc_input_reg;
+      addr_sample = 0;
+    end
+    if (rst_n && dut.u_basis.kind_reg[5][0]) begin
+      longint v;
+      int chain;
+      bit clipped;
+      chain = sv_chain[addr_obs*6+:6];
+      v = stim_u[addr_obs][addr_sample] << ch_shift[chain*3+:3];
+      if (v > ENV_MAX) v = ENV_MAX;
+      clipped = stim_clip[addr_obs][addr_sample];
+      if (dut.u_basis.index_reg != v[30:25] || dut.u_basis.frac_reg != v[24:15]) begin
+        if (addr_errors < 10) begin
+          fail($sformatf(
+               "input %0d sample %0d (clipped %0d): basis address %0d/%0d, actuator %0d/%0d",
+               addr_obs,
+               addr_sample,
+               clipped,
+               dut.u_basis.index_reg,
+               dut.u_basis.frac_reg,
+               v[30:25],
+               v[24:15]
+               ));
+        end
+        addr_errors++;
+      end
+      addr_checked[clipped]++;
+      addr_sample++;
     end
   end
 
@@ -377,6 +434,14 @@ module tb_gd_solve;
     return power_table[k][idx] + $floor(delta * frac / 1024.0);
   endfunction
 
+  // basis envelope: the clip level for a clipped sample and its own power for any other
+  function automatic longint solver_env(int obs, int n);
+    longint p;
+    if (stim_clip[obs][n]) return stim_env_max[obs];
+    p = longint'(stim_x_i[obs][n]) * stim_x_i[obs][n] + longint'(stim_x_q[obs][n]) * stim_x_q[obs][n];
+    return (p < ENV_MAX) ? p : ENV_MAX;
+  endfunction
+
   real gram_re[NUM_COEF] [NUM_COEF];
   real gram_im[NUM_COEF] [NUM_COEF];
   real rhs_re [NUM_COEF];
@@ -386,11 +451,7 @@ module tb_gd_solve;
     longint env[WINDOW];
     real c_re[NUM_COEF];
     real c_im[NUM_COEF];
-    for (int n = 0; n < WINDOW; n++) begin
-      longint p;
-      p = longint'(stim_x_i[obs][n]) * stim_x_i[obs][n] + longint'(stim_x_q[obs][n]) * stim_x_q[obs][n];
-      env[n] = (p < stim_env_max[obs]) ? p : stim_env_max[obs];
-    end
+    for (int n = 0; n < WINDOW; n++) env[n] = solver_env(obs, n);
     for (int i = 0; i < NUM_COEF; i++) begin
       rhs_re[i] = 0.0;
       rhs_im[i] = 0.0;
@@ -573,6 +634,44 @@ module tb_gd_solve;
       stim_b_i[obs][n] = to_sample(32767.0 * r * $cos(ph));
       stim_b_q[obs][n] = to_sample(32767.0 * r * $sin(ph));
     end
+    clip_drive(obs, -1);
+  endtask
+
+  // the hard clipper of the specification on x, in place; level -1 is the CFR bypass
+  task automatic clip_drive(int obs, int level);
+    int clipped;
+    clipped = 0;
+    stim_env_max[obs] = (level < 0 || longint'(level) * level > ENV_MAX) ? ENV_MAX :
+        longint'(level) * level;
+    for (int n = 0; n < WINDOW; n++) begin
+      longint p;
+      p = longint'(stim_x_i[obs][n]) * stim_x_i[obs][n] + longint'(stim_x_q[obs][n]) * stim_x_q[obs][n];
+      stim_clip[obs][n] = 1'b0;
+      if (level >= 0 && p > longint'(level) * level) begin
+        int e;
+        int table_index;
+        longint mantissa;
+        longint r;
+        longint k;
+        longint scale;
+        e = 0;
+        while (e < 15 && p < (64'd1 << (30 - 2 * e))) e++;
+        mantissa = (p << (2 * e)) & 64'hffffffff;
+        table_index = int'(mantissa >> 25);
+        r = longint'($floor(65536.0 / $sqrt((table_index + 0.5) / 128.0) + 0.5));
+        k = (longint'(level) * r) >> (17 - e);
+        scale = (k < 32767) ? k : 32767;
+        stim_x_i[obs][n] = int'((longint'(stim_x_i[obs][n]) * scale) >>> 15);
+        stim_x_q[obs][n] = int'((longint'(stim_x_q[obs][n]) * scale) >>> 15);
+        stim_clip[obs][n] = 1'b1;
+        clipped++;
+      end
+      stim_u[obs][n] = p;
+      if (level >= 0 && stim_u[obs][n] > longint'(level) * level)
+        stim_u[obs][n] = longint'(level) * level;
+      if (stim_u[obs][n] > ENV_MAX) stim_u[obs][n] = ENV_MAX;
+    end
+    if (level >= 0) $display("clip level %0d: %0d of %0d samples clipped", level, clipped, WINDOW);
   endtask
 
   // error stream from a known perturbation through the basis, plus a little noise
@@ -585,11 +684,7 @@ module tb_gd_solve;
       true_dw_re[j] = (uniform() - 0.5) * 2.0 * scale;
       true_dw_im[j] = (uniform() - 0.5) * 2.0 * scale;
     end
-    for (int n = 0; n < WINDOW; n++) begin
-      longint p;
-      p = longint'(stim_x_i[obs][n]) * stim_x_i[obs][n] + longint'(stim_x_q[obs][n]) * stim_x_q[obs][n];
-      env[n] = (p < stim_env_max[obs]) ? p : stim_env_max[obs];
-    end
+    for (int n = 0; n < WINDOW; n++) env[n] = solver_env(obs, n);
     for (int n = 0; n < WINDOW; n++) begin
       real e_re;
       real e_im;
@@ -684,16 +779,17 @@ module tb_gd_solve;
     stream_run[obs] = 1'b1;
   endtask
 
-  task automatic set_active(int chain, real spread, bit init);
+  // an identity set for count 0, a perturbed one for any other count
+  task automatic set_active(int chain, real spread, int count);
     for (int j = 0; j < NUM_COEF; j++) begin
       active_i[chain][j] = (j == 0) ? 32'h01000000 : 0;
       active_q[chain][j] = 0;
-      if (!init) begin
+      if (count != 0) begin
         active_i[chain][j] += $rtoi((uniform() - 0.5) * spread * TWO24);
         active_q[chain][j] += $rtoi((uniform() - 0.5) * spread * TWO24);
       end
     end
-    active_init[chain] = init;
+    active_count[chain] = count;
   endtask
 
   // ------------------------------------------------------------------
@@ -727,9 +823,11 @@ module tb_gd_solve;
       if (job_chain_q[k] == chain) begin
         coef_i = job_coef_i[k];
         coef_q = job_coef_q[k];
+        last_job_count = job_count_q[k];
         job_chain_q.delete(k);
         job_coef_i.delete(k);
         job_coef_q.delete(k);
+        job_count_q.delete(k);
         return 1'b1;
       end
     end
@@ -741,9 +839,20 @@ module tb_gd_solve;
     int  coef_q  [NUM_COEF];
     real worst;
     real largest;
+    int  count;
     if (!take_job(chain, coef_i, coef_q)) begin
       fail($sformatf("%s: no update job for chain %0d", name, chain));
       return;
+    end
+    count = (active_count[chain] >= 7) ? 7 : active_count[chain] + 1;
+    if (last_job_count != count) begin
+      fail($sformatf(
+           "%s: update count %0d from active count %0d, expected %0d",
+           name,
+           last_job_count,
+           active_count[chain],
+           count
+           ));
     end
     worst   = 0.0;
     largest = 0.0;
@@ -810,11 +919,11 @@ module tb_gd_solve;
   task automatic case_full_rank();
     int chain = 1;
     make_drive(0, 0.99, 0.5, 0.5);
-    stim_env_max[0] = 64'h7fffffff;
+    clip_drive(0, 30500);
     stim_shift[0] = 1;
     ch_shift[chain*3+:3] = 3'd1;
     make_error(0, 0.01);
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     reference_gram(0);
     reference_solve(ALL, PIVOT_RESET, 16);
     show_pivot("full rank");
@@ -847,7 +956,7 @@ module tb_gd_solve;
     stim_shift[0] = 0;
     ch_shift[chain*3+:3] = 3'd0;
     make_error(0, 0.01);
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     reference_gram(0);
     reference_solve(ALL, PIVOT_RESET, 16);
     show_pivot("rank");
@@ -867,7 +976,7 @@ module tb_gd_solve;
     stim_env_max[0] = 64'h7fffffff;
     stim_shift[0]   = 0;
     make_error(0, 0.01);
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     set_header(0, chain, 9, 2'b11);
     if (sv_drive[31:0] >= min_drive) fail("low drive: stimulus is not below the minimum drive");
     start_stream(0);
@@ -882,11 +991,11 @@ module tb_gd_solve;
     keep = ALL;
     keep[39:37] = 3'b000;
     make_drive(1, 0.95, 0.6, 0.6);
-    stim_env_max[1] = longint'($rtoi((0.9 * 32767.0) ** 2));
+    clip_drive(1, 29490);
     stim_shift[1] = 1;
     ch_shift[chain*3+:3] = 3'd1;
     make_error(1, 0.01);
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     reference_gram(1);
     reference_solve(keep, PIVOT_RESET, 16);
     show_pivot("neighbor not live");
@@ -950,7 +1059,7 @@ module tb_gd_solve;
     stim_env_max[0] = 64'h7fffffff;
     stim_shift[0]   = 1;
     make_error(0, 0.01);
-    set_active(chain_a, 0.02, 1'b0);
+    set_active(chain_a, 0.02, 7);
     reference_gram(0);
     reference_solve(ALL, PIVOT_RESET, 16);
     show_pivot("back to back, first input");
@@ -962,12 +1071,11 @@ module tb_gd_solve;
     stim_shift[1] = 1;
     ch_shift[chain_b*3+:3] = 3'd1;
     make_error(1, 0.01);
-    set_active(chain_b, 0.0, 1'b1);
+    set_active(chain_b, 0.0, 0);
     reference_gram(1);
     reference_solve(keep_b, PIVOT_RESET, 16);
     show_pivot("back to back, second input");
     if (!ref_rank_ok) fail("back to back: second stimulus fails the reference rank test");
-    full_first = 1'b1;
     mu = 2'd3;
     set_header(0, chain_a, 7, 2'b11);
     set_header(1, chain_b, 2, 2'b10);
@@ -986,7 +1094,7 @@ module tb_gd_solve;
       fail($sformatf("back to back: result codes %0d and %0d", code_a, code_b));
     end
     if (cycle_b > cycle_a) fail("back to back: the older request was not served first");
-    check_update("back to back, second input (full first step)", chain_b, 1.0, keep_b);
+    check_update("back to back, second input (full step from an init)", chain_b, 1.0, keep_b);
     ref_dw_re = dw_a_re;
     ref_dw_im = dw_a_im;
     check_update("back to back, first input", chain_a, 0.125, ALL);
@@ -996,7 +1104,6 @@ module tb_gd_solve;
         busy_both_cycles - both_before);
     if (busy_both_cycles - both_before == 0)
       fail("back to back: factorization did not overlap accumulation");
-    full_first = 1'b0;
     wait_idle();
   endtask
 
@@ -1008,7 +1115,7 @@ module tb_gd_solve;
     stim_shift[0] = 1;
     ch_shift[chain*3+:3] = 3'd1;
     make_error(0, 0.01);
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     reference_gram(0);
     reference_solve(ALL, PIVOT_RESET, 2);
     show_pivot("strong Tikhonov term");
@@ -1039,7 +1146,7 @@ module tb_gd_solve;
       stim_e_i[0][n] = 0;
       stim_e_q[0][n] = 0;
     end
-    set_active(chain, 0.02, 1'b0);
+    set_active(chain, 0.02, 7);
     reference_gram(0);
     reference_solve(ALL, PIVOT_RESET, 16);
     show_pivot("zero error");
@@ -1062,12 +1169,44 @@ module tb_gd_solve;
     wait_idle();
   endtask
 
+  // full step while the active count is below ACQ, the step of MU from then on
+  task automatic case_acquisition();
+    int chain = 4;
+    int acq_list  [8] = '{0, 1, 1, 2, 2, 2, 7, 7};
+    int count_list[8] = '{0, 0, 1, 0, 1, 2, 6, 7};
+    make_drive(0, 0.99, 0.5, 0.5);
+    stim_shift[0] = 1;
+    ch_shift[chain*3+:3] = 3'd1;
+    make_error(0, 0.01);
+    set_active(chain, 0.02, 7);
+    reference_gram(0);
+    reference_solve(ALL, PIVOT_RESET, 16);
+    show_pivot("acquisition");
+    if (!ref_rank_ok) fail("acquisition: stimulus fails the reference rank test");
+    pivot = 5'(PIVOT_RESET);
+    mu = 2'd2;
+    set_header(0, chain, 0, 2'b11);
+    foreach (acq_list[k]) begin
+      string name;
+      real   step;
+      name = $sformatf("acquisition, ACQ %0d, active count %0d", acq_list[k], count_list[k]);
+      active_count[chain] = count_list[k];
+      acq = 3'(acq_list[k]);
+      step = (count_list[k] < acq_list[k]) ? 1.0 : 0.25;
+      start_stream(0);
+      expect_code(name, chain, `GD_RES_UPDATED);
+      check_update(name, chain, step, ALL);
+      wait_idle();
+    end
+    acq = 3'(ACQ_RESET);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     mu = 2'd1;
     tikh = 5'd16;
     pivot = 5'(PIVOT_RESET);
-    full_first = 1'b0;
+    acq = 3'(ACQ_RESET);
     min_drive = 32'h00100000;
     coef_bound = 32'h08000000;
     ch_shift = '0;
@@ -1077,16 +1216,17 @@ module tb_gd_solve;
     sv_valid = '0;
     sv_last = '0;
     sv_x = '0;
+    sv_clip = '0;
     sv_a = '0;
     sv_b = '0;
     sv_e = '0;
     crd_valid = 1'b0;
     crd_last = 1'b0;
     crd_coef = '0;
-    crd_init = 1'b0;
+    crd_count = '0;
     upd_ready = 1'b0;
     build_power_table();
-    for (int c = 0; c < NUM_CHAINS; c++) set_active(c, 0.0, 1'b1);
+    for (int c = 0; c < NUM_CHAINS; c++) set_active(c, 0.0, 0);
     repeat (10) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1102,6 +1242,11 @@ module tb_gd_solve;
     case_back_to_back();
     case_strong_tikhonov();
     case_zero_error();
+    case_acquisition();
+
+    $display("basis addresses checked: %0d clipped and %0d unclipped samples, %0d differ",
+             addr_checked[1], addr_checked[0], addr_errors);
+    if (addr_checked[1] == 0 || addr_checked[0] == 0) fail("basis addresses not checked both ways");
 
     if (result_chain_q.size() != 0) fail("results left over");
     if (job_chain_q.size() != 0) fail("update jobs left over");
