@@ -57,7 +57,7 @@
 #define GD_CLIP_LEVEL_RESET         0x00007FFFu
 #define GD_OBS_CTRL_RESET           0x00041000u
 #define GD_OBS_SETTLE_RESET         0x00000400u
-#define GD_SOLVE_CTRL_RESET         0x01181001u
+#define GD_SOLVE_CTRL_RESET         0x02181001u
 #define GD_SOLVE_MIN_DRIVE_RESET    0x00100000u
 #define GD_SOLVE_COEF_BOUND_RESET   0x08000000u
 #define GD_GUARD_MARGIN_RESET       0x00000060u
@@ -117,8 +117,8 @@
 #define GD_SOLVE_CTRL_TIKH_MASK     0x00001F00u
 #define GD_SOLVE_CTRL_PIVOT_SHIFT   16
 #define GD_SOLVE_CTRL_PIVOT_MASK    0x001F0000u
-#define GD_SOLVE_CTRL_FULL_FIRST_SHIFT 24
-#define GD_SOLVE_CTRL_FULL_FIRST_MASK  0x01000000u
+#define GD_SOLVE_CTRL_ACQ_SHIFT     24
+#define GD_SOLVE_CTRL_ACQ_MASK      0x07000000u
 #define GD_SOLVE_MU_HALF            1u
 #define GD_SOLVE_MU_QUARTER         2u
 #define GD_SOLVE_MU_EIGHTH          3u
@@ -167,7 +167,8 @@
 #define GD_IRQ_COMMIT               0x00000010u
 #define GD_IRQ_SWAP                 0x00000020u
 #define GD_IRQ_WITHHELD             0x00000040u
-#define GD_IRQ_ALL                  0x0000007Fu
+#define GD_IRQ_RENEWED              0x00000080u
+#define GD_IRQ_ALL                  0x000000FFu
 
 /* pulse taps, signed Q1.15 */
 #define GD_PULSE_SHIFT              0
@@ -214,8 +215,10 @@
 #define GD_CH_STATUS_LG_BANK_SHIFT  16
 #define GD_CH_STATUS_LG_BANK_MASK   0x00030000u
 #define GD_CH_STATUS_RB_REFUSED     0x00040000u
+#define GD_CH_STATUS_STALE          0x00080000u
 #define GD_CH_STATUS_RESULT_SHIFT   20
 #define GD_CH_STATUS_RESULT_MASK    0x00700000u
+#define GD_CH_STATUS_RENEWED        0x00800000u
 #define GD_CH_STATUS_BANK_GEN_SHIFT 24
 #define GD_CH_STATUS_BANK_GEN_MASK  0xFF000000u
 

@@ -36,7 +36,10 @@ module gd_regs_sva #(
     end
   end
 
-  // apb handshake
+  // apb handshake, never ready while reset is applied
+  a_pready_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
   a_pready_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
 
@@ -93,25 +96,30 @@ bind gd_regs gd_regs_sva #(
     .NUM_CHAINS(NUM_CHAINS),
     .HOLD      (`GD_COMMIT_HOLD)
 ) u_gd_regs_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .psel             (s_apb_psel),
-    .penable          (s_apb_penable),
-    .pready           (s_apb_pready),
-    .pslverr          (s_apb_pslverr),
-    .slot_strobe      (slot_strobe),
-    .requested        (requested_reg),
-    .pending          (m_commit_pending),
-    .bnd              (m_bnd),
-    .commit           (m_commit),
-    .stat_req         (m_stat_req),
-    .stat_clear       (m_stat_clear),
-    .cfr_shadow       ({thr1_shadow_reg, thr2_shadow_reg, win_shadow_reg, clip_shadow_reg}),
-    .pulse1_shadow    (u_pulse1.shadow_reg),
-    .pulse2_shadow    (u_pulse2.shadow_reg),
-    .chain_view       (chain_view),
-    .cfr_active       ({m_cfr_thr1, m_cfr_thr2, m_cfr_win2, m_cfr_win1, m_clip_level}),
-    .pulse1_active    (m_pulse1),
-    .pulse2_active    (m_pulse2),
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(s_apb_psel),
+    .penable(s_apb_penable),
+    .pready(s_apb_pready),
+    .pslverr(s_apb_pslverr),
+    .slot_strobe(slot_strobe),
+    .requested(u_global.requested_reg),
+    .pending(m_commit_pending),
+    .bnd(m_bnd),
+    .commit(m_commit),
+    .stat_req(m_stat_req),
+    .stat_clear(m_stat_clear),
+    .cfr_shadow({
+      u_global.thr1_shadow_reg,
+      u_global.thr2_shadow_reg,
+      u_global.win_shadow_reg,
+      u_global.clip_shadow_reg
+    }),
+    .pulse1_shadow(u_global.u_pulse1.shadow_reg),
+    .pulse2_shadow(u_global.u_pulse2.shadow_reg),
+    .chain_view(u_chains.chain_view),
+    .cfr_active({m_cfr_thr1, m_cfr_thr2, m_cfr_win2, m_cfr_win1, m_clip_level}),
+    .pulse1_active(m_pulse1),
+    .pulse2_active(m_pulse2),
     .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en})
 );

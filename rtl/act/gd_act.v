@@ -130,11 +130,20 @@ module gd_act (
   assign addr_bnd = env_flags[0];
   assign addr_commit = env_flags[1];
 
+  // settings registered at the unit's edge, far ahead of the boundary
+  reg [`GD_SHIFT_W-1:0] shift_in_reg;
+  reg                   dpd_en_in_reg;
+
+  always @(posedge clk) begin
+    shift_in_reg  <= s_shift;
+    dpd_en_in_reg <= s_dpd_en;
+  end
+
   // working shift
   reg  [`GD_SHIFT_W-1:0] shift_work_reg;
   wire [`GD_SHIFT_W-1:0] shift_now;
 
-  assign shift_now = addr_commit ? s_shift : shift_work_reg;
+  assign shift_now = addr_commit ? shift_in_reg : shift_work_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,7 +250,7 @@ module gd_act (
   wire use_read;
   wire use_round;
 
-  assign dpd_now = s_commit ? s_dpd_en : dpd_work_reg;
+  assign dpd_now = s_commit ? dpd_en_in_reg : dpd_work_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -11,12 +11,14 @@ module gd_cfr (
     input wire                s_commit_notice,
 
     // active settings
-    input wire                      s_cfr_en,
-    input wire [              15:0] s_thr1,
-    input wire [              15:0] s_thr2,
-    input wire [               1:0] s_win1,
-    input wire [               1:0] s_win2,
-    input wire [              15:0] s_clip_level,
+    input wire        s_cfr_en,
+    input wire [15:0] s_thr1,
+    input wire [15:0] s_thr2,
+    input wire [ 1:0] s_win1,
+    input wire [ 1:0] s_win2,
+    input wire [15:0] s_clip_level,
+
+    // working pulse tables of the chain's group
     input wire [`GD_PULSE_BITS-1:0] s_pulse1,
     input wire [`GD_PULSE_BITS-1:0] s_pulse2,
 

@@ -10,9 +10,11 @@ module gd_cfr_stage (
     input wire                s_commit,
 
     // active settings of this stage
-    input wire                      s_cfr_en,
-    input wire [              15:0] s_thr,
-    input wire [               1:0] s_win,
+    input wire        s_cfr_en,
+    input wire [15:0] s_thr,
+    input wire [ 1:0] s_win,
+
+    // working pulse table
     input wire [`GD_PULSE_BITS-1:0] s_pulse,
 
     // stage output GD_LAT_CFR_STAGE cycles later, with the marks moved along
@@ -40,7 +42,6 @@ module gd_cfr_stage (
 
   // commit phases, counted from the marked sample at s_data
   localparam [PHASE_W-1:0] PHASE_SETTINGS = 7'd3;
-  localparam [PHASE_W-1:0] PHASE_PULSE = 7'd36;
   localparam [PHASE_W-1:0] PHASE_OUTPUT = `GD_LAT_CFR_STAGE;
   localparam [PHASE_W-1:0] PHASE_BLACKOUT_FIRST = 7'd5;
   localparam [PHASE_W-1:0] PHASE_BLACKOUT_LAST = 7'd67;
@@ -53,7 +54,6 @@ module gd_cfr_stage (
   reg  [                    15:0] thr_reg;
   reg  [                    31:0] thr_sq_reg;
   reg  [                     1:0] win_reg;
-  reg  [      `GD_PULSE_BITS-1:0] pulse_reg;
   reg                             ovf_reg;
 
   wire                            peak;
@@ -102,10 +102,9 @@ module gd_cfr_stage (
   // Working copies load from the active copies while reset is applied and in
   // the four cycles after it. This covers a registered copy of the settings
   // upstream and the squared threshold, and ends before the first peak
-  // decision.
+  // decision. The pulse table arrives as a working copy of the chain's group.
   wire initial_load = !rst_n || (fill_reg < FILL_LOADED);
   wire settings_load = initial_load || (commit_phase_reg == PHASE_SETTINGS);
-  wire pulse_load = initial_load || (commit_phase_reg == PHASE_PULSE);
 
   always @(posedge clk) begin
     thr_sq_active_reg <= s_thr * s_thr;
@@ -117,12 +116,6 @@ module gd_cfr_stage (
       thr_reg    <= s_thr;
       thr_sq_reg <= thr_sq_active_reg;
       win_reg    <= s_win;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pulse_load) begin
-      pulse_reg <= s_pulse;
     end
   end
 
@@ -170,7 +163,7 @@ module gd_cfr_stage (
           .rst_n    (rst_n),
           .s_claim  (claim[alloc]),
           .s_amp    (amp),
-          .s_pulse  (pulse_reg),
+          .s_pulse  (s_pulse),
           .m_busy   (busy[alloc]),
           .m_product(product[alloc*2*`GD_IQ_W+:2*`GD_IQ_W])
       );

@@ -12,6 +12,7 @@ module gd_top_capmux #(
     input wire [`GD_IQ_W*NUM_CHAINS-1:0] s_a,
     input wire [`GD_IQ_W*NUM_CHAINS-1:0] s_b,
     input wire [`GD_IQ_W*NUM_CHAINS-1:0] s_y,
+    input wire [         NUM_CHAINS-1:0] s_clip,
 
     // chain state
     input wire [               NUM_CHAINS-1:0] s_live,
@@ -25,6 +26,7 @@ module gd_top_capmux #(
     output wire [      `GD_IQ_W-1:0] m_ref_y,
     output wire [      `GD_IQ_W-1:0] m_ref_a,
     output wire [      `GD_IQ_W-1:0] m_ref_b,
+    output wire                      m_ref_clip,
     output wire                      m_live,
     output wire [               1:0] m_nbr_live,
     output wire                      m_roles_change,
@@ -34,7 +36,7 @@ module gd_top_capmux #(
   localparam GROUP_SIZE = 8;
   localparam NUM_GROUPS = (NUM_CHAINS + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam STREAM_W = 4 * `GD_IQ_W;
-  localparam STATE_W = 4 + `GD_BANK_GEN_W;
+  localparam STATE_W = 5 + `GD_BANK_GEN_W;
   localparam ROW_W = STREAM_W + STATE_W;
   localparam ACT_DELAY = `GD_LAT_ACT;
 
@@ -59,6 +61,7 @@ module gd_top_capmux #(
     for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_row
       assign rows[ROW_W*chain+:ROW_W] = {
         s_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W],
+        s_clip[chain],
         s_roles_change[chain],
         s_nbr_b_live[chain],
         s_nbr_a_live[chain],
@@ -115,22 +118,22 @@ module gd_top_capmux #(
     end
   end
 
-  // actuator inputs wait for the output of the same sample
+  // actuator inputs and the clip hit wait for the output of the same sample
   gd_delay #(
-      .WIDTH(3 * `GD_IQ_W),
+      .WIDTH(3 * `GD_IQ_W + 1),
       .DELAY(ACT_DELAY),
       .RESET(0)
   ) u_input_delay (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({pick_reg[4*`GD_IQ_W-1:2*`GD_IQ_W], pick_reg[`GD_IQ_W-1:0]}),
-      .q    ({m_ref_b, m_ref_a, m_ref_x})
+      .d    ({pick_reg[STREAM_W+4], pick_reg[4*`GD_IQ_W-1:2*`GD_IQ_W], pick_reg[`GD_IQ_W-1:0]}),
+      .q    ({m_ref_clip, m_ref_b, m_ref_a, m_ref_x})
   );
 
   assign m_ref_y = pick_reg[2*`GD_IQ_W-1:`GD_IQ_W];
   assign m_live = pick_reg[STREAM_W];
   assign m_nbr_live = pick_reg[STREAM_W+2:STREAM_W+1];
   assign m_roles_change = pick_reg[STREAM_W+3];
-  assign m_gen = pick_reg[ROW_W-1:STREAM_W+4];
+  assign m_gen = pick_reg[ROW_W-1:STREAM_W+5];
 
 endmodule

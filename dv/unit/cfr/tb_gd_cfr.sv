@@ -38,6 +38,19 @@ module tb_gd_cfr;
   logic [`GD_ENV_W-1:0] m_env;
   logic m_clip_hit;
   logic [1:0] m_ovf;
+  logic [`GD_PULSE_BITS-1:0] work_pulse1;
+  logic [`GD_PULSE_BITS-1:0] work_pulse2;
+
+  // working pulse tables as the top keeps them for a group of chains
+  gd_cfr_pulse u_pulse (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_commit(s_commit),
+      .s_pulse1(s_pulse1),
+      .s_pulse2(s_pulse2),
+      .m_pulse1(work_pulse1),
+      .m_pulse2(work_pulse2)
+  );
 
   gd_cfr u_dut (
       .clk            (clk),
@@ -52,8 +65,8 @@ module tb_gd_cfr;
       .s_win1         (s_win1),
       .s_win2         (s_win2),
       .s_clip_level   (s_clip_level),
-      .s_pulse1       (s_pulse1),
-      .s_pulse2       (s_pulse2),
+      .s_pulse1       (work_pulse1),
+      .s_pulse2       (work_pulse2),
       .m_data         (m_data),
       .m_env          (m_env),
       .m_clip_hit     (m_clip_hit),

@@ -705,6 +705,69 @@ module tb_gd_dma #(
     test_image(32'h7100, 4, "image after reset");
   endtask
 
+  // handshake outputs, which must be low whenever reset is applied
+  function automatic bit handshake_quiet();
+    return !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready && !m_axi_arvalid && !m_axi_rready;
+  endfunction
+
+  // Reset falls while a write burst is offered. No handshake output is high
+  // in the first cycle of reset or after, and a command offered from the
+  // first cycle after reset runs normally.
+  task automatic test_reset_handshake();
+    int waited = 0;
+    send_command(KIND_CAPTURE, 0, 32'h000a_0000, 4096 * 16);
+    @(negedge clk);
+    while (!(m_axi_awvalid || m_axi_wvalid) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(m_axi_awvalid || m_axi_wvalid)) begin
+      $error("no write offered before the reset");
+      errors++;
+    end
+    rst_n = 1'b0;
+    #1;
+    if (!handshake_quiet()) begin
+      $error("handshake output high in the first cycle of reset");
+      errors++;
+    end
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      #1;
+      if (!handshake_quiet()) begin
+        $error("handshake output high after edge %0d of reset", i + 1);
+        errors++;
+      end
+    end
+
+    // command in the first cycle after reset
+    @(negedge clk);
+    ar_log.delete();
+    aw_log.delete();
+    img_coefs.delete();
+    commands_done = 0;
+    fill_image(32'h7300);
+    rst_n       = 1'b1;
+    s_cmd_valid = 1'b1;
+    s_cmd_kind  = KIND_IMAGE;
+    s_cmd_chain = 6'd3;
+    s_cmd_addr  = 32'h7300 * 16;
+    s_cmd_len   = 24'd0;
+    #1;
+    while (!s_cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    s_cmd_valid = 1'b0;
+    wait_idle();
+    commands_done++;
+    check_image(32'h7300, 3, "image given in the first cycle after reset");
+    check_split(ar_log, 32'h7300, IMAGE_COEFS / 2, "image given in the first cycle after reset");
+    expect_status(1'b0, commands_done, "image given in the first cycle after reset");
+  endtask
+
   initial begin
     rst_n       = 1'b0;
     s_cmd_valid = 1'b0;
@@ -748,6 +811,9 @@ module tb_gd_dma #(
 
     $display("%0d: reset in traffic", cycle);
     test_reset_in_traffic();
+
+    $display("%0d: handshake in reset", cycle);
+    test_reset_handshake();
 
     $display("read bursts outstanding at most %0d, write bursts %0d", reads_open_max,
              writes_open_max);

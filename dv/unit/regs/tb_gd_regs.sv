@@ -85,7 +85,7 @@ module tb_gd_regs;
   wire  [             1:0] m_solve_mu;
   wire  [             4:0] m_solve_tikh;
   wire  [             4:0] m_solve_pivot;
-  wire                     m_solve_full_first;
+  wire  [             2:0] m_solve_acq;
   wire  [            31:0] m_solve_min_drive;
   wire  [            31:0] m_solve_coef_bound;
   wire  [             7:0] m_guard_margin;
@@ -97,7 +97,6 @@ module tb_gd_regs;
   wire  [             3:0] m_cmd_bits;
   logic                    s_cmd_init_ready;
   wire                     m_dma_valid;
-  logic                    m_dma_ready;
   wire  [             1:0] m_dma_kind;
   wire  [             5:0] m_dma_chain;
   wire  [            31:0] m_dma_addr;
@@ -112,7 +111,7 @@ module tb_gd_regs;
   wire  [             3:0] m_stat_word;
   logic                    s_stat_ack;
   logic [            31:0] s_stat_data;
-  logic [             6:0] s_irq_event;
+  logic [             7:0] s_irq_event;
   logic [  NUM_CHAINS-1:0] s_fault_vec;
   wire                     irq;
 
@@ -161,7 +160,7 @@ module tb_gd_regs;
       .m_solve_mu        (m_solve_mu),
       .m_solve_tikh      (m_solve_tikh),
       .m_solve_pivot     (m_solve_pivot),
-      .m_solve_full_first(m_solve_full_first),
+      .m_solve_acq       (m_solve_acq),
       .m_solve_min_drive (m_solve_min_drive),
       .m_solve_coef_bound(m_solve_coef_bound),
       .m_guard_margin    (m_guard_margin),
@@ -173,7 +172,6 @@ module tb_gd_regs;
       .m_cmd_bits        (m_cmd_bits),
       .s_cmd_init_ready  (s_cmd_init_ready),
       .m_dma_valid       (m_dma_valid),
-      .m_dma_ready       (m_dma_ready),
       .m_dma_kind        (m_dma_kind),
       .m_dma_chain       (m_dma_chain),
       .m_dma_addr        (m_dma_addr),
@@ -250,7 +248,7 @@ module tb_gd_regs;
   logic [31:0] plain[logic [15:0]];
   logic [15:0] commit_gen;
   logic [15:0] active_gen;
-  logic [6:0] irq_status_model;
+  logic [7:0] irq_status_model;
 
   task automatic model_reset();
     sh_thr1 = 16'h7fff;
@@ -277,7 +275,7 @@ module tb_gd_regs;
     plain[OBS_CTRL]         = 32'h00041000;
     plain[OBS_SETTLE]       = 32'd1024;
     plain[OBS_CDELAY]       = 32'h0;
-    plain[SOLVE_CTRL]       = 32'h01181001;
+    plain[SOLVE_CTRL]       = 32'h02181001;
     plain[SOLVE_MIN_DRIVE]  = 32'h00100000;
     plain[SOLVE_COEF_BOUND] = 32'h08000000;
     plain[GUARD_MARGIN]     = 32'h60;
@@ -289,7 +287,7 @@ module tb_gd_regs;
     plain[IRQ_ENABLE]       = 32'h0;
     commit_gen              = 16'h0;
     active_gen              = 16'h0;
-    irq_status_model        = 7'h0;
+    irq_status_model        = 8'h0;
   endtask
 
   function automatic logic [31:0] plain_mask(logic [15:0] addr);
@@ -297,12 +295,12 @@ module tb_gd_regs;
       OBS_CTRL: return 32'h000f1f01;
       OBS_SETTLE: return 32'h0000ffff;
       OBS_CDELAY: return 32'h000000ff;
-      SOLVE_CTRL: return 32'h011f1f03;
+      SOLVE_CTRL: return 32'h071f1f03;
       GUARD_MARGIN: return 32'h000000ff;
       GUARD_SAT_LIMIT, GUARD_CLIP_LIMIT: return 32'h0000ffff;
       DMA_ADDR: return 32'hfffffff0;
       DMA_LEN: return 32'h00fffff0;
-      IRQ_ENABLE: return 32'h0000007f;
+      IRQ_ENABLE: return 32'h000000ff;
       default: return 32'hffffffff;
     endcase
   endfunction
@@ -534,7 +532,7 @@ module tb_gd_regs;
         m_obs_ovr_limit !== plain[OBS_CTRL][19:16] || m_obs_settle !== plain[OBS_SETTLE][15:0] ||
         m_obs_cdelay !== plain[OBS_CDELAY][7:0] || m_solve_mu !== plain[SOLVE_CTRL][1:0] ||
         m_solve_tikh !== plain[SOLVE_CTRL][12:8] || m_solve_pivot !== plain[SOLVE_CTRL][20:16] ||
-        m_solve_full_first !== plain[SOLVE_CTRL][24] ||
+        m_solve_acq !== plain[SOLVE_CTRL][26:24] ||
         m_solve_min_drive !== plain[SOLVE_MIN_DRIVE] ||
         m_solve_coef_bound !== plain[SOLVE_COEF_BOUND] ||
         m_guard_margin !== plain[GUARD_MARGIN][7:0] ||
@@ -591,7 +589,7 @@ module tb_gd_regs;
     read_expect(OBS_CTRL, 32'h00041000, 0);
     read_expect(OBS_SETTLE, 32'd1024, 0);
     read_expect(OBS_CDELAY, 32'h0, 0);
-    read_expect(SOLVE_CTRL, 32'h01181001, 0);
+    read_expect(SOLVE_CTRL, 32'h02181001, 0);
     read_expect(SOLVE_MIN_DRIVE, 32'h00100000, 0);
     read_expect(SOLVE_COEF_BOUND, 32'h08000000, 0);
     read_expect(GUARD_MARGIN, 32'h60, 0);
@@ -966,7 +964,6 @@ module tb_gd_regs;
     read_expect(DMA_ADDR, 32'h12345670, 0);
     read_expect(DMA_LEN, 32'h00000140, 0);
     pulses = dma_pulses;
-    m_dma_ready = 1'b1;
     write_expect(DMA_CMD, 32'h00002d01, 4'hf, 0);
     tick(2);
     if (dma_pulses != pulses + 1 || dma_last_kind != 2'd1 || dma_last_chain != 6'd45 ||
@@ -980,11 +977,21 @@ module tb_gd_regs;
     end
     write_expect(DMA_CMD, 32'h00000100, 4'hf, 1);
     write_expect(DMA_CMD, 32'h00000003, 4'he, 1);
-    m_dma_ready = 1'b0;
+    s_dma_level = 3'd4;
     write_expect(DMA_CMD, 32'h00000003, 4'hf, 1);
-    m_dma_ready = 1'b1;
     tick(2);
     if (dma_pulses != pulses + 2) fail("refused dma command was queued");
+
+    // with one free entry, a command written right behind another is refused
+    s_dma_level = 3'd3;
+    write_expect(DMA_CMD, 32'h00000003, 4'hf, 0);
+    write_expect(DMA_CMD, 32'h00000003, 4'hf, 1);
+    tick(2);
+    if (dma_pulses != pulses + 3) fail("second command into the last free entry");
+    write_expect(DMA_CMD, 32'h00000003, 4'hf, 0);
+    tick(2);
+    if (dma_pulses != pulses + 4) fail("command into the last free entry after the first arrived");
+    s_dma_level = 3'd0;
 
     // dma status passes through
     s_dma_level = 3'd4;
@@ -1065,16 +1072,16 @@ module tb_gd_regs;
     // raw events set status, the commit bit of the port is ignored
     write_expect(IRQ_ENABLE, 32'h0, 4'hf, 0);
     plain[IRQ_ENABLE] = 32'h0;
-    write_expect(IRQ_STATUS, 32'h7f, 4'hf, 0);
-    for (int bit_index = 0; bit_index < 7; bit_index++) begin
-      s_irq_event = 7'(1 << bit_index);
+    write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      s_irq_event = 8'(1 << bit_index);
       if (bit_index == 2) begin
         psel = 1'b1;
         penable = 1'b0;
         pwrite = 1'b0;
         paddr = IRQ_RAW;
         tick();
-        s_irq_event = 7'h0;
+        s_irq_event = 8'h0;
         penable = 1'b1;
         while (!pready) tick();
         if (prdata !== 32'h4) fail("raw event not seen");
@@ -1083,28 +1090,43 @@ module tb_gd_regs;
         penable = 1'b0;
       end else begin
         tick();
-        s_irq_event = 7'h0;
+        s_irq_event = 8'h0;
       end
     end
-    read_expect(IRQ_STATUS, 32'h6f, 0);
+    read_expect(IRQ_STATUS, 32'hef, 0);
     if (irq !== 1'b0) fail("interrupt with nothing enabled");
     write_expect(IRQ_ENABLE, 32'h20, 4'hf, 0);
     plain[IRQ_ENABLE] = 32'h20;
     tick(2);
     if (irq !== 1'b1) fail("enabled status does not raise the interrupt");
     write_expect(IRQ_STATUS, 32'h20, 4'he, 0);
-    read_expect(IRQ_STATUS, 32'h6f, 0);
+    read_expect(IRQ_STATUS, 32'hef, 0);
     write_expect(IRQ_STATUS, 32'h21, 4'h1, 0);
-    read_expect(IRQ_STATUS, 32'h4e, 0);
+    read_expect(IRQ_STATUS, 32'hce, 0);
     tick(2);
     if (irq !== 1'b0) fail("interrupt stays after clear");
 
+    // the renewal cause raises the interrupt alone and clears alone
+    write_expect(IRQ_ENABLE, 32'h80, 4'hf, 0);
+    plain[IRQ_ENABLE] = 32'h80;
+    tick(2);
+    if (irq !== 1'b1) fail("enabled renewal status does not raise the interrupt");
+    write_expect(IRQ_STATUS, 32'h80, 4'h1, 0);
+    read_expect(IRQ_STATUS, 32'h4e, 0);
+    tick(2);
+    if (irq !== 1'b0) fail("interrupt stays after the renewal clear");
+    s_irq_event = 8'h80;
+    tick();
+    s_irq_event = 8'h0;
+    read_expect(IRQ_STATUS, 32'hce, 0);
+    if (irq !== 1'b1) fail("renewal event does not raise the enabled interrupt");
+
     // an event held through the clear wins
-    s_irq_event = 7'h40;
-    write_expect(IRQ_STATUS, 32'h7f, 4'hf, 0);
-    s_irq_event = 7'h0;
-    read_expect(IRQ_STATUS, 32'h40, 0);
-    write_expect(IRQ_STATUS, 32'h7f, 4'hf, 0);
+    s_irq_event = 8'h80;
+    write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
+    s_irq_event = 8'h0;
+    read_expect(IRQ_STATUS, 32'h80, 0);
+    write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
     read_expect(IRQ_STATUS, 32'h0, 0);
     write_expect(IRQ_ENABLE, 32'h0, 4'hf, 0);
     plain[IRQ_ENABLE] = 32'h0;
@@ -1118,6 +1140,85 @@ module tb_gd_regs;
       read_expect(FAULT_HI, wide[63:32], 0);
     end
     s_fault_vec = '0;
+  endtask
+
+  // every acquisition count, with the other fields kept
+  task automatic check_solve_acq();
+    for (int acq = 0; acq < 8; acq++) begin
+      logic [31:0] value = {5'h0, 3'(acq), 3'h0, 5'd20, 3'h0, 5'h0c, 6'h0, 2'd3};
+      write_expect(SOLVE_CTRL, value, 4'hf, 0);
+      plain[SOLVE_CTRL] = value;
+      read_expect(SOLVE_CTRL, value, 0);
+      if (m_solve_acq !== 3'(acq)) fail($sformatf("acquisition count %0d not on its output", acq));
+    end
+
+    // a byte write of bits 31:24 changes the count alone
+    write_expect(SOLVE_CTRL, 32'hff000000, 4'h8, 0);
+    plain[SOLVE_CTRL] = (plain[SOLVE_CTRL] & 32'h00ffffff) | 32'h07000000;
+    read_expect(SOLVE_CTRL, plain[SOLVE_CTRL], 0);
+    check_plain_outputs();
+    write_expect(SOLVE_CTRL, 32'h02181001, 4'hf, 0);
+    plain[SOLVE_CTRL] = 32'h02181001;
+    check_plain_outputs();
+  endtask
+
+  // A transfer offered when reset begins is neither completed in that cycle
+  // nor later in reset, and one offered in the first cycle after reset is
+  // answered as usual.
+  task automatic check_reset_handshake();
+    int waits;
+    int dma_before;
+
+    // reset falls in the cycle in which a read would complete
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = ID;
+    tick();
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready && waits < 50) begin
+      tick();
+      waits++;
+    end
+    if (!pready) fail("read before reset never completed");
+    rst_n = 1'b0;
+    #1;
+    if (pready !== 1'b0) fail("pready high in the first cycle of reset");
+
+    // a write held through reset is not taken
+    pwrite = 1'b1;
+    paddr  = OBS_SETTLE;
+    pwdata = 32'h0000abcd;
+    pstrb  = 4'hf;
+    for (int i = 0; i < 4; i++) begin
+      tick();
+      if (pready !== 1'b0) fail($sformatf("pready high in cycle %0d of reset", i + 1));
+      #1;
+      if (pready !== 1'b0) fail($sformatf("pready high after edge %0d of reset", i + 1));
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    model_reset();
+    pending_seen = 1'b0;
+
+    // setup phase in the first cycle after reset, a dma command with an empty queue
+    rst_n = 1'b1;
+    dma_before = dma_pulses;
+    write_expect(DMA_CMD, 32'h00000001, 4'hf, 0);
+    tick(2);
+    if (dma_pulses != dma_before + 1) fail("dma command in the first cycle after reset not queued");
+    write_expect(OBS_SETTLE, 32'h0000beef, 4'hf, 0);
+    plain[OBS_SETTLE] = 32'h0000beef;
+    read_expect(OBS_SETTLE, 32'h0000beef, 0);
+    check_plain_outputs();
+    check_reset_values_after_settle();
+  endtask
+
+  task automatic check_reset_values_after_settle();
+    write_expect(OBS_SETTLE, 32'd1024, 4'hf, 0);
+    plain[OBS_SETTLE] = 32'd1024;
+    check_reset_values();
   endtask
 
   // reset during a transfer and with a commit pending
@@ -1178,12 +1279,11 @@ module tb_gd_regs;
     pwdata = 32'h0;
     pstrb = 4'h0;
     s_cmd_init_ready = 1'b1;
-    m_dma_ready = 1'b1;
     s_dma_level = 3'd0;
     s_dma_busy = 1'b0;
     s_dma_error = 1'b0;
     s_dma_done_count = 8'h0;
-    s_irq_event = 7'h0;
+    s_irq_event = 8'h0;
     s_fault_vec = '0;
     apply_reset(4);
     rst_n = 1'b1;
@@ -1202,7 +1302,9 @@ module tb_gd_regs;
     check_commands();
     check_status_port();
     check_interrupts();
+    check_solve_acq();
     check_active = 1'b0;
+    check_reset_handshake();
     check_reset_mid_traffic();
     tick(4);
 
