@@ -192,7 +192,9 @@ never stalls. A cycle with ``s_tx_valid`` low carries a zero sample on every
 chain, and ``m_tx_valid`` repeats ``s_tx_valid`` 96 cycles later. The output
 of such a sample is not sent: ``m_tx_data`` is zero in every cycle in which
 ``m_tx_valid`` is low, although the zero sample still enters the memory taps
-and the CFR of the samples around it.
+and the CFR of the samples around it. The one exception is the first cycle of
+a reset, in which ``m_tx_valid`` is already low and ``m_tx_data`` still holds
+the last sample (Clock and reset).
 
 .. list-table:: Latency segments
    :header-rows: 1
@@ -757,9 +759,13 @@ For every chain the guard keeps per slot the output power
 ``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
 compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
 ``GUARD_SAT_LIMIT``. Allocator overflows are counted in ``CH_OVF`` and have no
-limit. A count
-above its limit mutes the chain at once, sets ``CH_STATUS.MUTED`` and
-``IRQ_STATUS.FAULT``. If the chain was on probation its rollback is requested,
+limit. A count above its limit at the strobe in cycle ``t`` mutes the chain in
+cycle ``t + 4`` and sets ``CH_STATUS.MUTED`` and ``IRQ_STATUS.FAULT``. The
+chain's ``m_tx_data`` is zero from cycle ``t + 5`` (Output gating). Its samples
+leave the crosstalk inputs of its neighbors where they cross between chains,
+eight cycles ahead of the output, so they are zero there from the sample whose
+own output would leave in cycle ``t + 13``. Clearing the fault ends the mute in
+the same way, output first and neighbor feeds eight samples later. If the chain was on probation its rollback is requested,
 and ``CH_CMD.CLEAR_FAULT`` does not unmute it until the rollback has taken
 effect. ``CH_CMD.ROLLBACK`` requests a rollback through the same path.
 
