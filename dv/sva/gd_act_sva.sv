@@ -50,26 +50,26 @@ module gd_act_sva (
 
   // reads
   read_every_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_rd_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(rst_n) |-> m_rd_en);
 
   boundary_with_read :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_bnd |-> m_rd_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rd_bnd |-> m_rd_en);
 
   boundary_read_time :
-  assert property (@(posedge clk) disable iff (!rst_n) s_env_bnd |-> ##RD_LEAD m_rd_bnd);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_env_bnd |-> ##RD_LEAD m_rd_bnd);
 
   boundary_read_only :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && m_rd_bnd |-> bnd_line[RD_LEAD-1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled && m_rd_bnd |-> bnd_line[RD_LEAD-1]);
 
   // output
   bypass_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) settled && !used_dpd |-> m_data == sample_line[LAT-1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled && !used_dpd |-> m_data == sample_line[LAT-1]);
 
   saturation_with_dpd :
-  assert property (@(posedge clk) disable iff (!rst_n) m_sat_hit |-> used_dpd);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_sat_hit |-> used_dpd);
 
   generation_of_read :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> m_gen == gen_line[GEN_DELAY-1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled |-> m_gen == gen_line[GEN_DELAY-1]);
 
 endmodule
 

@@ -76,40 +76,40 @@ module gd_bank_sva #(
 
   // role triple
   roles_permutation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       active < 3 && shadow < 3 && last_good < 3 &&
       active != shadow && active != last_good && shadow != last_good);
 
   roles_change_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && {active, shadow, last_good} != roles_last |-> boundary_last);
 
   // reads
   reads_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> one_read_bank);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_en |-> one_read_bank);
 
   reads_active :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en && !boundary |-> read_bank == active);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rd_en && !boundary |-> read_bank == active);
 
   boundary_read_new_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && read_last && boundary_last |-> active == read_bank_last);
 
   // generation
   active_moves_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && active != active_last |-> boundary_last);
 
   gen_moves_at_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && gen != gen_last |-> boundary_last || invalidate_last);
 
   gen_moves_with_active :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last |-> (gen != gen_last) == (active != active_last || invalidate_last));
 
   read_gen_in_force :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && read_last && !invalidate_last |-> rd_gen == gen);
 
   // requests of the previous cycle
@@ -136,48 +136,48 @@ module gd_bank_sva #(
   assign rollback_missed = rollback_last && gen != rollback_tag_last;
 
   stale_answer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last |-> stale == (judge_missed || rollback_missed));
 
   stale_rollback_unanswered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && rollback_missed |-> !rollback_ack && !rollback_refused);
 
   fresh_rollback_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && rollback_last && !rollback_missed |-> rollback_ack || rollback_refused);
 
   fresh_judge_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && judge_last && !judge_missed |-> judged);
 
   // a judged or rolled-back bank is the active bank of the generation the request named
   judged_bank_named :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && judged && (!judged_last || swap) && !rollback_done |->
       judge_last && judge_tag_last == gen);
 
   rollback_accepted_named :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && rb_pending && !rb_pending_last |-> rollback_last && rollback_tag_last == gen);
 
   pending_keeps_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && rb_pending && rb_pending_last |-> gen == gen_last && active == active_last);
 
   // writes
   write_while_building :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       writing |-> shadow_state == `GD_SHADOW_BUILDING);
 
   write_to_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) writing |-> write_bank == shadow);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) writing |-> write_bank == shadow);
 
   write_not_active :
-  assert property (@(posedge clk) disable iff (!rst_n) writing |-> write_bank != active);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) writing |-> write_bank != active);
 
   write_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       writing && rd_en |-> write_bank != read_bank);
 
 endmodule
@@ -295,19 +295,19 @@ module gd_chain_gen_sva #(
   end
 
   sample_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       line_valid[DEPTH-1] |-> line_one_bank[DEPTH-1]);
 
   sample_generation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       line_valid[DEPTH-1] |-> out_gen == line_gen[DEPTH-1]);
 
   sample_active_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       line_valid[DEPTH-1] && line_used[DEPTH-1] |-> line_bank[DEPTH-1] == line_active[DEPTH-1]);
 
   generation_names_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       line_valid[DEPTH-1] && line_used[DEPTH-1] && sample_valid && sample_used &&
       sample_gen == out_gen |-> sample_bank == line_bank[DEPTH-1]);
 

@@ -22,44 +22,44 @@ module gd_cap_sva (
 
   // buffer ownership
   free_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) m_free |-> state == STATE_IDLE && !s_exp_lock);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_free |-> state == STATE_IDLE && !s_exp_lock);
 
   start_takes_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) s_start && m_free |=> !m_free);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_start && m_free |=> !m_free);
 
   grant_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) m_exp_granted |-> state == STATE_IDLE);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted |-> state == STATE_IDLE);
 
   grant_excludes_free :
-  assert property (@(posedge clk) disable iff (!rst_n) m_exp_granted && s_exp_lock |-> !m_free);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted && s_exp_lock |-> !m_free);
 
   grant_needs_lock :
-  assert property (@(posedge clk) disable iff (!rst_n) m_exp_granted |-> $past(s_exp_lock));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted |-> $past(s_exp_lock));
 
   // completion
   done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_done |=> !m_done);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |=> !m_done);
 
   done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) m_done |-> state == STATE_HELD);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |-> state == STATE_HELD);
 
   abort_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) capturing && s_abort |=> state == STATE_IDLE);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) capturing && s_abort |=> state == STATE_IDLE);
 
   // one port per memory, so writes only while capturing and reads only while held or exported
   write_while_capturing :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_we || obs_we |-> capturing || $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ref_we || obs_we |-> capturing || $past(
       capturing
   ));
 
   aligner_reads_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_en |-> state == STATE_HELD);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_rd_en |-> state == STATE_HELD);
 
   export_reads_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) s_exp_rd_en |-> m_exp_granted);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_exp_rd_en |-> m_exp_granted);
 
   release_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_release |-> state == STATE_HELD);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_release |-> state == STATE_HELD);
 
   // reset
   reset_closed :

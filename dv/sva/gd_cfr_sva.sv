@@ -32,49 +32,49 @@ module gd_cfr_sva #(
   wire blackout = since >= CLAIM_DEPTH && since < CLAIM_DEPTH + WINDOW;
 
   a_claim_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(claim));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(claim));
 
   a_overflow_all_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow |-> claim == '0 && &busy);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) overflow |-> claim == '0 && &busy);
 
   a_blackout_claim :
-  assert property (@(posedge clk) disable iff (!rst_n) blackout |-> claim == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) blackout |-> claim == '0);
 
   a_blackout_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) blackout |-> !overflow);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) blackout |-> !overflow);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({claim, busy, overflow}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({claim, busy, overflow}));
 
   genvar alloc;
   generate
     for (alloc = 0; alloc < NUM_ALLOC; alloc++) begin : g_alloc
       a_claim_free :
-      assert property (@(posedge clk) disable iff (!rst_n) claim[alloc] |-> !busy[alloc]);
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) claim[alloc] |-> !busy[alloc]);
 
       a_busy_span :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           claim[alloc] |=> busy[alloc] [* BUSY_CYCLES - 1] ##1 !busy[alloc]);
 
       a_busy_from_claim :
-      assert property (@(posedge clk) disable iff (!rst_n) !busy[alloc] ##1 busy[alloc] |-> $past(
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !busy[alloc] ##1 busy[alloc] |-> $past(
           claim[alloc]
       ));
 
       a_lowest_free :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
           claim[alloc] |-> (busy & ((NUM_ALLOC'(1) << alloc) - 1'b1)) == ((NUM_ALLOC'(1) << alloc) - 1'b1));
 
       c_reclaim :
-      cover property (@(posedge clk) disable iff (!rst_n) claim[alloc] ##BUSY_CYCLES claim[alloc]);
+      cover property (@(posedge clk) disable iff (rst_n !== 1'b1) claim[alloc] ##BUSY_CYCLES claim[alloc]);
     end
   endgenerate
 
   c_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) overflow);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) overflow);
 
   c_blackout_edge :
-  cover property (@(posedge clk) disable iff (!rst_n) since == CLAIM_DEPTH + WINDOW && claim != '0);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) since == CLAIM_DEPTH + WINDOW && claim != '0);
 
 endmodule
 

@@ -53,50 +53,50 @@ module gd_dma_sva (
   assert property (@(posedge clk) !rst_n |=> !s_cmd_ready && !m_img_valid);
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
       {m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready}
   ));
 
   // valid held with a stable payload until ready
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   ));
 
   a_img_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_img_valid && !m_img_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_img_valid && !m_img_ready |=>
       m_img_valid && $stable(
       {m_img_coef, m_img_last}
   ));
 
   // burst shape
   a_aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_awvalid |->
       m_axi_awid == 0 && m_axi_awsize == 3'd4 && m_axi_awburst == 2'b01 &&
       m_axi_awlen < MAX_BEATS && m_axi_awaddr[3:0] == 0 &&
       m_axi_awaddr[11:0] + (m_axi_awlen + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_arvalid |->
       m_axi_arid == 0 && m_axi_arsize == 3'd4 && m_axi_arburst == 2'b01 &&
       m_axi_arlen < MAX_BEATS && m_axi_araddr[3:0] == 0 &&
       m_axi_araddr[11:0] + (m_axi_arlen + 1) * BEAT_BYTES <= PAGE_BYTES);
 
   a_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> &m_axi_wstrb);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_wvalid |-> &m_axi_wstrb);
 
   // outstanding bursts
   int writes_open;
@@ -113,13 +113,13 @@ module gd_dma_sva (
   end
 
   a_writes_open :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= MAX_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) writes_open <= MAX_OUTSTANDING);
 
   a_reads_open :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= MAX_OUTSTANDING);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reads_open <= MAX_OUTSTANDING);
 
   a_no_stray_b :
-  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> writes_open > 0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) b_take |-> writes_open > 0);
 
   // every write burst carries awlen + 1 beats with wlast on the final one
   int aw_lengths[$];
@@ -153,10 +153,10 @@ module gd_dma_sva (
   end
 
   a_w_length :
-  assert property (@(posedge clk) disable iff (!rst_n) !length_mismatch);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !length_mismatch);
 
   a_w_burst_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) w_count < MAX_BEATS);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) w_count < MAX_BEATS);
 
 endmodule
 

@@ -29,10 +29,10 @@ module gd_fifo_sva #(
 
   // level
   a_level_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(level) <= DEPTH);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(level) <= DEPTH);
 
   a_level_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> level == $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n |=> level == $past(
       level
   ) + $past(
       push
@@ -41,23 +41,23 @@ module gd_fifo_sva #(
   ));
 
   a_ready_level :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
   ) |-> s_ready == (32'(level) != DEPTH));
 
   a_valid_level :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> level != '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_valid |-> level != '0);
 
   // output held under backpressure
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({s_ready, m_valid, level}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({s_ready, m_valid, level}));
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) 32'(level) == DEPTH && pop);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(level) == DEPTH && pop);
 
 endmodule

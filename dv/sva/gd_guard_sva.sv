@@ -43,21 +43,21 @@ module gd_guard_sva #(
   // verdict handshake
   for (genvar obs = 0; obs < NUM_OBS; obs++) begin : g_obs
     a_go_with_ack :
-    assert property (@(posedge clk) disable iff (!rst_n) vrd_go[obs] |-> vrd_ack[obs]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_go[obs] |-> vrd_ack[obs]);
 
     a_ack_pulse :
-    assert property (@(posedge clk) disable iff (!rst_n) vrd_ack[obs] |=> !vrd_ack[obs]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_ack[obs] |=> !vrd_ack[obs]);
 
     a_ack_requested :
-    assert property (@(posedge clk) disable iff (!rst_n) vrd_ack[obs] |-> $past(vrd_valid[obs], 5));
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_ack[obs] |-> $past(vrd_valid[obs], 5));
   end
 
   // status and metrics reads answer in time
   a_stat_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_req || stat_clear |-> ##[1:7] stat_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stat_req || stat_clear |-> ##[1:7] stat_ack);
 
   a_met_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) met_req |-> ##[1:7] met_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) met_req |-> ##[1:7] met_ack);
 
   // per chain views kept at module level, because Verilator 5.052 reads a net declared inside a
   // generate block from the first iteration when a concurrent assertion samples it
@@ -130,14 +130,14 @@ module gd_guard_sva #(
 
     // a judge names the generation of the capture that passed
     a_judge_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         go_chain[chain] |=> judge_gen[8*chain+:8] == $past(
         go_gen[8*chain+:8]
     ));
 
     // a rollback names the capture of a failed verdict or the chain's generation at the event
     a_rollback_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         rollback_req[chain] |-> rollback_gen[8*chain+:8] == $past(
         ch_gen[8*chain+:8]
     ) || $past(
@@ -148,37 +148,37 @@ module gd_guard_sva #(
 
     // a mute holds until a clear command for that chain
     a_mute_holds :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         mute[chain] && !(cmd_valid && cmd_bits[CMD_CLEAR_FAULT] && cmd_chain == chain) |=>
         mute[chain]);
 
     // every passing verdict judges, and nothing else does
     a_go_judges :
-    assert property (@(posedge clk) disable iff (!rst_n) go_chain[chain] |=> judge[chain]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) go_chain[chain] |=> judge[chain]);
 
     a_judge_after_go :
-    assert property (@(posedge clk) disable iff (!rst_n) judge[chain] |-> $past(go_chain[chain]));
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) judge[chain] |-> $past(go_chain[chain]));
 
     // probation starts at a swap, and only with a stored metric
     a_swap_with_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         swap[chain] && has_metric[chain] && !init_cmd[chain] |=> probation[chain]);
 
     a_swap_without_metric :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         swap[chain] && !has_metric[chain] |=> !probation[chain]);
 
     a_probation_at_swap :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         !probation[chain] && !swap[chain] |=> !probation[chain]);
   end
 
   a_fault_vec :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 fault_vec == $past(mute | faulted));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ##1 fault_vec == $past(mute | faulted));
 
   // dma and commit event bits belong to other units
   a_irq_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_event[1] == 1'b0 && irq_event[2] == 1'b0 &&
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) irq_event[1] == 1'b0 && irq_event[2] == 1'b0 &&
                                                       irq_event[4] == 1'b0);
 
 endmodule

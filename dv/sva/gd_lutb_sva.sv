@@ -50,36 +50,36 @@ module gd_lutb_sva #(
   end
 
   a_write_in_build :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wr_en |-> building_reg);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_wr_en |-> building_reg);
 
   a_no_write_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) m_wr_en |-> !abort_now && !aborted_reg);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_wr_en |-> !abort_now && !aborted_reg);
 
   a_done_in_build :
-  assert property (@(posedge clk) disable iff (!rst_n) m_bld_done |-> building_reg && !abort_now);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_bld_done |-> building_reg && !abort_now);
 
   a_one_build :
-  assert property (@(posedge clk) disable iff (!rst_n) m_bld_start |-> !asked_reg && !building_reg);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_bld_start |-> !asked_reg && !building_reg);
 
   a_chain_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (asked_reg || building_reg) |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (asked_reg || building_reg) |-> $stable(
       m_bld_chain
   ));
 
   a_answer_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       (s_bld_started || s_bld_refused) |-> asked_reg);
 
   a_report_after_build :
-  assert property (@(posedge clk) disable iff (!rst_n) m_job_valid |-> !building_reg);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_job_valid |-> !building_reg);
 
   // reads have no backpressure, so a request must find room
   a_crd_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_crd_req |-> crd_fifo_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_crd_req |-> crd_fifo_ready);
 
   // one count for the whole set
   a_crd_count_set :
-  assert property (@(posedge clk) disable iff (!rst_n) m_crd_valid && !m_crd_last |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_crd_valid && !m_crd_last |=> $stable(
       m_crd_count
   ));
 

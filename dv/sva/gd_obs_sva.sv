@@ -60,38 +60,38 @@ module gd_obs_sva #(
 
   // the switch
   select_moves_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $changed(
       m_obs_sel
   ) |-> !m_obs_en && !$past(
       m_obs_en
   ));
 
   enable_after_pick :
-  assert property (@(posedge clk) disable iff (!rst_n) rising |-> $past(m_pick));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rising |-> $past(m_pick));
 
   pick_while_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) m_pick |-> !m_obs_en && !running);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_pick |-> !m_obs_en && !running);
 
   // the capture start
   start_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_cap_start |-> m_obs_en && since_rise >= {16'd0, settle_due});
 
   start_gate_open :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cap_start |-> s_dl_gate && s_cap_free);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_cap_start |-> s_dl_gate && s_cap_free);
 
   start_once :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cap_start |-> !running);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_cap_start |-> !running);
 
   // the switch never moves during a capture
   capture_holds_select :
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> $stable(m_obs_sel));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) running |-> $stable(m_obs_sel));
 
   capture_holds_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) running && !m_cap_abort |-> m_obs_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) running && !m_cap_abort |-> m_obs_en);
 
   abort_while_running :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cap_abort |-> running && !m_obs_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_cap_abort |-> running && !m_obs_en);
 
   // reset
   reset_closed :
@@ -115,7 +115,7 @@ module gd_obs_sva #(
   end
 
   start_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       armed && settle_left == '0 && s_dl_gate && s_cap_free |-> m_cap_start);
 
   // capture window, from the start to the last observation sample at cdelay + 4095, then the
@@ -154,10 +154,10 @@ module gd_obs_sva #(
   end
 
   window_holds_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) capturing |-> m_obs_en);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) capturing |-> m_obs_en);
 
   window_holds_select :
-  assert property (@(posedge clk) disable iff (!rst_n) capturing |-> m_obs_sel == cap_sel);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) capturing |-> m_obs_sel == cap_sel);
 
   // consecutive aborts of each chain since its last renewal or completed capture. The third
   // abort in a row renews, and only a renewal marks an overrange.
@@ -189,14 +189,14 @@ module gd_obs_sva #(
   end
 
   renew_at_retry_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_abort |-> m_renew == (event_retries == RETRY_W'(RETRY)));
 
   renew_with_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) m_renew |-> m_abort);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_renew |-> m_abort);
 
   renew_ovr_with_renew :
-  assert property (@(posedge clk) disable iff (!rst_n) m_renew_ovr |-> m_renew);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_renew_ovr |-> m_renew);
 
   // revisit bound, judged while a chain stays eligible. The picks of other chains stay below
   // P = (1 + T) N + ceil(N / SHARE), N being the chains eligible at some time of the wait and
@@ -268,7 +268,7 @@ module gd_obs_sva #(
   end
 
   revisit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) &within_bound)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) &within_bound)
   else $error("revisit bound passed for chains %b", ~within_bound);
 
 endmodule

@@ -15,10 +15,16 @@ module gd_ram_1r1w_sva #(
     end
   end
 
+  // the wrapper has no reset, so the checks start after the first clock edge, by which a
+  // reset asserted from time zero has set the logic that drives the ports
+  logic started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   a_wr_addr :
-  assert property (@(posedge clk) s_wr_en |-> 32'(s_wr_addr) < DEPTH);
+  assert property (@(posedge clk) started && s_wr_en |-> 32'(s_wr_addr) < DEPTH);
 
   a_rd_addr :
-  assert property (@(posedge clk) s_rd_en |-> 32'(s_rd_addr) < DEPTH);
+  assert property (@(posedge clk) started && s_rd_en |-> 32'(s_rd_addr) < DEPTH);
 
 endmodule

@@ -13,7 +13,13 @@ module gd_ram_1rw_sva #(
     end
   end
 
+  // the wrapper has no reset, so the checks start after the first clock edge, by which a
+  // reset asserted from time zero has set the logic that drives the ports
+  logic started;
+  initial started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
   a_addr :
-  assert property (@(posedge clk) s_en |-> 32'(s_addr) < DEPTH);
+  assert property (@(posedge clk) started && s_en |-> 32'(s_addr) < DEPTH);
 
 endmodule

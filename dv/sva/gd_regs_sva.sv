@@ -41,17 +41,17 @@ module gd_regs_sva #(
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   a_pready_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |-> psel && penable);
 
   a_pslverr_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pslverr |-> pready);
 
   a_pready_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready);
 
   // shadow copies hold while a commit is pending
   a_shadow_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pending |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pending |=> $stable(
       cfr_shadow
   ) && $stable(
       pulse1_shadow
@@ -63,17 +63,22 @@ module gd_regs_sva #(
 
   // commit applied at the strobe after the request, pending held for the hold time
   a_commit_apply :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe && requested |=> commit && bnd);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slot_strobe && requested |=> commit && bnd);
 
   a_commit_only_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> $past(slot_strobe && requested));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit |-> $past(
+      slot_strobe && requested
+  ));
 
   a_pending_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       slot_strobe && requested |=> pending [* (HOLD - 1)] ##1 !pending);
 
+  // the cycle after a reset compares with reset values, so it is left out
   a_active_only_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) !commit |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !commit && $past(
+      rst_n
+  ) |-> $stable(
       cfr_active
   ) && $stable(
       pulse1_active
@@ -85,10 +90,10 @@ module gd_regs_sva #(
 
   // status port requests are single pulses
   a_stat_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_req || stat_clear |=> !stat_req && !stat_clear);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stat_req || stat_clear |=> !stat_req && !stat_clear);
 
   a_stat_req_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stat_req && stat_clear));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(stat_req && stat_clear));
 
 endmodule
 

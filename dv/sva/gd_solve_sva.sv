@@ -36,25 +36,25 @@ module gd_solve_sva #(
   end
 
   a_result_has_stream :
-  assert property (@(posedge clk) disable iff (!rst_n) reported <= granted);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) reported <= granted);
 
   a_results_keep_up :
-  assert property (@(posedge clk) disable iff (!rst_n) granted - reported <= 2);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) granted - reported <= 2);
 
   a_result_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_res_valid |-> m_res_code inside {3'd1, 3'd2, 3'd3, 3'd4, 3'd5});
 
   // one input served at a time
   a_ready_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(s_sv_ready));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(s_sv_ready));
 
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |=> s_sv_ready == '0 && !m_upd_valid && !m_res_valid);
 
   // update job handshake
   a_upd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_upd_valid && !m_upd_ready |=> m_upd_valid && $stable(
       m_upd_coef
   ) && $stable(
@@ -66,24 +66,24 @@ module gd_solve_sva #(
   ));
 
   a_upd_chain_job :
-  assert property (@(posedge clk) disable iff (!rst_n) m_upd_valid && beats != 0 |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_upd_valid && beats != 0 |-> $stable(
       m_upd_chain
   ) && $stable(
       m_upd_count
   ));
 
   a_upd_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_upd_valid && m_upd_ready |-> m_upd_last == (beats == 39));
 
   a_crd_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) m_crd_req |=> !m_crd_req);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_crd_req |=> !m_crd_req);
 
   c_upd_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) m_upd_valid && !m_upd_ready);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) m_upd_valid && !m_upd_ready);
 
   c_two_inputs :
-  cover property (@(posedge clk) disable iff (!rst_n) s_sv_valid == '1 && s_sv_ready != '0);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) s_sv_valid == '1 && s_sv_ready != '0);
 
 endmodule
 

@@ -1,0 +1,11 @@
+-f dv/sva/gd_lib_sva.f
+dv/sva/gd_regs_sva.sv
+dv/sva/gd_cfr_sva.sv
+dv/sva/gd_act_sva.sv
+dv/sva/gd_bank_sva.sv
+dv/sva/gd_lutb_sva.sv
+dv/sva/gd_obs_sva.sv
+dv/sva/gd_cap_sva.sv
+dv/sva/gd_solve_sva.sv
+dv/sva/gd_guard_sva.sv
+dv/sva/gd_dma_sva.sv
