@@ -35,6 +35,10 @@
 
 #define ERR_UNKNOWN (-1)
 
+#define ACTUATOR_DELAY 95
+#define STATUS_SETTLE 16
+#define SLOT_COUNT_MAX 0xffffu
+
 typedef struct {
   int32_t i;
   int32_t q;
@@ -76,6 +80,12 @@ typedef struct {
   int shadow;
   int rb_pending;
   int rb_refused;
+  int stale;
+  int has_metric;
+  int probation;
+  int build_init;
+  int shadow_init;
+  int init_queued;
   uint32_t gen;
   int32_t coef[3][NUM_COEF][2];
   int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
@@ -95,6 +105,25 @@ typedef struct {
   uint32_t cnt_sat;
   uint32_t cnt_ovf;
   bank_t bank;
+
+  /* guard */
+  uint8_t clip_hit[HIST];
+  uint8_t sat_hit[HIST];
+  uint8_t muted_at[HIST];
+  int muted;
+  int mute_rb_wait;
+  uint64_t slot_power;
+  uint32_t slot_clip;
+  uint32_t slot_sat;
+  uint32_t last_power;
+  uint32_t last_clip;
+  uint32_t last_sat;
+
+  /* software rollback held back for a test that settles its timing afterwards */
+  int defer_rollback;
+  int deferred;
+  int snapshot_taken;
+  bank_t snapshot;
 } chain_t;
 
 typedef struct {
@@ -116,6 +145,10 @@ typedef struct {
   int64_t pending_change;
   int64_t active_change;
   int irq_commit;
+  int irq_fault;
+  int64_t fault_change;
+  int64_t power_change;
+  int guard_checks;
 
   uint32_t obs_ctrl;
   uint32_t obs_settle;
@@ -347,6 +380,7 @@ static void request_build(int c, const int32_t coef[NUM_COEF][2]) {
   memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
   bank->shadow = SHADOW_BUILDING;
   bank->valid[ROLE_SHD] = 0;
+  bank->build_init = 0;
 }
 
 static void request_init(int c) {
@@ -354,17 +388,26 @@ static void request_init(int c) {
   memset(identity, 0, sizeof(identity));
   identity[0][0] = 0x01000000;
   request_build(c, (const int32_t(*)[2])identity);
+  chains[c].bank.build_init = 1;
+  chains[c].bank.init_queued = 1;
 }
 
-static void request_rollback(int c) {
+/* returns 1 when the rollback is accepted */
+static int request_rollback(int c, uint32_t gen) {
   bank_t *bank = &chains[c].bank;
+  if (gen != bank->gen) {
+    bank->stale = 1;
+    return 0;
+  }
   if (!bank->valid[ROLE_LG] || bank->rb_pending) {
     bank->rb_refused = 1;
-    return;
+    return 0;
   }
   bank->rb_pending = 1;
   bank->shadow = SHADOW_EMPTY;
   bank->valid[ROLE_SHD] = 0;
+  bank->init_queued = 0;
+  return 1;
 }
 
 static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
@@ -377,12 +420,19 @@ static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
 
 static void bank_boundary(int c, int env_changed) {
   bank_t *bank = &chains[c].bank;
+  if (chains[c].deferred && !chains[c].snapshot_taken) {
+    chains[c].snapshot = *bank;
+    chains[c].snapshot_taken = 1;
+  }
   if (env_changed) {
     bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
     bank->judged = 0;
     bank->shadow = SHADOW_EMPTY;
     bank->rb_pending = 0;
+    bank->has_metric = 0;
+    bank->probation = 0;
     bank->gen = (bank->gen + 1) & 0xff;
+    chains[c].mute_rb_wait = 0;
   }
   if (bank->rb_pending) {
     rotate_roles(bank, ROLE_LG, ROLE_SHD, ROLE_ACT);
@@ -391,9 +441,11 @@ static void bank_boundary(int c, int env_changed) {
     bank->valid[ROLE_LG] = 0;
     bank->judged = 1;
     bank->rb_pending = 0;
+    bank->probation = 0;
     bank->shadow = SHADOW_EMPTY;
     bank->gen = (bank->gen + 1) & 0xff;
     if (bank->rollbacks < 0xffff) bank->rollbacks++;
+    chains[c].mute_rb_wait = 0;
   } else if (bank->shadow == SHADOW_READY) {
     if (bank->valid[ROLE_ACT] && bank->judged) {
       rotate_roles(bank, ROLE_SHD, ROLE_LG, ROLE_ACT);
@@ -406,6 +458,9 @@ static void bank_boundary(int c, int env_changed) {
     bank->valid[ROLE_ACT] = 1;
     bank->valid[ROLE_SHD] = 0;
     bank->judged = 0;
+    if (bank->shadow_init) bank->has_metric = 0;
+    bank->probation = bank->has_metric;
+    bank->init_queued = 0;
     bank->shadow = SHADOW_EMPTY;
     bank->gen = (bank->gen + 1) & 0xff;
     if (bank->swaps < 0xffff) bank->swaps++;
@@ -499,6 +554,7 @@ static void clipper(int c, int64_t m) {
   const settings_t *s = settings_at(m);
   iq_t z;
   uint32_t u;
+  ch->clip_hit[m & HMASK] = 0;
   if (!(s->ch_ctrl[c] & CTRL_CFR_EN)) {
     uint32_t p;
     z = ch->x[m & HMASK];
@@ -519,6 +575,7 @@ static void clipper(int c, int64_t m) {
       z.i = (int32_t)asr((int64_t)y.i * scale, 15);
       z.q = (int32_t)asr((int64_t)y.q * scale, 15);
       if (ch->cnt_clip != 0xffffffffu) ch->cnt_clip++;
+      ch->clip_hit[m & HMASK] = 1;
       u = level_sq > 0x7fffffffu ? 0x7fffffffu : (uint32_t)level_sq;
     } else {
       z = y;
@@ -540,6 +597,7 @@ static int neighbor_of(int c, uint32_t env, int field_shift) {
 static iq_t neighbor_sample(int neighbor, int64_t n) {
   iq_t zero = {0, 0};
   if (!(settings_at(n)->ch_ctrl[neighbor] & CTRL_ENABLE)) return zero;
+  if (chains[neighbor].muted_at[n & HMASK]) return zero;
   return chains[neighbor].z[n & HMASK];
 }
 
@@ -557,6 +615,7 @@ static void actuator(int c, int64_t n) {
   iq_t x = ch->z[n & HMASK];
   iq_t y;
 
+  ch->sat_hit[n & HMASK] = 0;
   if (!(s->ch_ctrl[c] & CTRL_DPD_EN) || !bank->valid[ROLE_ACT]) {
     y = x;
   } else {
@@ -601,10 +660,55 @@ static void actuator(int c, int64_t n) {
     rounded_q = asr(sum_q + 8192, 14);
     y.i = sat16(rounded_i);
     y.q = sat16(rounded_q);
-    if ((y.i != rounded_i || y.q != rounded_q) && ch->cnt_sat != 0xffffffffu) ch->cnt_sat++;
+    if (y.i != rounded_i || y.q != rounded_q) {
+      if (ch->cnt_sat != 0xffffffffu) ch->cnt_sat++;
+      ch->sat_hit[n & HMASK] = 1;
+    }
   }
-  if (!(s->ch_ctrl[c] & CTRL_ENABLE) || !model.valid[n & HMASK]) y.i = y.q = 0;
+  /* the slot counts take the actuator output ahead of the gating, every sample by the
+     cycle in which it leaves */
+  ch->slot_power += (uint32_t)(((int64_t)y.i * y.i + (int64_t)y.q * y.q) >> 16);
+  if (ch->slot_power > 0xffffffffu) ch->slot_power = 0xffffffffu;
+  if (ch->clip_hit[n & HMASK] && ch->slot_clip < SLOT_COUNT_MAX) ch->slot_clip++;
+  if (ch->sat_hit[n & HMASK] && ch->slot_sat < SLOT_COUNT_MAX) ch->slot_sat++;
+
+  if (!(s->ch_ctrl[c] & CTRL_ENABLE) || !model.valid[n & HMASK] || ch->muted_at[n & HMASK])
+    y.i = y.q = 0;
   ch->out[n & HMASK] = y;
+}
+
+/* guard */
+
+static void guard_strobe(void) {
+  int c;
+  for (c = 0; c < model.n_chains; c++) {
+    chain_t *ch = &chains[c];
+    int over = ch->slot_power > model.guard_pwr_limit ||
+               ch->slot_clip > (model.guard_clip_limit & 0xffffu) ||
+               ch->slot_sat > (model.guard_sat_limit & 0xffffu);
+    ch->last_power = (uint32_t)ch->slot_power;
+    ch->last_clip = ch->slot_clip;
+    ch->last_sat = ch->slot_sat;
+    ch->slot_power = 0;
+    ch->slot_clip = 0;
+    ch->slot_sat = 0;
+    if (!over) continue;
+    ch->muted = 1;
+    model.irq_fault = 1;
+    model.fault_change = model.t + 1;
+    if (ch->bank.probation && request_rollback(c, ch->bank.gen)) ch->mute_rb_wait = 1;
+  }
+  model.power_change = model.t + 1;
+}
+
+static void clear_fault(int c) {
+  chain_t *ch = &chains[c];
+  ch->bank.rb_refused = 0;
+  ch->bank.stale = 0;
+  if (ch->muted && !ch->mute_rb_wait) {
+    ch->muted = 0;
+    model.fault_change = model.t + 1;
+  }
 }
 
 /* register file */
@@ -613,12 +717,16 @@ static void model_reset(void) {
   int c;
   int64_t t = model.t;
   int n_chains = model.n_chains, n_obs = model.n_obs, obs_running = model.obs_running;
+  int guard_checks = model.guard_checks;
   memset(&model, 0, sizeof(model));
   memset(chains, 0, sizeof(chains));
   model.t = t;
   model.n_chains = n_chains;
   model.n_obs = n_obs;
   model.obs_running = obs_running;
+  model.guard_checks = guard_checks;
+  model.fault_change = t;
+  model.power_change = t;
   reset_settings(&model.shadow);
   model.epoch[0].b = INT64_MIN;
   model.epoch[0].commit = 0;
@@ -629,7 +737,7 @@ static void model_reset(void) {
   model.active_change = t;
   model.obs_ctrl = 0x00041000;
   model.obs_settle = 1024;
-  model.solve_ctrl = 0x01181001;
+  model.solve_ctrl = 0x02181001;
   model.solve_min_drive = 0x00100000;
   model.solve_coef_bound = 0x08000000;
   model.guard_margin = 0x60;
@@ -666,7 +774,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x020: *field_mask = 0x000f1f01u; return &model.obs_ctrl;
     case 0x024: *field_mask = 0x0000ffffu; return &model.obs_settle;
     case 0x028: *field_mask = 0x000000ffu; return &model.obs_cdelay;
-    case 0x030: *field_mask = 0x011f1f03u; return &model.solve_ctrl;
+    case 0x030: *field_mask = 0x071f1f03u; return &model.solve_ctrl;
     case 0x034: *field_mask = 0xffffffffu; return &model.solve_min_drive;
     case 0x038: *field_mask = 0xffffffffu; return &model.solve_coef_bound;
     case 0x040: *field_mask = 0x000000ffu; return &model.guard_margin;
@@ -675,7 +783,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
     case 0x060: *field_mask = 0xfffffff0u; return &model.dma_addr;
     case 0x064: *field_mask = 0x00fffff0u; return &model.dma_len;
-    case 0x074: *field_mask = 0x0000007fu; return &model.irq_enable;
+    case 0x074: *field_mask = 0x000000ffu; return &model.irq_enable;
     default: return NULL;
   }
 }
@@ -752,6 +860,7 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
     if (addr == 0x070) {
       uint32_t value = merge_strobes(0, wdata, strb);
       if (value & 0x10u) model.irq_commit = 0;
+      if (value & 0x1u) model.irq_fault = 0;
       return;
     }
     *err_expected = 1;
@@ -789,8 +898,9 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
         refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
         if (refused) return;
         if (value & 1u) request_init(c);
-        if (value & 2u) request_rollback(c);
-        if (value & 8u) ch->bank.rb_refused = 0;
+        if ((value & 2u) && ch->defer_rollback) ch->deferred = 1;
+        else if (value & 2u) request_rollback(c, ch->bank.gen);
+        if (value & 8u) clear_fault(c);
         return;
       }
       case 0x14: ch->cnt_clip = 0; return;
@@ -805,6 +915,8 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
 
 static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint32_t *rdata,
                      uint32_t *rmask) {
+  int fault_changed = model.fault_change > setup;
+  int power_changed = model.power_change > setup;
   int pending_changed = model.pending_change > setup;
   int active_changed = model.active_change > setup;
   uint32_t field_mask = 0;
@@ -841,12 +953,22 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
       case 0x068: *rdata = 0; *rmask = 0xffffffffu; return;
       case 0x06c: return;
       case 0x070:
-        *rdata = (uint32_t)model.irq_commit << 4;
+        *rdata = ((uint32_t)model.irq_commit << 4) | (uint32_t)model.irq_fault;
         *rmask = pending_changed ? 0 : 0x10u;
+        if ((model.guard_checks & GD_MODEL_GUARD_FAULTS) && !model.obs_running && !fault_changed)
+          *rmask |= 0x1u;
         return;
       case 0x078: return;
-      case 0x080: return;
-      case 0x084: return;
+      case 0x080:
+      case 0x084: {
+        int first = addr == 0x080 ? 0 : 32, c;
+        if (!(model.guard_checks & GD_MODEL_GUARD_FAULTS) || model.obs_running || fault_changed) return;
+        for (c = first; c < first + 32; c++) {
+          if (c < model.n_chains && chains[c].muted) *rdata |= 1u << (c - first);
+        }
+        *rmask = 0xffffffffu;
+        return;
+      }
       default: *err_expected = 1; *rmask = 0xffffffffu; return;
     }
   } else {
@@ -861,8 +983,12 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
       case 0x00: *rdata = model.shadow.ch_ctrl[c]; *rmask = 0xfu; return;
       case 0x04: *rdata = model.shadow.ch_env[c]; *rmask = ENV_FIELDS; return;
       case 0x08: *rdata = 0; *rmask = 0xffffffffu; return;
+      case 0x20:
+        *rdata = chains[c].last_power;
+        if ((model.guard_checks & GD_MODEL_GUARD_POWER) && !power_changed) *rmask = 0xffffffffu;
+        return;
       case 0x0c: case 0x10: case 0x14: case 0x18: case 0x1c:
-      case 0x20: case 0x24: case 0x28:
+      case 0x24: case 0x28:
         return;
       default: *err_expected = 1; *rmask = 0xffffffffu; return;
     }
@@ -877,6 +1003,7 @@ static void strobe(void) {
   bound_t *bound;
   int apply = model.commit_state == COMMIT_WAITING && model.commit_cycle < model.t;
 
+  guard_strobe();
   if (model.n_bounds == MAX_BOUNDS) {
     fprintf(stderr, "gd_model: too many boundaries in flight\n");
     return;
@@ -938,7 +1065,7 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     model_reset();
     memcpy(model.expected_out, held_out, sizeof(held_out));
     model.t++;
-    return expected_valid;
+    return 0;
   }
 
   if (model.commit_state == COMMIT_APPLIED && t == model.apply_cycle + GD_MODEL_COMMIT_HOLD) {
@@ -946,6 +1073,11 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     model.pending_change = t;
     model.irq_commit = 1;
   }
+
+  /* the actuator runs one cycle ahead of the output, so a mute raised at a strobe in this
+     cycle reaches the sample that leaves two cycles later, one cycle after the mute is seen */
+  for (c = 0; c < model.n_chains; c++)
+    chains[c].muted_at[(t - ACTUATOR_DELAY) & HMASK] = (uint8_t)chains[c].muted;
 
   /* the setup cycle travels as 32 bits, so it is placed next to the current cycle */
   setup = t - (int64_t)(uint32_t)((uint32_t)t - (uint32_t)apb_setup_cycle);
@@ -977,8 +1109,9 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     stage_output(c, 1, t - 68);
     clipper(c, t - 68);
   }
-  boundaries_at(t - 68);
-  for (c = 0; c < model.n_chains; c++) actuator(c, t - 68);
+
+  boundaries_at(t - ACTUATOR_DELAY);
+  for (c = 0; c < model.n_chains; c++) actuator(c, t - ACTUATOR_DELAY);
 
   model.t++;
   return expected_valid;
@@ -996,6 +1129,7 @@ int gd_model_build_ready(int chain) {
   build_lut((const int32_t(*)[2])bank->build_coef, bank->lut[phys]);
   bank->shadow = SHADOW_READY;
   bank->valid[ROLE_SHD] = 1;
+  bank->shadow_init = bank->build_init;
   return 0;
 }
 
@@ -1009,14 +1143,72 @@ int gd_model_image(int chain) {
   return 0;
 }
 
-void gd_model_set_judged(int chain) { chains[chain].bank.judged = 1; }
+void gd_model_set_judged(int chain) {
+  bank_t *bank = &chains[chain].bank;
+  bank->judged = 1;
+  bank->has_metric = 1;
+  bank->probation = 0;
+}
+
+void gd_model_guard_checks(int flags) { model.guard_checks = flags; }
+
+int gd_model_guard_count(int chain, int which) {
+  const chain_t *ch = &chains[chain];
+  switch (which) {
+    case GD_MODEL_SLOT_POWER: return (int)ch->last_power;
+    case GD_MODEL_SLOT_CLIP: return (int)ch->last_clip;
+    case GD_MODEL_SLOT_SAT: return (int)ch->last_sat;
+    default: return 0;
+  }
+}
+
+int gd_model_muted(int chain) { return chains[chain].muted; }
+
+void gd_model_defer_rollback(int chain, int on) {
+  chains[chain].defer_rollback = on;
+  chains[chain].deferred = 0;
+  chains[chain].snapshot_taken = 0;
+}
+
+int gd_model_rollback_deferred(int chain) { return chains[chain].deferred; }
+
+/* settles a held-back software rollback once the test knows on which side of the
+   boundary read it arrived */
+int gd_model_resolve_rollback(int chain, int outcome) {
+  chain_t *ch = &chains[chain];
+  int result = 0;
+  if (!ch->deferred) return -1;
+  switch (outcome) {
+    case GD_MODEL_RB_BEFORE:
+      if (!ch->snapshot_taken) {
+        result = -1;
+        break;
+      }
+      ch->bank = ch->snapshot;
+      if (!request_rollback(chain, ch->bank.gen)) result = -1;
+      bank_boundary(chain, 0);
+      break;
+    case GD_MODEL_RB_STALE: ch->bank.stale = 1; break;
+    case GD_MODEL_RB_AFTER:
+      if (!request_rollback(chain, ch->bank.gen)) result = -1;
+      break;
+    default: result = -1; break;
+  }
+  ch->deferred = 0;
+  ch->snapshot_taken = 0;
+  return result;
+}
 
 void gd_model_obs_running(int running) { model.obs_running = running; }
 
 int gd_model_ch_status(int chain, int *mask) {
   const bank_t *bank = &chains[chain].bank;
   uint32_t value = 0, known = 0;
-  known |= 0x6u;
+  value |= (uint32_t)chains[chain].muted << 1;
+  if (model.t >= model.fault_change + STATUS_SETTLE) known |= 0x2u;
+  if (!model.obs_running) known |= 0x4u;
+  value |= (uint32_t)bank->probation << 3;
+  if (!model.obs_running && !bank->init_queued) known |= 0x8u;
   value |= (uint32_t)bank->rb_pending << 5;
   known |= 0x20u;
   if (!model.obs_running) known |= 0x10u;
@@ -1035,7 +1227,9 @@ int gd_model_ch_status(int chain, int *mask) {
   value |= (uint32_t)bank->role[ROLE_LG] << 16;
   known |= 0x3f000u;
   value |= (uint32_t)bank->rb_refused << 18;
-  known |= 0x40000u;
+  value |= (uint32_t)bank->stale << 19;
+  known |= 0xc0000u;
+  if (!model.obs_running) known |= 0x800000u;
   value |= bank->gen << 24;
   known |= 0xff000000u;
   *mask = (int)known;

@@ -16,6 +16,21 @@ extern "C" {
 #define GD_MODEL_CNT_OVF 2
 #define GD_MODEL_CNT_UPDATES 3
 
+/* slot count selectors for gd_model_guard_count */
+#define GD_MODEL_SLOT_POWER 0
+#define GD_MODEL_SLOT_CLIP 1
+#define GD_MODEL_SLOT_SAT 2
+
+/* flags of gd_model_guard_checks: the test keeps the slot edges quiet or the limits far
+   from the counts, so the fault bits and CH_POWER are exact */
+#define GD_MODEL_GUARD_FAULTS 0x1
+#define GD_MODEL_GUARD_POWER 0x2
+
+/* outcomes of a held-back software rollback */
+#define GD_MODEL_RB_BEFORE 0
+#define GD_MODEL_RB_STALE 1
+#define GD_MODEL_RB_AFTER 2
+
 /* set-up and per-cycle step */
 void gd_model_init(int num_chains, int num_obs);
 void gd_model_set_input(int chain, int data);
@@ -31,12 +46,18 @@ void gd_model_coef(int index, int coef_i, int coef_q);
 int gd_model_image(int chain);
 void gd_model_set_judged(int chain);
 void gd_model_obs_running(int running);
+void gd_model_guard_checks(int flags);
+void gd_model_defer_rollback(int chain, int on);
+int gd_model_rollback_deferred(int chain);
+int gd_model_resolve_rollback(int chain, int outcome);
 
 /* state queries */
 int gd_model_ch_status(int chain, int *mask);
 int gd_model_counter(int chain, int which);
 int gd_model_pending(void);
 int gd_model_active_gen(void);
+int gd_model_guard_count(int chain, int which);
+int gd_model_muted(int chain);
 int gd_model_lut_word(int chain, int role, int branch, int entry, int half);
 int gd_model_rsqrt(int idx);
 int gd_model_power(int order, int entry);

@@ -381,6 +381,98 @@ static void test_env_invalidation(void) {
   check(((unsigned)status >> 24) == 2, "env change generation", (unsigned)status >> 24, 2);
 }
 
+/* clip limit 0 mutes chain 1 at a strobe; chain 0 takes chain 1 as its neighbor A */
+static void test_guard(void) {
+  int coef[40];
+  int c, status, mask;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, c == 1 ? 0x3 : 0x5);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  memset(coef, 0, sizeof(coef));
+  coef[34] = 0x01000000;
+  load_image(0, coef);
+  step(1);
+  run(200);
+  write_reg(0x04c, 0);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  run(300);
+  step(1);
+  check(low(outputs[1]) == 4088, "clipped output in the strobe cycle", low(outputs[1]), 4088);
+  check(low(outputs[0]) == 4088, "neighbor term in the strobe cycle", low(outputs[0]), 4088);
+  step(0);
+  check(low(outputs[1]) == 4088, "mute raised in the cycle after the strobe", low(outputs[1]), 4088);
+  step(0);
+  check(outputs[1] == 0, "muted from the cycle after that", low(outputs[1]), 0);
+  check(outputs[0] == 0, "neighbor feed muted from the same sample", low(outputs[0]), 0);
+  check(low(outputs[2]) == 8000, "chain 2 not muted", low(outputs[2]), 8000);
+  check(gd_model_muted(1) && !gd_model_muted(0) && !gd_model_muted(2), "muted chains",
+        gd_model_muted(1), 1);
+  check(gd_model_guard_count(1, GD_MODEL_SLOT_CLIP) == 300 - 96 + 1, "slot clip count",
+        gd_model_guard_count(1, GD_MODEL_SLOT_CLIP), 205);
+  run(20);
+  status = gd_model_ch_status(1, &mask);
+  check((status & mask & 0x2) != 0, "CH_STATUS.MUTED", status, 2);
+
+  /* limits back, clear the fault: the chain returns one sample after the write */
+  write_reg(0x04c, 0xffff);
+  write_reg(0x1048, 0x8);
+  check(!gd_model_muted(1), "unmuted by CLEAR_FAULT", gd_model_muted(1), 0);
+  run(98);
+  check(low(outputs[1]) == 4088 && low(outputs[0]) == 4088, "back after CLEAR_FAULT",
+        low(outputs[0]), 4088);
+}
+
+/* a mute on probation requests a rollback and holds the mute until it takes effect */
+static void test_guard_probation(void) {
+  int coef[40];
+  int c, status, mask;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x7);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  gd_model_set_judged(0);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  load_image(0, coef);
+  step(1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x8) != 0, "probation after a judged swap", status, 8);
+  check(((unsigned)status >> 24) == 2, "generation 2", (unsigned)status >> 24, 2);
+
+  write_reg(0x04c, 0);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  run(300);
+  step(1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x22) == 0x22, "muted with the rollback pending", status & 0x22, 0x22);
+  write_reg(0x04c, 0xffff);
+  write_reg(0x1008, 0x8);
+  check(gd_model_muted(0), "CLEAR_FAULT before the rollback keeps the mute", 0, 1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check(((unsigned)status >> 24) == 3 && (status & 0x828) == 0x800, "rolled back, judged", status, 0);
+  write_reg(0x1008, 0x8);
+  check(!gd_model_muted(0), "CLEAR_FAULT after the rollback unmutes", 1, 0);
+
+  /* a held-back software rollback settled as stale */
+  gd_model_defer_rollback(1, 1);
+  write_reg(0x1048, 0x2);
+  check(gd_model_rollback_deferred(1), "rollback held back", 0, 1);
+  check(gd_model_resolve_rollback(1, GD_MODEL_RB_STALE) == 0, "stale outcome", 0, 0);
+  status = gd_model_ch_status(1, &mask);
+  check((status & 0x80020) == 0x80000, "CH_STATUS.STALE without a pending rollback", status, 0x80000);
+  write_reg(0x1048, 0x8);
+  status = gd_model_ch_status(1, &mask);
+  check((status & 0x80000) == 0, "STALE cleared by CLEAR_FAULT", status, 0);
+  gd_model_defer_rollback(1, 0);
+}
+
 int gd_model_self_test(void) {
   failures = 0;
   checks = 0;
@@ -395,6 +487,8 @@ int gd_model_self_test(void) {
   test_actuator();
   test_bank_roles();
   test_env_invalidation();
+  test_guard();
+  test_guard_probation();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

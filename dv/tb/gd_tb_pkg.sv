@@ -53,6 +53,32 @@ package gd_tb_pkg;
   );
   import "DPI-C" function int gd_model_pending();
   import "DPI-C" function int gd_model_active_gen();
+  import "DPI-C" function void gd_model_guard_checks(input int flags);
+  import "DPI-C" function int gd_model_guard_count(
+    input int chain,
+    input int which
+  );
+  import "DPI-C" function int gd_model_muted(input int chain);
+  import "DPI-C" function void gd_model_defer_rollback(
+    input int chain,
+    input int on
+  );
+  import "DPI-C" function int gd_model_rollback_deferred(input int chain);
+  import "DPI-C" function int gd_model_resolve_rollback(
+    input int chain,
+    input int outcome
+  );
+
+  localparam int SlotPower = 0;
+  localparam int SlotClip = 1;
+  localparam int SlotSat = 2;
+
+  localparam int GuardFaults = 1;
+  localparam int GuardPower = 2;
+
+  localparam int RollbackBefore = 0;
+  localparam int RollbackStale = 1;
+  localparam int RollbackAfter = 2;
 
   localparam int CountClip = 0;
   localparam int CountSat = 1;
@@ -120,6 +146,7 @@ package gd_tb_pkg;
   localparam int IrqCommit = 4;
   localparam int IrqSwap = 5;
   localparam int IrqWithheld = 6;
+  localparam int IrqRenewed = 7;
 
   int error_count;
 
@@ -310,9 +337,20 @@ package gd_tb_pkg;
     bit [Chains-1:0] inject_mask[longint];
     int burst_left;
     bit burst_on = 1;
+    gd_radio radio;
+    int gap_before;
+    int gap_after;
 
     function new(virtual gd_tb_if vif);
       this.vif = vif;
+    endfunction
+
+    // zero samples around every strobe, so the slot counts of the guard do not depend on
+    // where the design closes a slot
+    function bit in_gap(longint k);
+      if (radio == null || gap_before + gap_after == 0) return 0;
+      if (radio.running && k >= radio.next_strobe - gap_before && k <= radio.next_strobe) return 1;
+      return radio.last_strobe >= 0 && k >= radio.last_strobe && k < radio.last_strobe + gap_after;
     endfunction
 
     // sum of tones at random bins of a 1024-point grid, scaled to the rms given
@@ -416,6 +454,10 @@ package gd_tb_pkg;
           valid = valid && burst_on;
         end
         for (int c = 0; c < Chains; c++) data[32*c+:32] = valid ? next_sample(k, c) : 32'($urandom);
+        if (in_gap(k)) begin
+          valid = 1;
+          data  = '0;
+        end
         if (inject_mask.exists(k)) begin
           valid = 1;
           for (int c = 0; c < Chains; c++)
@@ -520,6 +562,7 @@ package gd_tb_pkg;
     int write_bursts;
     int errors_given;
     int outstanding_peak;
+    longint offer_cycle = -1;
 
     function new(virtual gd_tb_if vif);
       this.vif = vif;
@@ -571,6 +614,20 @@ package gd_tb_pkg;
         longint k;
         @(negedge vif.clk);
         k = vif.cycle;
+
+        // read data and a write response offered whatever the state, for the first cycle of a reset
+        if (k + 1 == offer_cycle) begin
+          vif.rvalid  = 1;
+          vif.rlast   = 1;
+          vif.rdata   = {$urandom, $urandom, $urandom, $urandom};
+          vif.rresp   = 0;
+          vif.bvalid  = 1;
+          vif.bresp   = 0;
+          vif.arready = 1;
+          vif.awready = 1;
+          vif.wready  = 1;
+          continue;
+        end
         if (vif.rst_n_s !== 1'b1) begin
           clear();
           continue;
@@ -854,11 +911,13 @@ package gd_tb_pkg;
       obs = new(vif);
       axi = new(vif);
       scoreboard = new(vif, dac);
+      source.radio = radio;
       gd_model_init(Chains, Obs);
     endfunction
 
+    // reset is asserted from time zero, as at power-on, until the first reset task ends it
     task start();
-      vif.rst_n = 1;
+      vif.rst_n = 0;
       vif.slot_strobe = 0;
       vif.dl_gate = 1;
       vif.s_tx_valid = 0;
@@ -886,6 +945,45 @@ package gd_tb_pkg;
       repeat (cycles) @(negedge vif.clk);
       vif.rst_n = 1;
       apb.last_sync = $realtime;
+    endtask
+
+    // reset with transfers offered in its first cycle: an APB write of the value given whose
+    // setup (apb_phase 1) or access phase (apb_phase 2) falls in that cycle, and read data and
+    // a write response from the memory
+    task reset_offered(int cycles, int apb_phase, bit [15:0] addr, bit [31:0] data, bit axi_offer);
+      apb.lock.get();
+      @(negedge vif.clk);
+      if (axi_offer) axi.offer_cycle = vif.cycle + 2;
+      if (apb_phase == 2) begin
+        vif.psel = 1;
+        vif.penable = 0;
+        vif.pwrite = 1;
+        vif.paddr = addr;
+        vif.pwdata = data;
+        vif.pstrb = 4'hf;
+      end
+      @(negedge vif.clk);
+      $display("reset low in cycles %0d to %0d, offered apb phase %0d, axi %0d", vif.cycle + 1,
+               vif.cycle + cycles, apb_phase, axi_offer);
+      vif.rst_n = 0;
+      if (apb_phase == 1) begin
+        vif.psel = 1;
+        vif.penable = 0;
+        vif.pwrite = 1;
+        vif.paddr = addr;
+        vif.pwdata = data;
+        vif.pstrb = 4'hf;
+      end
+      if (apb_phase == 2) vif.penable = 1;
+      repeat (cycles) begin
+        @(negedge vif.clk);
+        if (apb_phase == 1) vif.penable = 1;
+      end
+      vif.rst_n = 1;
+      apb.idle();
+      axi.offer_cycle = -1;
+      apb.last_sync   = $realtime;
+      apb.lock.put();
     endtask
 
     task wait_cycles(int cycles);

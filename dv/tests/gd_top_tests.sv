@@ -393,6 +393,71 @@ package gd_top_tests_pkg;
       end
     endtask
 
+    // one observation of every chain of the mask, with the update withheld for low drive
+    task judge_chains(bit [Chains-1:0] chains, int limit = 300000);
+      bit [31:0] status;
+      bit [Chains-1:0] judged;
+      longint start;
+      gd_model_obs_running(1);
+      write(RegSolveMinDrive, 32'hffff_ffff);
+      write(RegObsSettle, 64);
+      write(RegObsCdelay, 4);
+      write(RegObsCtrl, 32'h0004_1001);
+      start  = vif.cycle;
+      judged = '0;
+      do begin
+        env.wait_cycles(500);
+        for (int c = 0; c < Chains; c++)
+        if (chains[c] && !judged[c]) begin
+          read(chain_reg(c, ChStatus), status);
+          judged[c] = status[11];
+        end
+      end while (judged != chains && vif.cycle - start < limit);
+      write(RegObsCtrl, 32'h0004_1000);
+      if (judged != chains) begin
+        bit [31:0] observations, error_metric;
+        for (int c = 0; c < Chains; c++)
+        if (chains[c] && !judged[c]) begin
+          read(chain_reg(c, ChStatus), status);
+          read(chain_reg(c, ChObs), observations);
+          read(chain_reg(c, ChErr), error_metric);
+          report_error($sformatf(
+                       "chain %0d: no judged observation in %0d cycles, CH_STATUS 0x%08h, CH_OBS 0x%08h, CH_ERR 0x%08h",
+                       c,
+                       vif.cycle - start,
+                       status,
+                       observations,
+                       error_metric
+                       ));
+        end
+      end
+      for (int c = 0; c < Chains; c++) begin
+        if (!chains[c]) continue;
+        start = vif.cycle;
+        do begin
+          env.wait_cycles(200);
+          read(chain_reg(c, ChStatus), status);
+        end while (status[4] && vif.cycle - start < 300000);
+        if (status[4])
+          report_error($sformatf("chain %0d still in flight after the scheduler was stopped", c));
+        if (status[11]) gd_model_set_judged(c);
+      end
+      gd_model_obs_running(0);
+    endtask
+
+    task guard_limits(bit [31:0] power = 32'hffff_ffff, bit [31:0] clip = 32'hffff,
+                      bit [31:0] saturation = 32'hffff);
+      write(RegGuardPwrLimit, power);
+      write(RegGuardClipLimit, clip);
+      write(RegGuardSatLimit, saturation);
+    endtask
+
+    // CLEAR_FAULT on every chain the model has muted, and the fault interrupt cleared
+    task clear_mutes();
+      for (int c = 0; c < Chains; c++) if (gd_model_muted(c)) command(c, CmdClearFault);
+      write(RegIrqStatus, 32'h1);
+    endtask
+
     function void set_budget(longint cycles);
       longint override;
       if ($value$plusargs("CYCLES=%d", override)) cycles = override;
@@ -468,7 +533,7 @@ package gd_top_tests_pkg;
       read_expect(RegFaultHi, 0, '1, "FAULT_HI reset");
       read_expect(RegCfrWin, 5, '1, "CFR_WIN reset");
       read_expect(RegObsCtrl, 32'h0004_1000, '1, "OBS_CTRL reset");
-      read_expect(RegSolveCtrl, 32'h0118_1001, '1, "SOLVE_CTRL reset");
+      read_expect(RegSolveCtrl, 32'h0218_1001, '1, "SOLVE_CTRL reset");
       for (int c = 0; c < Chains; c++) begin
         check_status(c, "reset");
         read_expect(chain_reg(c, ChCtrl), 1, '1, "CH_CTRL reset");
@@ -540,7 +605,7 @@ package gd_top_tests_pkg;
       write(RegObsCtrl, 32'h0004_1000);
       write(RegObsSettle, 1024);
       write(RegObsCdelay, 0);
-      write(RegSolveCtrl, 32'h0118_1001);
+      write(RegSolveCtrl, 32'h0218_1001);
       write(RegGuardMargin, 32'h60);
       write(RegGuardPwrLimit, 32'hffff_ffff);
       write(RegGuardSatLimit, 32'hffff);
@@ -611,7 +676,7 @@ package gd_top_tests_pkg;
       write_expect(RegSolveCtrl, 32'h0000_0000, 1, "SOLVE_CTRL MU 0 lane 0", 4'b0001);
       write_expect(RegSolveCtrl, 32'h0000_0700, 0, "SOLVE_CTRL lane 1 keeps MU", 4'b0010);
       write_expect(RegSolveCtrl, 32'h011c_1003, 0, "SOLVE_CTRL MU 3");
-      read_expect(RegSolveCtrl, 32'h011c_1003, 32'h011f_1f03, "SOLVE_CTRL after refusals");
+      read_expect(RegSolveCtrl, 32'h011c_1003, 32'h071f_1f03, "SOLVE_CTRL after refusals");
       write_expect(RegDmaCmd, 32'h0000_0100, 1, "DMA_CMD KIND 0");
     endtask
 
@@ -1210,6 +1275,7 @@ package gd_top_tests_pkg;
     endtask
 
     task run();
+      bit [31:0] status;
       set_budget(3000000);
       bring_up();
       env.obs.mode = 1;
@@ -1269,6 +1335,9 @@ package gd_top_tests_pkg;
       boundary("swap before the aborted build");
       command(0, CmdInit);
       env.wait_cycles(30);
+      read(chain_reg(0, ChStatus), status);
+      if (status[7:6] != 2'd1)
+        $display("chain 0: shadow state %0d at the rollback, not building", status[7:6]);
       command(0, CmdRollback);
       env.wait_cycles(20);
       if (gd_model_ch_status(0, mask) & 32'h20) env.wait_cycles(5000);
@@ -1341,6 +1410,7 @@ package gd_top_tests_pkg;
       env.apb.transfer(item);
       if (item.slverr || item.rdata != 32'h4744_0001 || item.done_cycle != item.setup_cycle + 1)
         report_error($sformatf("first access after reset: %s", item.describe()));
+      read_expect(RegCfrThr1, 32'h7fff, 32'hffff, "write offered in reset left no trace");
       write_expect(RegCfrThr1, 32'h2345, 0, "shadow write after reset");
       read_expect(RegCfrThr1, 32'h2345, 32'hffff, "shadow read after reset");
       read_expect(RegCommitStatus, 0, '1, "COMMIT_STATUS after reset");
@@ -1384,7 +1454,12 @@ package gd_top_tests_pkg;
           write(RegDmaCmd, 32'h0000_0001);
           env.wait_cycles($urandom_range(5, 60));
         end
-        env.reset(round == 3 ? 1 : $urandom_range(1, 12));
+        case (round)
+          0: env.reset_offered($urandom_range(1, 12), 1, RegCfrThr1, 32'h1234, 1);
+          1: env.reset_offered($urandom_range(1, 12), 2, RegCfrThr1, 32'h1234, 1);
+          2: env.reset_offered($urandom_range(1, 12), 2, RegCfrThr1, 32'h1234, 1);
+          default: env.reset_offered(1, 2, RegCfrThr1, 32'h1234, 0);
+        endcase
         env.axi.min_latency = 1;
         env.axi.max_latency = 24;
         generation = 0;
@@ -1455,6 +1530,447 @@ package gd_top_tests_pkg;
     endtask
   endclass
 
+  // guard mutes in mid-traffic by clip, saturation and power limits, with neighbor terms
+  class gd_test_guard_mute extends gd_test;
+    gd_coef_set set = new;
+
+    function new(gd_env env);
+      super.new(env, "guard_mute");
+    endfunction
+
+    task image(int chain, int gain = 0);
+      if (!set.randomize() with {strong_neighbors == 1;})
+        report_error("randomize of a coefficient set failed");
+      if (gain != 0) set.coef_i[0] = gain;
+      load_image_dma(chain, set, 32'h0040_0000 + 32'(chain) * 32'h400);
+      model_image(chain, set);
+      wait_ready(chain);
+    endtask
+
+    task check_fault_registers(string where);
+      bit [31:0] data;
+      read(RegIrqStatus, data);
+      read(RegFaultLo, data);
+      for (int c = 0; c < Chains; c++) check_status(c, where);
+    endtask
+
+    // the largest slot count of the chains other than the target, from the model
+    function int others_max(int target, int which);
+      int largest = 0;
+      for (int c = 0; c < Chains; c++)
+      if (c != target && gd_model_guard_count(c, which) > largest)
+        largest = gd_model_guard_count(c, which);
+      return largest;
+    endfunction
+
+    // mute the target with the limit given, then clear it with the traffic stopped
+    task mute_and_clear(int target, string what, bit [31:0] power, bit [31:0] clip,
+                        bit [31:0] saturation);
+      guard_limits(power, clip, saturation);
+      wait_strobe();
+      env.wait_cycles(40);
+      wait_strobe();
+      env.wait_cycles(300);
+      if (!gd_model_muted(target))
+        report_error($sformatf("%s: chain %0d not muted in the model", what, target));
+      for (int c = 0; c < Chains; c++)
+        if (c != target && gd_model_muted(c))
+          report_error($sformatf("%s: chain %0d muted in the model as well", what, c));
+      check_fault_registers({what, ", muted"});
+      env.wait_cycles(1000);
+      guard_limits();
+      quiet();
+      clear_mutes();
+      env.wait_cycles(20);
+      check_fault_registers({what, ", cleared"});
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(2500);
+    endtask
+
+    task run();
+      int target_count, other_count;
+      set_budget(2000000);
+      bring_up();
+      gd_model_guard_checks(GuardFaults);
+      env.source.make_ofdm(24, 6000.0);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == 1 ? CtrlEnable | CtrlDpdEn | CtrlCfrEn : CtrlEnable | CtrlDpdEn);
+      write(RegClipLevel, 32'h2000);
+      commit_held();
+      for (int c = 0; c < Chains; c++) image(c);
+      single_strobe(10);
+      env.radio.period = 1500;
+      env.radio.start(200);
+      env.wait_cycles(4000);
+
+      // clip count: only chain 1 clips, chains 0 and 2 take it as a neighbor
+      mute_and_clear(1, "clip limit", 32'hffff_ffff, 3, 32'hffff);
+
+      // saturation count of a set with gain 2 on chain 3, the others in DPD bypass
+      env.radio.hold();
+      env.source.make_ofdm(24, 10000.0);
+      image(3, 32'h0200_0000);
+      single_strobe(10);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), c == 3 ? CtrlEnable | CtrlDpdEn : CtrlEnable);
+      commit_held();
+      env.radio.start(200);
+      env.wait_cycles(4000);
+      target_count = gd_model_guard_count(3, SlotSat);
+      other_count  = others_max(3, SlotSat);
+      if (target_count < 2 * other_count + 20)
+        report_error($sformatf(
+                     "saturation counts %0d on chain 3 and %0d elsewhere do not separate",
+                     target_count,
+                     other_count
+                     ));
+      mute_and_clear(3, "saturation limit", 32'hffff_ffff, 32'hffff,
+                     (target_count + other_count) / 2);
+
+      // output power of a set with gain 1.5 on chain 0, the others in DPD bypass
+      env.radio.hold();
+      env.source.make_ofdm(24, 6000.0);
+      image(0, 32'h0180_0000);
+      single_strobe(10);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), c == 0 ? CtrlEnable | CtrlDpdEn : CtrlEnable);
+      commit_held();
+      env.radio.start(200);
+      env.wait_cycles(4000);
+      target_count = gd_model_guard_count(0, SlotPower);
+      other_count  = others_max(0, SlotPower);
+      if (target_count < other_count + other_count / 2)
+        report_error($sformatf(
+                     "slot powers %0d on chain 0 and %0d elsewhere do not separate",
+                     target_count,
+                     other_count
+                     ));
+      mute_and_clear(0, "power limit", (target_count + other_count) / 2, 32'hffff, 32'hffff);
+
+      env.radio.hold();
+      check_latency("end");
+      quiet();
+      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+    endtask
+  endclass
+
+  // a mute on probation rolls the chain back, and CLEAR_FAULT waits for the rollback
+  class gd_test_guard_probation extends gd_test;
+    gd_coef_set set = new;
+
+    function new(gd_env env);
+      super.new(env, "guard_probation");
+    endfunction
+
+    task run();
+      longint strobe_cycle;
+      set_budget(3000000);
+      bring_up();
+      gd_model_guard_checks(GuardFaults);
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      write(RegClipLevel, 32'h1800);
+      commit_held();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      // a judged active bank, then a swap: on probation
+      judge_chains(1);
+      if (!set.randomize() with {strong_neighbors == 1;})
+        report_error("randomize of a coefficient set failed");
+      load_image_dma(0, set, 32'h0050_0000);
+      model_image(0, set);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "swap after a judged bank");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(3000);
+
+      // mute by the clip limit; the rollback follows at the boundary of that strobe
+      guard_limits(32'hffff_ffff, 3, 32'hffff);
+      strobe_cycle = vif.cycle + 11;
+      single_strobe(10);
+      guard_limits();
+      command(0, CmdClearFault);
+      if (!gd_model_muted(0)) report_error("chain 0 not muted in the model after the strobe");
+      if (vif.cycle > strobe_cycle + 100)
+        report_error(
+            $sformatf(
+            "CLEAR_FAULT %0d cycles after the strobe, after the boundary", vif.cycle - strobe_cycle
+            ));
+      env.wait_cycles(400);
+      for (int c = 0; c < Chains; c++) check_status(c, "mute on probation, rolled back");
+      read_expect(RegFaultLo, 32'h1, 32'h1, "FAULT_LO after CLEAR_FAULT before the rollback");
+      env.wait_cycles(2000);
+
+      // CLEAR_FAULT after the rollback unmutes, with the traffic stopped
+      quiet();
+      clear_mutes();
+      env.wait_cycles(20);
+      for (int c = 0; c < Chains; c++) check_status(c, "cleared after the rollback");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(3000);
+      check_latency("end");
+      quiet();
+      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+    endtask
+  endclass
+
+  // software rollbacks completing at every offset around the boundary read of a swap
+  class gd_test_rollback_boundary extends gd_test;
+    localparam int FirstOffset = 100;
+    localparam int Spacing = 8;
+    localparam int Rounds = 8;
+    int outcome_at[int];
+
+    function new(gd_env env);
+      super.new(env, "rollback_boundary");
+    endfunction
+
+    task prepare_last_good();
+      bit [Chains-1:0] need = '0;
+      int mask;
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] status = gd_model_ch_status(c, mask);
+        need[c] = !status[10];
+        if (need[c]) command(c, CmdInit);
+      end
+      if (need == 0) return;
+      for (int c = 0; c < Chains; c++) if (need[c]) wait_ready(c);
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "last-good made valid");
+    endtask
+
+    task trial(int round);
+      longint strobe_cycle;
+      longint done_at[Chains];
+      bit [31:0] status;
+      int model_status;
+      int mask;
+      bit pending_after = 0;
+      prepare_last_good();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      for (int c = 0; c < Chains; c++) gd_model_defer_rollback(c, 1);
+      quiet(200);
+
+      strobe_cycle = vif.cycle + 1 + 60;
+      env.radio.start(60);
+      for (int c = 0; c < Chains; c++) begin
+        gd_apb_item item = new;
+        item.write = 1;
+        item.addr = chain_reg(c, ChCmd);
+        item.data = CmdRollback;
+        item.strb = 4'hf;
+        item.start_cycle = strobe_cycle + FirstOffset + Spacing * c + round - 1;
+        env.apb.transfer(item);
+        done_at[c] = item.done_cycle;
+      end
+      env.radio.hold();
+      while (vif.cycle < strobe_cycle + 400) env.wait_cycles(1);
+
+      // the design's outcome, then the model settled on it
+      for (int c = 0; c < Chains; c++) begin
+        int offset = int'(done_at[c] - strobe_cycle);
+        int outcome;
+        read(chain_reg(c, ChStatus), status);
+        model_status = gd_model_ch_status(c, mask);
+        if (status[13:12] != model_status[13:12] && !status[19] && !status[5])
+          outcome = RollbackBefore;
+        else if (status[13:12] == model_status[13:12] && status[19] && !status[5])
+          outcome = RollbackStale;
+        else if (status[13:12] == model_status[13:12] && !status[19] && status[5])
+          outcome = RollbackAfter;
+        else begin
+          report_error($sformatf(
+                       "chain %0d: rollback completing %0d cycles after the strobe: CH_STATUS 0x%08h is neither a rollback, a stale drop nor a pending rollback after the swap",
+                       c,
+                       offset,
+                       status
+                       ));
+          outcome = RollbackStale;
+        end
+        $display(
+            "rollback %0d cycles after the strobe on chain %0d: %s", offset, c,
+            outcome == RollbackBefore ? "before the swap" : outcome == RollbackStale ? "stale" : "after the swap");
+        if (outcome_at.exists(offset) && outcome_at[offset] != outcome)
+          report_error($sformatf("two outcomes for a rollback %0d cycles after the strobe", offset
+                       ));
+        outcome_at[offset] = outcome;
+        if (gd_model_resolve_rollback(c, outcome) != 0)
+          report_error(
+              $sformatf(
+              "chain %0d: the model can not take outcome %0d at offset %0d", c, outcome, offset));
+        gd_model_defer_rollback(c, 0);
+        check_status(c, $sformatf("rollback %0d cycles after the strobe", offset));
+        if (outcome == RollbackAfter) pending_after = 1;
+        if (outcome == RollbackStale) command(c, CmdClearFault);
+      end
+      if (pending_after) begin
+        single_strobe(10);
+        env.wait_cycles(250);
+      end
+      for (int c = 0; c < Chains; c++) check_status(c, "end of the round");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(1500);
+    endtask
+
+    // before the swap, then stale, then after it, each in one run of offsets
+    task check_order();
+      int last_before = -1000, first_stale = 1000, last_stale = -1000, first_after = 1000;
+      foreach (outcome_at[offset]) begin
+        if (outcome_at[offset] == RollbackBefore && offset > last_before) last_before = offset;
+        if (outcome_at[offset] == RollbackStale && offset < first_stale) first_stale = offset;
+        if (outcome_at[offset] == RollbackStale && offset > last_stale) last_stale = offset;
+        if (outcome_at[offset] == RollbackAfter && offset < first_after) first_after = offset;
+      end
+      $display("rollback outcomes: last before %0d, first after %0d cycles after the strobe",
+               last_before, first_after);
+      if (first_stale <= last_stale)
+        $display(
+            "rollback outcomes: stale from %0d to %0d cycles after the strobe",
+            first_stale,
+            last_stale
+        );
+      if (last_before >= first_stale || last_before >= first_after || last_stale >= first_after)
+        report_error("rollback outcomes are not ordered before, stale, after in the offset");
+      if (first_after == 1000 || last_before == -1000)
+        report_error("the offsets did not reach both sides of the boundary read");
+
+      // a write completing in the cycle of the boundary read carries the old generation
+      if (first_stale == 1000) report_error("no rollback was dropped as stale at any offset");
+      if (first_after < BoundaryAdvance + 80 || first_after > BoundaryAdvance + Latency)
+        report_error($sformatf(
+                     "first rollback after the swap at %0d cycles after the strobe, outside the actuator read of B",
+                     first_after
+                     ));
+    endtask
+
+    task run();
+      set_budget(3000000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      single_strobe(10);
+      env.wait_cycles(250);
+      judge_chains('1);
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      for (int round = 0; round < Rounds; round++) trial(round);
+      check_order();
+      quiet();
+      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+    endtask
+  endclass
+
+  // random CFR settings and coefficient sets with guard limits drawn from the slot counts
+  class gd_test_guard_random extends gd_test;
+    int rounds = 6;
+
+    function new(gd_env env);
+      super.new(env, "guard_random");
+    endfunction
+
+    // a limit between the smallest and the largest count of the chains
+    function bit [31:0] draw_limit(int which);
+      longint low = 64'hffff_ffff, high = 0;
+      for (int c = 0; c < Chains; c++) begin
+        longint count = longint'(unsigned'(gd_model_guard_count(c, which)));
+        if (count < low) low = count;
+        if (count > high) high = count;
+      end
+      if (high == low) return high == 0 ? 0 : 32'(high - 1);
+      return 32'(low + longint'($urandom_range(0, 999)) * (high - low) / 1000);
+    endfunction
+
+    task run();
+      gd_cfr_settings settings = new;
+      gd_coef_set set = new;
+      bit [31:0] data;
+      int mutes = 0;
+      set_budget(1500000);
+      bring_up();
+      gd_model_guard_checks(GuardFaults | GuardPower);
+      env.source.make_ofdm(24, 6000.0);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.source.peak_per_mille = 8;
+      env.source.gap_before = 160;
+      env.source.gap_after = 80;
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      for (int c = 0; c < Chains; c++) begin
+        void'(set.randomize());
+        if ($urandom_range(0, 2) == 0) begin
+          set.saturating = 1;
+          set.post_randomize();
+        end
+        load_image_dma(c, set, 32'h0060_0000 + 32'(c) * 32'h400);
+        model_image(c, set);
+        wait_ready(c);
+      end
+      single_strobe(10);
+      env.radio.period = 2000;
+      env.radio.start(300);
+      repeat (rounds) begin
+        int which = $urandom_range(0, 2);
+        if (!settings.randomize()) report_error("randomize of CFR settings failed");
+        set_cfr(settings);
+        for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              (settings.cfr_on[c] ? CtrlCfrEn : 0) | CtrlEnable | ($urandom_range(0, 3
+              ) != 0 ? CtrlDpdEn : 0));
+        commit_and_wait();
+        env.source.noise = $urandom_range(50, 2000);
+        wait_strobe();
+        wait_strobe();
+        env.wait_cycles(200);
+        case (which)
+          SlotPower: guard_limits(draw_limit(SlotPower), 32'hffff, 32'hffff);
+          SlotClip:  guard_limits(32'hffff_ffff, draw_limit(SlotClip), 32'hffff);
+          default:   guard_limits(32'hffff_ffff, 32'hffff, draw_limit(SlotSat));
+        endcase
+        wait_strobe();
+        wait_strobe();
+        env.wait_cycles(300);
+        for (int c = 0; c < Chains; c++) begin
+          read(chain_reg(c, ChPower), data);
+          check_status(c, "after the limits");
+        end
+        read(RegIrqStatus, data);
+        read(RegFaultLo, data);
+        $display("guard limit on slot count %0d: muted chains 0x%0h", which, data);
+        mutes += $countones(data);
+        guard_limits();
+        wait_strobe();
+        env.wait_cycles(20);
+        clear_mutes();
+        env.wait_cycles(1000);
+      end
+      if (mutes == 0) report_error("no drawn limit tripped a mute");
+      env.radio.hold();
+      env.source.gap_before = 0;
+      env.source.gap_after  = 0;
+      check_latency("end");
+      quiet();
+      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+    endtask
+  endclass
+
   function automatic gd_test gd_make_test(string name, gd_env env);
     gd_test_bypass bypass;
     gd_test_cfr_random cfr_random;
@@ -1512,6 +2028,22 @@ package gd_top_tests_pkg;
       end
       "reset_traffic": begin
         gd_test_reset_traffic test = new(env);
+        return test;
+      end
+      "guard_mute": begin
+        gd_test_guard_mute test = new(env);
+        return test;
+      end
+      "guard_probation": begin
+        gd_test_guard_probation test = new(env);
+        return test;
+      end
+      "rollback_boundary": begin
+        gd_test_rollback_boundary test = new(env);
+        return test;
+      end
+      "guard_random": begin
+        gd_test_guard_random test = new(env);
         return test;
       end
       default: return null;

@@ -1,3 +1,4 @@
 -f rtl/gd_top_obs1.f
 -f rtl/sim/models.f
 -f dv/tb/tb.f
+-f dv/sva/gd_sva.f
