@@ -9,3 +9,4 @@ dv/sva/gd_cap_sva.sv
 dv/sva/gd_solve_sva.sv
 dv/sva/gd_guard_sva.sv
 dv/sva/gd_dma_sva.sv
+dv/sva/gd_top_array_sva.sv
