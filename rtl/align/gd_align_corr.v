@@ -43,6 +43,10 @@ module gd_align_corr #(
   localparam GROUP = 8;
   localparam GROUPS = LANES / GROUP;
 
+  // observation broadcast
+  localparam BCAST_LANES = 16;
+  localparam BCAST_COPIES = LANES / BCAST_LANES;
+
   // states
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] STATE_RUN = 4'd0;
@@ -77,7 +81,6 @@ module gd_align_corr #(
   reg [      IQ_W-1:0] y_in_reg;
   reg [      IQ_W-1:0] obs_in_reg;
   reg [LANES*IQ_W-1:0] y_line_reg;
-  reg [      IQ_W-1:0] obs_bcast_reg;
   reg                  mac0_reg;
   reg                  mac1_reg;
   reg                  last0_reg;
@@ -111,11 +114,25 @@ module gd_align_corr #(
   always @(posedge clk) begin
     y_in_reg   <= s_ref_y;
     obs_in_reg <= s_obs;
-    if (valid_in_reg) begin
-      y_line_reg    <= {y_line_reg[(LANES-1)*IQ_W-1:0], y_in_reg};
-      obs_bcast_reg <= obs_in_reg;
-    end
+    if (valid_in_reg) y_line_reg <= {y_line_reg[(LANES-1)*IQ_W-1:0], y_in_reg};
   end
+
+  // one copy of the observation for each sixteen lanes, kept apart from the others, because
+  // a single register would drive the multipliers of all lanes and miss the clock
+  wire [BCAST_COPIES*IQ_W-1:0] obs_bcast;
+
+  genvar copy;
+  generate
+    for (copy = 0; copy < BCAST_COPIES; copy = copy + 1) begin : g_bcast
+      (* keep *) reg [IQ_W-1:0] obs_reg;
+
+      always @(posedge clk) begin
+        if (valid_in_reg) obs_reg <= obs_in_reg;
+      end
+
+      assign obs_bcast[copy*IQ_W+:IQ_W] = obs_reg;
+    end
+  endgenerate
 
   // lanes
   wire [        LANES-1:0] lane_wide;
@@ -132,7 +149,7 @@ module gd_align_corr #(
       ) u_lane (
           .clk         (clk),
           .rst_n       (rst_n),
-          .s_obs       (obs_bcast_reg),
+          .s_obs       (obs_bcast[(lane/BCAST_LANES)*IQ_W+:IQ_W]),
           .s_ref       (y_line_reg[lane*IQ_W+:IQ_W]),
           .s_power     (power_next),
           .s_clear     (s_clear || power1_reg),

@@ -26,7 +26,10 @@ module gd_align_lane #(
   localparam SUM_W = PRODUCT_W + 1;
   localparam TOP = ACC_W - SAMPLE_W;
 
-  (* keep *)reg                        power_reg;
+  (* keep *)reg                        power_obs_i_reg;
+  (* keep *)reg                        power_obs_q_reg;
+  (* keep *)reg                        power_ref_i_reg;
+  (* keep *)reg                        power_ref_q_reg;
   (* keep *)reg                        clear_reg;
   (* keep *)reg                        shift_reg;
   (* keep *)reg                        accumulate_reg;
@@ -43,25 +46,38 @@ module gd_align_lane #(
   // kept apart from the equal registers of the other lanes, which would undo that
   always @(posedge clk) begin
     if (!rst_n) begin
-      power_reg      <= 1'b0;
       clear_reg      <= 1'b0;
       shift_reg      <= 1'b0;
       accumulate_reg <= 1'b0;
     end else begin
-      power_reg      <= s_power;
       clear_reg      <= s_clear;
       shift_reg      <= s_shift;
       accumulate_reg <= s_accumulate;
     end
   end
 
+  // the power select has one copy for each operand
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      power_obs_i_reg <= 1'b0;
+      power_obs_q_reg <= 1'b0;
+      power_ref_i_reg <= 1'b0;
+      power_ref_q_reg <= 1'b0;
+    end else begin
+      power_obs_i_reg <= s_power;
+      power_obs_q_reg <= s_power;
+      power_ref_i_reg <= s_power;
+      power_ref_q_reg <= s_power;
+    end
+  end
+
   // in power mode both operands are the lane's own normalized sum, so re becomes |R|^2
   wire signed [SAMPLE_W-1:0] own_i = acc_re[ACC_W-1:TOP];
   wire signed [SAMPLE_W-1:0] own_q = acc_im[ACC_W-1:TOP];
-  wire signed [SAMPLE_W-1:0] obs_i = power_reg ? own_i : s_obs[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] obs_q = power_reg ? own_q : s_obs[`GD_IQ_W-1:SAMPLE_W];
-  wire signed [SAMPLE_W-1:0] ref_i = power_reg ? own_i : s_ref[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] ref_q = power_reg ? own_q : s_ref[`GD_IQ_W-1:SAMPLE_W];
+  wire signed [SAMPLE_W-1:0] obs_i = power_obs_i_reg ? own_i : s_obs[SAMPLE_W-1:0];
+  wire signed [SAMPLE_W-1:0] obs_q = power_obs_q_reg ? own_q : s_obs[`GD_IQ_W-1:SAMPLE_W];
+  wire signed [SAMPLE_W-1:0] ref_i = power_ref_i_reg ? own_i : s_ref[SAMPLE_W-1:0];
+  wire signed [SAMPLE_W-1:0] ref_q = power_ref_q_reg ? own_q : s_ref[`GD_IQ_W-1:SAMPLE_W];
 
   // products
   always @(posedge clk) begin

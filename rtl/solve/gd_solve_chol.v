@@ -350,7 +350,22 @@ module gd_solve_chol #(
   end
 
   wire [CPX_W-1:0] lead_data = bank_data[op_lead_reg*CPX_W+:CPX_W];
-  wire [CPX_W-1:0] broadcast = op_round0_reg ? lead_data : row_buffer_reg[op_term_reg];
+
+  // the row buffer is read through a padded vector, so a term past the last row reads zero
+  wire [64*CPX_W-1:0] row_buffer_pad;
+
+  genvar row_index;
+  generate
+    for (row_index = 0; row_index < 64; row_index = row_index + 1) begin : g_row_pad
+      if (row_index < NUM_FACT) begin : g_row
+        assign row_buffer_pad[row_index*CPX_W+:CPX_W] = row_buffer_reg[row_index];
+      end else begin : g_pad
+        assign row_buffer_pad[row_index*CPX_W+:CPX_W] = {CPX_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [CPX_W-1:0] broadcast = op_round0_reg ? lead_data : row_buffer_pad[op_term_reg*CPX_W+:CPX_W];
 
   always @(posedge clk) begin
     if (op_fact_reg && op_round0_reg && !op_dummy_reg) row_buffer_reg[op_term_reg] <= lead_data;
@@ -480,17 +495,28 @@ module gd_solve_chol #(
     end
   end
 
+  // the saturation takes a stage of its own, because the difference and the saturation
+  // together miss the clock; the output credits are taken at issue, so the extra cycle
+  // needs no other change
+  reg        [NUM_UNITS-1:0] diff_valid_reg;
+  reg signed [    SUM_W-1:0] diff_i_reg     [0:NUM_UNITS-1];
+  reg signed [    SUM_W-1:0] diff_q_reg     [0:NUM_UNITS-1];
+  reg        [    TAG_W-1:0] diff_tag_reg   [0:NUM_UNITS-1];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      out_push_reg <= {NUM_UNITS{1'b0}};
+      diff_valid_reg <= {NUM_UNITS{1'b0}};
+      out_push_reg   <= {NUM_UNITS{1'b0}};
     end else begin
-      out_push_reg <= mac_valid;
+      diff_valid_reg <= mac_valid;
+      out_push_reg   <= diff_valid_reg;
     end
     for (unit = 0; unit < NUM_UNITS; unit = unit + 1) begin
+      diff_i_reg[unit] <= diff_i[unit] >>> SUM_FRAC;
+      diff_q_reg[unit] <= diff_q[unit] >>> SUM_FRAC;
+      diff_tag_reg[unit] <= mac_tag[unit*TAG_W+:TAG_W];
       out_data_reg[unit] <= {
-        sat_fx(diff_q[unit] >>> SUM_FRAC),
-        sat_fx(diff_i[unit] >>> SUM_FRAC),
-        mac_tag[unit*TAG_W+:TAG_W]
+        sat_fx(diff_q_reg[unit]), sat_fx(diff_i_reg[unit]), diff_tag_reg[unit]
       };
     end
   end

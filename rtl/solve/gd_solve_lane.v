@@ -7,8 +7,7 @@ module gd_solve_lane #(
 ) (
     input  wire                         clk,
     input  wire [NUM_COLS*2*MANT_W-1:0] s_col,
-    input  wire [                  2:0] s_step,
-    input  wire                         s_valid,
+    input  wire [                  6:0] s_select,
     input  wire                         s_clear,
     input  wire                         s_drain,
     input  wire [          2*ACC_W-1:0] s_chain,
@@ -16,7 +15,7 @@ module gd_solve_lane #(
 );
 
   localparam NUM_STEPS = 7;
-  localparam NUM_ENTRIES = 861;
+  localparam NUM_ENTRIES = NUM_COLS * (NUM_COLS + 1) / 2;
   localparam COL_W = 2 * MANT_W;
   localparam LOW_W = 31;
   localparam HIGH_W = ACC_W - LOW_W;
@@ -40,6 +39,13 @@ module gd_solve_lane #(
     end
   endfunction
 
+  // clear one cycle ahead, kept in each lane for its own fanout
+  (* keep *) reg clear_reg;
+
+  always @(posedge clk) begin
+    clear_reg <= s_clear;
+  end
+
   // operand select, each register kept apart from equal ones of other lanes, because one
   // shared register would drive the multipliers of several lanes and miss the clock
   (* keep *) reg [COL_W-1:0] operand_a_reg;
@@ -50,124 +56,109 @@ module gd_solve_lane #(
     operand_a_reg <= {COL_W{1'b0}};
     operand_b_reg <= {COL_W{1'b0}};
     for (slot = 0; slot < NUM_STEPS; slot = slot + 1) begin
-      if (slot * NUM_LANES + LANE < NUM_ENTRIES && {29'd0, s_step} == slot && s_valid) begin
+      if (slot * NUM_LANES + LANE < NUM_ENTRIES && s_select[slot]) begin
         operand_a_reg <= s_col[entry_row(slot*NUM_LANES+LANE)*COL_W+:COL_W];
         operand_b_reg <= s_col[entry_col(slot*NUM_LANES+LANE)*COL_W+:COL_W];
       end
     end
   end
 
-  // products of conj(a) * b, each as two partial products over the halves of b, because
-  // a whole 24 by 24 product misses the clock
-  localparam PART_SHIFT = MANT_W / 2;
-  localparam PART_LOW_W = MANT_W + PART_SHIFT + 1;
-  localparam PART_HIGH_W = 2 * MANT_W - PART_SHIFT;
-  localparam LOW_TOP_W = PART_LOW_W - LOW_W;
-  localparam HIGH_TOP_W = PART_HIGH_W + PART_SHIFT - LOW_W;
-  localparam HIGH_FIELD_W = LOW_W - PART_SHIFT;
+  // conj(a) * b from sixteen partial products, each of a half of a and a half of b, because
+  // a product over more than half a mantissa misses the clock; the high half of a mantissa
+  // is signed and the low half unsigned, both widened to 13 signed bits
+  localparam HALF_W = MANT_W / 2;
+  localparam OPERAND_W = HALF_W + 1;
+  localparam PART_W = 2 * OPERAND_W;
+  localparam NUM_PARTS = 16;
 
-  wire signed [MANT_W-1:0] a_i = operand_a_reg[MANT_W-1:0];
-  wire signed [MANT_W-1:0] a_q = operand_a_reg[COL_W-1:MANT_W];
-  wire signed [PART_SHIFT:0] b_i_low = {1'b0, operand_b_reg[PART_SHIFT-1:0]};
-  wire signed [MANT_W-PART_SHIFT-1:0] b_i_high = operand_b_reg[MANT_W-1:PART_SHIFT];
-  wire signed [PART_SHIFT:0] b_q_low = {1'b0, operand_b_reg[MANT_W+PART_SHIFT-1:MANT_W]};
-  wire signed [MANT_W-PART_SHIFT-1:0] b_q_high = operand_b_reg[COL_W-1:MANT_W+PART_SHIFT];
+  function [OPERAND_W-1:0] half;
+    input [MANT_W-1:0] value;
+    input high;
+    begin
+      half = high ? {value[MANT_W-1], value[MANT_W-1:HALF_W]} : {1'b0, value[HALF_W-1:0]};
+    end
+  endfunction
 
-  reg signed [PART_LOW_W-1:0] ii_low_reg;
-  reg signed [PART_LOW_W-1:0] qq_low_reg;
-  reg signed [PART_LOW_W-1:0] iq_low_reg;
-  reg signed [PART_LOW_W-1:0] qi_low_reg;
-  reg signed [PART_HIGH_W-1:0] ii_high_reg;
-  reg signed [PART_HIGH_W-1:0] qq_high_reg;
-  reg signed [PART_HIGH_W-1:0] iq_high_reg;
-  reg signed [PART_HIGH_W-1:0] qi_high_reg;
+  // parts 0 to 3 ii, 4 to 7 qq, 8 to 11 iq, 12 to 15 qi; within each the high half of a
+  // is index bit 1 and the high half of b index bit 0
+  wire [MANT_W-1:0] a_i = operand_a_reg[MANT_W-1:0];
+  wire [MANT_W-1:0] a_q = operand_a_reg[COL_W-1:MANT_W];
+  wire [MANT_W-1:0] b_i = operand_b_reg[MANT_W-1:0];
+  wire [MANT_W-1:0] b_q = operand_b_reg[COL_W-1:MANT_W];
+
+  reg signed [PART_W-1:0] part_reg[0:NUM_PARTS-1];
+  integer part;
 
   always @(posedge clk) begin
-    ii_low_reg  <= a_i * b_i_low;
-    ii_high_reg <= a_i * b_i_high;
-    qq_low_reg  <= a_q * b_q_low;
-    qq_high_reg <= a_q * b_q_high;
-    iq_low_reg  <= a_i * b_q_low;
-    iq_high_reg <= a_i * b_q_high;
-    qi_low_reg  <= a_q * b_i_low;
-    qi_high_reg <= a_q * b_i_high;
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin
+      part_reg[part] <= $signed(half((part < 4 || (part >= 8 && part < 12)) ? a_i : a_q, part[1])) *
+          $signed(half((part < 4 || part >= 12) ? b_i : b_q, part[0]));
+    end
   end
 
-  // sums of the partial products, split at LOW_W: the low bits and their carries here,
-  // the high bits beside the low half of the accumulation
-  wire [LOW_W-1:0] ii_low_field = ii_low_reg[LOW_W-1:0];
-  wire [LOW_W-1:0] qq_low_field = qq_low_reg[LOW_W-1:0];
-  wire [LOW_W-1:0] iq_low_field = iq_low_reg[LOW_W-1:0];
-  wire [LOW_W-1:0] qi_low_field = qi_low_reg[LOW_W-1:0];
-  wire [LOW_W-1:0] ii_high_field = {ii_high_reg[HIGH_FIELD_W-1:0], {PART_SHIFT{1'b0}}};
-  wire [LOW_W-1:0] qq_high_field = {qq_high_reg[HIGH_FIELD_W-1:0], {PART_SHIFT{1'b0}}};
-  wire [LOW_W-1:0] iq_high_field = {iq_high_reg[HIGH_FIELD_W-1:0], {PART_SHIFT{1'b0}}};
-  wire [LOW_W-1:0] qi_high_field = {qi_high_reg[HIGH_FIELD_W-1:0], {PART_SHIFT{1'b0}}};
+  // each part enters its sum with the sign bit inverted, as an unsigned value, so that no
+  // sign extension widens the adders; the offsets take the sign weights back out, and qi
+  // is negated as its complement plus one
+  localparam [63:0] SIGN_WEIGHTS = (64'd2 << (PART_W - 1)) + (64'd4 << (PART_W - 1 + HALF_W)) +
+      (64'd2 << (PART_W - 1 + 2 * HALF_W));
+  localparam [63:0] NEGATE_ONES = 64'd1 + (64'd2 << HALF_W) + (64'd1 << (2 * HALF_W));
+  localparam [63:0] OFFSET_I = 64'd0 - SIGN_WEIGHTS;
+  localparam [63:0] OFFSET_Q = 64'd0 - SIGN_WEIGHTS + NEGATE_ONES;
+  localparam SUM_LOW_W = LOW_W + 4;
 
-  reg [LOW_W+1:0] sum_low_i_reg;
-  reg [LOW_W+1:0] sum_low_q_reg;
-  reg [LOW_TOP_W-1:0] ii_low_top_reg;
-  reg [LOW_TOP_W-1:0] qq_low_top_reg;
-  reg [LOW_TOP_W-1:0] iq_low_top_reg;
-  reg [LOW_TOP_W-1:0] qi_low_top_reg;
-  reg [HIGH_TOP_W-1:0] ii_high_top_reg;
-  reg [HIGH_TOP_W-1:0] qq_high_top_reg;
-  reg [HIGH_TOP_W-1:0] iq_high_top_reg;
-  reg [HIGH_TOP_W-1:0] qi_high_top_reg;
+  reg [ACC_W-1:0] placed[0:NUM_PARTS-1];
+  reg [SUM_LOW_W-1:0] low_i;
+  reg [SUM_LOW_W-1:0] low_q;
+  reg [HIGH_W-1:0] high_i;
+  reg [HIGH_W-1:0] high_q;
+  integer term;
 
-  // the difference negates qi as its complement plus one, once for each partial product
+  always @(*) begin
+    for (term = 0; term < NUM_PARTS; term = term + 1) begin
+      placed[term] = {
+        {(ACC_W - PART_W) {1'b0}},
+        part_reg[term] ^ {term < 12, {(PART_W - 1) {term >= 12}}}
+      } << (HALF_W * ((term / 2) % 2 + term % 2));
+    end
+    low_i  = {4'd0, OFFSET_I[LOW_W-1:0]};
+    low_q  = {4'd0, OFFSET_Q[LOW_W-1:0]};
+    high_i = OFFSET_I[ACC_W-1:LOW_W];
+    high_q = OFFSET_Q[ACC_W-1:LOW_W];
+    for (term = 0; term < 8; term = term + 1) begin
+      low_i  = low_i + {4'd0, placed[term][LOW_W-1:0]};
+      low_q  = low_q + {4'd0, placed[term+8][LOW_W-1:0]};
+      high_i = high_i + placed[term][ACC_W-1:LOW_W];
+      high_q = high_q + placed[term+8][ACC_W-1:LOW_W];
+    end
+  end
+
+  // sums split at LOW_W: the low bits and their carries, and the high bits without them
+  reg [SUM_LOW_W-1:0] sum_low_i_reg;
+  reg [SUM_LOW_W-1:0] sum_low_q_reg;
+  reg [HIGH_W-1:0] sum_high_i_reg;
+  reg [HIGH_W-1:0] sum_high_q_reg;
+
   always @(posedge clk) begin
-    sum_low_i_reg <= {2'b00, ii_low_field} + {2'b00, ii_high_field} + {2'b00, qq_low_field} +
-        {2'b00, qq_high_field};
-    sum_low_q_reg <= {2'b00, iq_low_field} + {2'b00, iq_high_field} + {2'b00, ~qi_low_field} +
-        {2'b00, ~qi_high_field} + {{LOW_W{1'b0}}, 2'd2};
-    ii_low_top_reg <= ii_low_reg[PART_LOW_W-1:LOW_W];
-    qq_low_top_reg <= qq_low_reg[PART_LOW_W-1:LOW_W];
-    iq_low_top_reg <= iq_low_reg[PART_LOW_W-1:LOW_W];
-    qi_low_top_reg <= qi_low_reg[PART_LOW_W-1:LOW_W];
-    ii_high_top_reg <= ii_high_reg[PART_HIGH_W-1:HIGH_FIELD_W];
-    qq_high_top_reg <= qq_high_reg[PART_HIGH_W-1:HIGH_FIELD_W];
-    iq_high_top_reg <= iq_high_reg[PART_HIGH_W-1:HIGH_FIELD_W];
-    qi_high_top_reg <= qi_high_reg[PART_HIGH_W-1:HIGH_FIELD_W];
+    sum_low_i_reg  <= low_i;
+    sum_low_q_reg  <= low_q;
+    sum_high_i_reg <= high_i;
+    sum_high_q_reg <= high_q;
   end
 
   // ring of seven accumulators, the add split over its first two places
-  wire [HIGH_W-1:0] ii_low_top = {
-    {(HIGH_W - LOW_TOP_W) {ii_low_top_reg[LOW_TOP_W-1]}}, ii_low_top_reg
-  };
-  wire [HIGH_W-1:0] qq_low_top = {
-    {(HIGH_W - LOW_TOP_W) {qq_low_top_reg[LOW_TOP_W-1]}}, qq_low_top_reg
-  };
-  wire [HIGH_W-1:0] iq_low_top = {
-    {(HIGH_W - LOW_TOP_W) {iq_low_top_reg[LOW_TOP_W-1]}}, iq_low_top_reg
-  };
-  wire [HIGH_W-1:0] qi_low_top = {
-    {(HIGH_W - LOW_TOP_W) {qi_low_top_reg[LOW_TOP_W-1]}}, qi_low_top_reg
-  };
-  wire [HIGH_W-1:0] ii_high_top = {
-    {(HIGH_W - HIGH_TOP_W) {ii_high_top_reg[HIGH_TOP_W-1]}}, ii_high_top_reg
-  };
-  wire [HIGH_W-1:0] qq_high_top = {
-    {(HIGH_W - HIGH_TOP_W) {qq_high_top_reg[HIGH_TOP_W-1]}}, qq_high_top_reg
-  };
-  wire [HIGH_W-1:0] iq_high_top = {
-    {(HIGH_W - HIGH_TOP_W) {iq_high_top_reg[HIGH_TOP_W-1]}}, iq_high_top_reg
-  };
-  wire [HIGH_W-1:0] qi_high_top = {
-    {(HIGH_W - HIGH_TOP_W) {qi_high_top_reg[HIGH_TOP_W-1]}}, qi_high_top_reg
-  };
-  wire [HIGH_W-1:0] sum_high_i = ii_low_top + ii_high_top + qq_low_top + qq_high_top +
-      {{(HIGH_W - 2) {1'b0}}, sum_low_i_reg[LOW_W+1:LOW_W]};
-  wire [HIGH_W-1:0] sum_high_q = iq_low_top + iq_high_top + ~qi_low_top + ~qi_high_top +
-      {{(HIGH_W - 2) {1'b0}}, sum_low_q_reg[LOW_W+1:LOW_W]};
+  wire [HIGH_W-1:0] sum_high_i = sum_high_i_reg +
+      {{(HIGH_W - 4) {1'b0}}, sum_low_i_reg[SUM_LOW_W-1:LOW_W]};
+  wire [HIGH_W-1:0] sum_high_q = sum_high_q_reg +
+      {{(HIGH_W - 4) {1'b0}}, sum_low_q_reg[SUM_LOW_W-1:LOW_W]};
   wire [ACC_W-1:0] add_i = {sum_high_i, sum_low_i_reg[LOW_W-1:0]};
   wire [ACC_W-1:0] add_q = {sum_high_q, sum_low_q_reg[LOW_W-1:0]};
   wire [2*ACC_W-1:0] tail;
-  wire [ACC_W-1:0] base_i = s_drain ? s_chain[ACC_W-1:0] : s_clear ? {ACC_W{1'b0}} : tail[ACC_W-1:0];
-  wire [ACC_W-1:0] base_q = s_drain ? s_chain[2*ACC_W-1:ACC_W] : s_clear ? {ACC_W{1'b0}} :
+  wire [ACC_W-1:0] base_i = s_drain ? s_chain[ACC_W-1:0] : clear_reg ? {ACC_W{1'b0}} :
+      tail[ACC_W-1:0];
+  wire [ACC_W-1:0] base_q = s_drain ? s_chain[2*ACC_W-1:ACC_W] : clear_reg ? {ACC_W{1'b0}} :
       tail[2*ACC_W-1:ACC_W];
-  wire [ACC_W-1:0] term_i = (s_drain || s_clear) ? {ACC_W{1'b0}} : add_i;
-  wire [ACC_W-1:0] term_q = (s_drain || s_clear) ? {ACC_W{1'b0}} : add_q;
+  wire [ACC_W-1:0] term_i = (s_drain || clear_reg) ? {ACC_W{1'b0}} : add_i;
+  wire [ACC_W-1:0] term_q = (s_drain || clear_reg) ? {ACC_W{1'b0}} : add_q;
 
   reg [LOW_W:0] low_i_reg;
   reg [LOW_W:0] low_q_reg;

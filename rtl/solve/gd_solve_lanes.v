@@ -23,12 +23,49 @@ module gd_solve_lanes #(
 );
 
   localparam CHAIN_LEN = NUM_LANES / NUM_CHAINS;
-  localparam DRAIN_LEN = CHAIN_LEN * 7;
-  localparam CLEAR_DELAY = 3;
+  localparam NUM_STEPS = 7;
+  localparam NUM_ENTRIES = NUM_COLS * (NUM_COLS + 1) / 2;
+  localparam DRAIN_LEN = CHAIN_LEN * NUM_STEPS;
+  localparam CLEAR_DELAY = 2;
+  localparam COL_W = 2 * MANT_W;
   localparam TAIL_W = 2 * ACC_W;
   localparam DRAIN_LAST = DRAIN_LEN - 1;
 
-  // clear reaches the adders three cycles after operand select
+  // packed lower triangle, row-major
+  function integer entry_row;
+    input integer entry;
+    integer row;
+    begin
+      entry_row = 0;
+      for (row = 0; row <= NUM_COLS; row = row + 1) begin
+        if (row * (row + 1) / 2 <= entry) entry_row = row;
+      end
+    end
+  endfunction
+
+  // column read by some lane of a chain, as a row or a column of one of its entries
+  function integer chain_reads;
+    input integer chain;
+    input integer column;
+    integer lane;
+    integer slot;
+    integer entry;
+    integer row;
+    begin
+      chain_reads = 0;
+      for (lane = chain * CHAIN_LEN; lane < (chain + 1) * CHAIN_LEN; lane = lane + 1) begin
+        for (slot = 0; slot < NUM_STEPS; slot = slot + 1) begin
+          entry = slot * NUM_LANES + lane;
+          row   = entry_row(entry);
+          if (entry < NUM_ENTRIES && (row == column || entry - row * (row + 1) / 2 == column)) begin
+            chain_reads = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // clear delay shared by all chains, its last stage in the chains and the lanes
   reg [CLEAR_DELAY-1:0] clear_delay_reg;
 
   always @(posedge clk) begin
@@ -36,53 +73,100 @@ module gd_solve_lanes #(
     else clear_delay_reg <= {clear_delay_reg[CLEAR_DELAY-2:0], s_clear};
   end
 
-  // drain counter
-  reg        drain_reg;
-  reg  [6:0] drain_count_reg;
-  wire       drain = s_drain_start || drain_reg;
+  // drain counter, one cycle behind the start to match the broadcast stage
+  reg drain_start_reg;
+  reg drain_reg;
+  reg [6:0] drain_count_reg;
+  wire drain = drain_start_reg || drain_reg;
+  wire       drain_next = s_drain_start || drain_start_reg ||
+      (drain_reg && {25'd0, drain_count_reg} != DRAIN_LAST);
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      drain_start_reg <= 1'b0;
       drain_reg <= 1'b0;
       drain_count_reg <= 7'd0;
-    end else if (s_drain_start) begin
-      drain_reg <= 1'b1;
-      drain_count_reg <= 7'd1;
-    end else if (drain_reg) begin
-      if ({25'd0, drain_count_reg} == DRAIN_LAST) drain_reg <= 1'b0;
-      drain_count_reg <= drain_count_reg + 7'd1;
+    end else begin
+      drain_start_reg <= s_drain_start;
+      if (drain_start_reg) begin
+        drain_reg <= 1'b1;
+        drain_count_reg <= 7'd1;
+      end else if (drain_reg) begin
+        if ({25'd0, drain_count_reg} == DRAIN_LAST) drain_reg <= 1'b0;
+        drain_count_reg <= drain_count_reg + 7'd1;
+      end
     end
   end
 
   wire [NUM_LANES*TAIL_W-1:0] tails;
 
+  genvar chain;
   genvar lane;
+  genvar column;
   generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
-      wire [TAIL_W-1:0] chain_in;
+    for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_chain
 
-      if (lane % CHAIN_LEN == 0) begin : g_head
-        assign chain_in = {TAIL_W{1'b0}};
-      end else begin : g_link
-        assign chain_in = tails[(lane-1)*TAIL_W+:TAIL_W];
+      // broadcast copies, one per chain, so that no register drives the lanes of two chains;
+      // columns no lane of the chain reads are left out, because a kept register stays
+      (* keep *) reg [NUM_STEPS-1:0] select_reg;
+      (* keep *) reg clear_reg;
+      (* keep *) reg drain_copy_reg;
+      wire [NUM_COLS*COL_W-1:0] col;
+      integer slot;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          select_reg <= {NUM_STEPS{1'b0}};
+          clear_reg <= 1'b0;
+          drain_copy_reg <= 1'b0;
+        end else begin
+          for (slot = 0; slot < NUM_STEPS; slot = slot + 1) begin
+            select_reg[slot] <= s_valid && ({29'd0, s_step} == slot);
+          end
+          clear_reg <= clear_delay_reg[CLEAR_DELAY-1];
+          drain_copy_reg <= drain_next;
+        end
       end
 
-      gd_solve_lane #(
-          .LANE     (lane),
-          .NUM_LANES(NUM_LANES),
-          .NUM_COLS (NUM_COLS),
-          .MANT_W   (MANT_W),
-          .ACC_W    (ACC_W)
-      ) u_lane (
-          .clk    (clk),
-          .s_col  (s_col),
-          .s_step (s_step),
-          .s_valid(s_valid),
-          .s_clear(clear_delay_reg[CLEAR_DELAY-1]),
-          .s_drain(drain),
-          .s_chain(chain_in),
-          .m_tail (tails[lane*TAIL_W+:TAIL_W])
-      );
+      for (column = 0; column < NUM_COLS; column = column + 1) begin : g_col
+        if (chain_reads(chain, column) != 0) begin : g_read
+          (* keep *) reg [COL_W-1:0] col_reg;
+
+          always @(posedge clk) begin
+            col_reg <= s_col[column*COL_W+:COL_W];
+          end
+
+          assign col[column*COL_W+:COL_W] = col_reg;
+        end else begin : g_unread
+          assign col[column*COL_W+:COL_W] = {COL_W{1'b0}};
+        end
+      end
+
+      for (lane = chain * CHAIN_LEN; lane < (chain + 1) * CHAIN_LEN; lane = lane + 1) begin : g_lane
+        wire [TAIL_W-1:0] chain_in;
+
+        if (lane == chain * CHAIN_LEN) begin : g_head
+          assign chain_in = {TAIL_W{1'b0}};
+        end else begin : g_link
+          assign chain_in = tails[(lane-1)*TAIL_W+:TAIL_W];
+        end
+
+        gd_solve_lane #(
+            .LANE     (lane),
+            .NUM_LANES(NUM_LANES),
+            .NUM_COLS (NUM_COLS),
+            .MANT_W   (MANT_W),
+            .ACC_W    (ACC_W)
+        ) u_lane (
+            .clk     (clk),
+            .s_col   (col),
+            .s_select(select_reg),
+            .s_clear (clear_reg),
+            .s_drain (drain_copy_reg),
+            .s_chain (chain_in),
+            .m_tail  (tails[lane*TAIL_W+:TAIL_W])
+        );
+      end
     end
   endgenerate
 
@@ -90,7 +174,7 @@ module gd_solve_lanes #(
   reg                             wr_en_reg;
   reg     [                  6:0] wr_addr_reg;
   reg     [NUM_CHAINS*TAIL_W-1:0] wr_data_reg;
-  integer                         chain;
+  integer                         chain_index;
 
   always @(posedge clk) begin
     if (!rst_n) wr_en_reg <= 1'b0;
@@ -98,13 +182,14 @@ module gd_solve_lanes #(
   end
 
   always @(posedge clk) begin
-    wr_addr_reg <= s_drain_start ? 7'd0 : drain_count_reg;
-    for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin
-      wr_data_reg[chain*TAIL_W+:TAIL_W] <= tails[((chain+1)*CHAIN_LEN-1)*TAIL_W+:TAIL_W];
+    wr_addr_reg <= drain_start_reg ? 7'd0 : drain_count_reg;
+    for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
+      wr_data_reg[chain_index*TAIL_W+:TAIL_W] <=
+          tails[((chain_index+1)*CHAIN_LEN-1)*TAIL_W+:TAIL_W];
     end
   end
 
-  assign m_drain_busy = drain || wr_en_reg;
+  assign m_drain_busy = s_drain_start || drain || wr_en_reg;
   assign m_wr_en = wr_en_reg;
   assign m_wr_addr = wr_addr_reg;
   assign m_wr_data = wr_data_reg;

@@ -37,21 +37,29 @@ module gd_solve_mul #(
     ll_reg <= s_a[A_LO_W-1:0] * s_b[B_LO_W-1:0];
   end
 
-  // cross terms and the concatenated outer terms
-  reg signed [P_W-1:0] cross_reg;
-  reg signed [P_W-1:0] outer_reg;
+  // the sum split at LL_W: the low bits with their carries, and the high bits with the
+  // upper parts of the cross terms, so that no stage holds the whole add
+  localparam HL_TOP_W = HL_W - B_LO_W;
+  localparam LH_TOP_W = LH_W - A_LO_W;
+
+  wire [LL_W-1:0] hl_low = {hl_reg[B_LO_W-1:0], {A_LO_W{1'b0}}};
+  wire [LL_W-1:0] lh_low = {lh_reg[A_LO_W-1:0], {B_LO_W{1'b0}}};
+  wire [HH_W-1:0] hl_high = {{(HH_W - HL_TOP_W) {hl_reg[HL_W-1]}}, hl_reg[HL_W-1:B_LO_W]};
+  wire [HH_W-1:0] lh_high = {{(HH_W - LH_TOP_W) {lh_reg[LH_W-1]}}, lh_reg[LH_W-1:A_LO_W]};
+
+  reg  [LL_W+1:0] low_reg;
+  reg  [HH_W-1:0] high_reg;
 
   always @(posedge clk) begin
-    cross_reg <= ({{(P_W - HL_W) {hl_reg[HL_W-1]}}, hl_reg} <<< A_LO_W) +
-        ({{(P_W - LH_W) {lh_reg[LH_W-1]}}, lh_reg} <<< B_LO_W);
-    outer_reg <= {hh_reg, ll_reg};
+    low_reg  <= {2'b00, ll_reg} + {2'b00, hl_low} + {2'b00, lh_low};
+    high_reg <= hh_reg + hl_high + lh_high;
   end
 
-  // final sum
+  // carries into the high bits
   reg [P_W-1:0] product_reg;
 
   always @(posedge clk) begin
-    product_reg <= outer_reg + cross_reg;
+    product_reg <= {high_reg + {{(HH_W - 2) {1'b0}}, low_reg[LL_W+1:LL_W]}, low_reg[LL_W-1:0]};
   end
 
   assign m_product = product_reg;
