@@ -3,7 +3,8 @@
 
 draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
 source) and the first lines that one of the fixed operators applies to are
-taken, half of them control lines. Rows are only appended.
+taken, half of them control lines unless --control and --data say otherwise, and
+none whose text a row already holds. Rows are only appended.
 run: each row is applied to a copy of rtl/, dv/ and tools/ and its test is run
 there with its first seed. A row's line is found by its text, nearest to its
 recorded number, and is gone only when the file no longer holds that text. A row is killed when its test does not pass. A
@@ -68,6 +69,11 @@ def candidates(cls):
     return rows
 
 
+def line_text(place):
+    file_name, number = place.split(":")
+    return (ROOT / file_name).read_text().splitlines()[int(number) - 1].strip()
+
+
 def unit_test(path, tests):
     unit = pathlib.Path(path).parts[1]
     for name in tests:
@@ -96,13 +102,13 @@ def read_table():
     return rows
 
 
-def draw(count, seed):
+def draw(counts, seed):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {(row["file"], row["old"]) for row in rows}
     tests = read_tests()
     added = []
     for cls in ("control", "data"):
-        pool = [c for c in candidates(cls) if tuple(c.split(":")) not in taken]
+        pool = [c for c in candidates(cls) if (c.split(":")[0], line_text(c)) not in taken]
         source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}{cls}",
                                  "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
                                 stdout=subprocess.PIPE, check=True).stdout
@@ -112,7 +118,7 @@ def draw(count, seed):
         shuffled = subprocess.run(["shuf", f"--random-source={random_file}"],
                                   input="\n".join(pool) + "\n", text=True,
                                   stdout=subprocess.PIPE, check=True).stdout.split()
-        for place in shuffled[:count // 2]:
+        for place in shuffled[:counts[cls]]:
             file_name, number = place.split(":")
             code = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
             for op_class, pattern, replacement in OPERATORS:
@@ -236,7 +242,11 @@ def run(only_tests, jobs, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("action", choices=["draw", "run"])
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--count", type=int, default=30,
+                        help="rows to draw, half of them control lines")
+    parser.add_argument("--control", type=int,
+                        help="control rows to draw, with --data in place of --count")
+    parser.add_argument("--data", type=int)
     parser.add_argument("--seed", default="gorontalo")
     parser.add_argument("--tests", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -244,7 +254,11 @@ def main():
                         help="work folder of the run, one copy per row")
     args = parser.parse_args()
     if args.action == "draw":
-        draw(args.count, args.seed)
+        if args.control is not None or args.data is not None:
+            counts = {"control": args.control or 0, "data": args.data or 0}
+        else:
+            counts = {"control": args.count // 2, "data": args.count - args.count // 2}
+        draw(counts, args.seed)
         return 0
     return run(set(filter(None, args.tests.split(","))), args.jobs,
                pathlib.Path(args.out).resolve())
