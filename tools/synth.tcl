@@ -36,22 +36,29 @@ foreach name {top filelist out sdc} {
 }
 if {[llength $libs] == 0} { error "synth.tcl: no -lib given" }
 
-# file list: +incdir+, +define+ and one source a line
+# file list: +incdir+, +define+, -f of a nested list and one source a line
 set includes {}
 set sources {}
-set channel [open $filelist r]
-foreach line [split [read $channel] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} { continue }
-  if {[string match "+incdir+*" $line]} {
-    foreach dir [lrange [split $line +] 2 end] { if {$dir ne ""} { lappend includes $dir } }
-  } elseif {[string match "+define+*" $line]} {
-    foreach define [lrange [split $line +] 2 end] { if {$define ne ""} { lappend defines $define } }
-  } else {
-    lappend sources $line
+proc read_list {path} {
+  global includes defines sources
+  set channel [open $path r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} { continue }
+    if {[string match "+incdir+*" $line]} {
+      foreach dir [lrange [split $line +] 2 end] { if {$dir ne ""} { lappend includes $dir } }
+    } elseif {[string match "+define+*" $line]} {
+      foreach define [lrange [split $line +] 2 end] { if {$define ne ""} { lappend defines $define } }
+    } elseif {[string match "-f *" $line]} {
+      read_list [string trim [string range $line 3 end]]
+    } else {
+      lappend sources $line
+    }
   }
 }
-close $channel
+read_list $filelist
 
 set_thread_count $threads
 
