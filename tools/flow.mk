@@ -16,9 +16,7 @@ lint_slang = $(SLANG) --quiet -Werror --top gd_top \
 	+define+GD_NUM_CHAINS=$(NUM_CHAINS) -f $(1) -f rtl/sim/models.f
 
 # $(call elab_check,FILELIST): macros are black boxes, their models are read but not judged
-elab_check = $(GATESYN) lint --top gd_top --rules chip --no-latches \
-	$(foreach m,$(MACRO_MODELS),--ours $(m)) $(foreach m,$(MACRO_NAMES),--blackbox $(m)) \
-	+define+GD_NUM_CHAINS=$(NUM_CHAINS) -f $(1)
+elab_check = GATESYN=$(GATESYN) tools/elab_check.sh $(1) $(NUM_CHAINS)
 
 # one simulation: tools/sim_run.sh FILELIST TOP SEED [ARGS...]
 SIM_RUN := tools/sim_run.sh
