@@ -3,15 +3,18 @@
 
 draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
 source) and the first lines that one of the fixed operators applies to are
-taken, half of them control lines unless --control and --data say otherwise, and
-none whose text a row already holds. Rows are only appended.
-run: each row is applied to a copy of rtl/, dv/ and tools/ and its test is run
-there with its first seed. A row's line is found by its text, nearest to its
-recorded number, and is gone only when the file no longer holds that text. A row is killed when its test does not pass. A
-mutant that does not build or runs out of time is reported as such, never as
-killed. A survivor that dv/mutants/equivalent.list names is proved equal to the
-design by scripts/mutant_equiv.py, and the run fails while a survivor is neither
-proved nor waived in dv/mutants_waived.list.
+taken, half of them control lines unless --control and --data say otherwise,
+and none whose text a row already holds. Rows are only appended.
+run: each row is applied to a copy of rtl/, dv/ and tools/, the copy is
+elaborated by the synthesis lint at 4 chains, and the row's test is run there
+with its first seed. A row's line is found by its text, nearest to its
+recorded number, and is gone only when the file no longer holds that text. A
+row is killed when its test does not pass. A mutant that does not build (the
+simulator or the synthesis lint refuses it) has left the table like one whose
+line is gone, and one that runs out of time is reported as such, never as
+killed. A survivor that dv/mutants/equivalent.list names is proved equal to
+the design by scripts/mutant_equiv.py, and the run fails while a survivor is
+neither proved nor waived in dv/mutants_waived.list.
 """
 
 import argparse
@@ -45,6 +48,8 @@ OPERATORS = [
     ("data", r"~", ""),
 ]
 
+NOTICE = ("# Deliberate test bugs. Each row is applied by scripts/mutants.py to a copy of the "
+          "RTL, never to the design itself.\n")
 HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
 
 # wall clock of one test; a mutant that runs past it is not killed
@@ -95,8 +100,8 @@ def read_table():
     if not TABLE.exists():
         return []
     rows = []
-    for line in TABLE.read_text().splitlines()[1:]:
-        if line.strip():
+    for line in TABLE.read_text().splitlines():
+        if line.strip() and not line.startswith(("#", "id\t")):
             fields = line.split("\t")
             rows.append(dict(zip(HEADER.strip().split("\t"), fields)))
     return rows
@@ -131,7 +136,7 @@ def draw(counts, seed):
     start = len(rows)
     with TABLE.open("a") as table:
         if start == 0:
-            table.write(HEADER)
+            table.write(NOTICE + HEADER)
         for offset, row in enumerate(added):
             table.write("\t".join([f"m{start + offset + 1:02d}", row["file"], row["line"],
                                    row["class"], row["old"], row["new"], row["test"]]) + "\n")
@@ -163,9 +168,15 @@ def run_one(row, tests, out):
     target.write_text("".join(lines))
     if row["test"] not in tests:
         return row["id"], "no test", ""
+    log = work / "run.log"
+    elab = subprocess.run(["tools/elab_check.sh", "rtl/gd_top_obs1.f", "4"], cwd=work,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                          errors="replace")
+    if elab.returncode != 0:
+        log.write_text(elab.stdout)
+        return row["id"], "no build", str(log)
     words = tests[row["test"]]
     command = ["tools/sim_run.sh", words[1], words[2], words[3].split(",")[0]] + words[4:]
-    log = work / "run.log"
     try:
         result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, errors="replace", timeout=TIME_LIMIT)
@@ -224,7 +235,7 @@ def run(only_tests, jobs, out):
 
     # a row whose line is gone has left the table; anything else must be killed or proved
     waived = read_waived()
-    settled = ("killed", "equivalent", "line gone")
+    settled = ("killed", "equivalent", "line gone", "no build")
     failing = sorted(m for m, s in results.items() if s not in settled and m not in waived)
     counts = {}
     for status in results.values():
