@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL over the tests of a test list, built in Verilator."""
+"""Line and branch coverage of the RTL and the cover groups of the testbench over a test list, in Verilator."""
 
 import argparse
 import collections
@@ -16,6 +16,11 @@ from run_tests import read_names, read_tests
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
+
+# the requirements' corner cases, each a bin that must be hit over the whole test list
+REQUIRED_BINS = [("corner_cg", "corner_cp", name) for name in (
+    "commit_in_strobe", "disable_mid_capture", "uplink_mid_capture", "rollback_while_building",
+    "rank_no_update", "low_drive_no_update")]
 
 
 def fill(template, **values):
@@ -193,6 +198,60 @@ def read_points(path):
     return points
 
 
+def read_groups(path):
+    """Bin counts of the covergroups, keyed by group, point and bin, summed over instances."""
+    bins = collections.defaultdict(int)
+    sources = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        if fields.get("t") != "covergroup":
+            continue
+        group = fields.get("page", "").partition("v_covergroup/")[2]
+        name, hierarchy = fields.get("bin", ""), fields.get("h", "")
+        if not group or not name or not hierarchy.startswith(group + ".") \
+                or not hierarchy.endswith("." + name):
+            sys.exit(f"{path}: unparsed covergroup point: {match.group(1)!r}")
+        point = hierarchy[len(group) + 1:-len(name) - 1]
+        bins[(group, point, name)] += int(match.group(2))
+        sources.setdefault(group, fields.get("f", "?"))
+    return bins, sources
+
+
+def natural(text):
+    return [int(part) if part.isdigit() else part for part in re.split(r"(\d+)", text)]
+
+
+def group_report(bins, sources, ran_all):
+    points = collections.defaultdict(list)
+    for (group, point, name), count in bins.items():
+        points[(group, point)].append((name, count))
+    full = ["", "cover groups: bins hit of bins, and hits per bin over every passing run"]
+    shown = full[:]
+    for (group, point), entries in sorted(points.items()):
+        entries.sort(key=lambda entry: natural(entry[0]))
+        hit = sum(count > 0 for _, count in entries)
+        title = f"{group + '.' + point:<36} {hit:5d} of {len(entries):<5d} {sources[group]}"
+        listing = [f"    {name:<40} {count:>10}" for name, count in entries]
+        full += [title] + listing
+        shown.append(title)
+        if any(group == required[0] and point == required[1] for required in REQUIRED_BINS):
+            shown += listing
+
+    failures = []
+    if not bins:
+        failures.append("no covergroup data in the merged coverage")
+    for group, point, name in REQUIRED_BINS:
+        if (group, point, name) not in bins:
+            failures.append(f"corner case {group}.{point}.{name}: no such bin in the coverage data")
+        elif bins[(group, point, name)] == 0:
+            failures.append(f"corner case {group}.{point}.{name}: not hit"
+                            + ("" if ran_all else " in the tests run, a part of the test list"))
+    return full, shown, failures
+
+
 def ranges(numbers):
     spans = []
     for number in sorted(numbers):
@@ -207,7 +266,7 @@ def percent(hit, total):
     return f"{hit:6d}/{total:<6d} {100.0 * hit / total if total else 100.0:6.1f} %"
 
 
-def report(points, excluded_lines, read_files, minimum, out):
+def report(points, groups, excluded_lines, read_files, minimum, ran_all, out):
     def excluded(file, line):
         return any(file == name and first <= line <= last for name, first, last in excluded_lines)
 
@@ -215,7 +274,7 @@ def report(points, excluded_lines, read_files, minimum, out):
     branches = collections.defaultdict(dict)
     covers = collections.defaultdict(lambda: [0, 0, 0, []])
     for (file, kind, line, column, comment, spans, instance), count in points.items():
-        if kind not in ("line", "branch", "toggle", "expr"):
+        if kind not in ("line", "branch", "toggle", "expr", "covergroup"):
             cover = covers[(file, line, comment)]
             cover[0] += count
             cover[1] += count > 0
@@ -277,21 +336,22 @@ def report(points, excluded_lines, read_files, minimum, out):
     if unread:
         blocks.append("read by no test: " + ", ".join(unread))
 
-    # cover points of the testbench
-    covers_text = ["", "cover points: hits, and instances hit of instances"]
+    # cover properties of the checkers
+    covers_text = ["", "cover properties: hits, and instances hit of instances"]
     for (file, line, comment), (count, hit, instances, missed) in sorted(covers.items()):
         covers_text.append(f"{file}:{line:<5} {comment:<28} {count:>10} {hit:>4} of {instances}")
         covers_text += [f"    not hit in {name}" for name in sorted(missed)]
-    if not any("covergroup" in path.read_text(errors="replace") for path in pathlib.Path("dv").rglob("*.sv")):
-        covers_text.append("no covergroups in dv/, cover properties only")
+    groups_full, groups_shown, failures = group_report(*groups, ran_all)
 
-    failures = [f"{len(unread)} RTL files are read by no test, listed in the report"] if unread else []
+    if unread:
+        failures.append(f"{len(unread)} RTL files are read by no test, listed in the report")
     for name, hit, count in (("line", total[0], total[1]), ("branch", total[2], total[3])):
         if count == 0 or 100.0 * hit / count < minimum:
             failures.append(f"{name} coverage below {minimum} %")
-    full = summary + ["", "files, least covered first"] + blocks + covers_text
+    full = summary + ["", "files, least covered first"] + blocks + covers_text + groups_full
     (out / "report.txt").write_text("\n".join(full) + "\n")
-    shown = summary + ["", f"least covered files, all {len(lines)} in the report"] + blocks[:10] + covers_text
+    shown = (summary + ["", f"least covered files, all {len(lines)} in the report"] + blocks[:10]
+             + covers_text + groups_shown)
     return shown, failures
 
 
@@ -375,7 +435,8 @@ def main():
         subprocess.run(fill(args.annotate, dir=str(args.out / "annotated"), data=str(merged)),
                        stdout=subprocess.DEVNULL, check=True)
         sources = set().union(*(read_files(build["dir"]) for build in builds if "dir" in build))
-        text, report_failures = report(read_points(merged), excluded_lines, sources, args.min, args.out)
+        text, report_failures = report(read_points(merged), read_groups(merged), excluded_lines, sources,
+                                       args.min, not args.only, args.out)
         print("\n".join(text))
         failures += report_failures
     else:

@@ -37,6 +37,8 @@
 
 #define ACTUATOR_DELAY 95
 #define STATUS_SETTLE 16
+#define MUTE_DELAY 4
+#define FEED_LEAD 8
 #define SLOT_COUNT_MAX 0xffffu
 
 typedef struct {
@@ -111,6 +113,8 @@ typedef struct {
   uint8_t sat_hit[HIST];
   uint8_t muted_at[HIST];
   int muted;
+  int mute_due;
+  int64_t mute_cycle;
   int mute_rb_wait;
   uint64_t slot_power;
   uint32_t slot_clip;
@@ -594,10 +598,12 @@ static int neighbor_of(int c, uint32_t env, int field_shift) {
   return ((c + offset) % n + n) % n;
 }
 
+/* the feeds are gated where the samples cross between chains, eight samples ahead of
+   the output gating, so a mute reaches them eight samples later than its own output */
 static iq_t neighbor_sample(int neighbor, int64_t n) {
   iq_t zero = {0, 0};
   if (!(settings_at(n)->ch_ctrl[neighbor] & CTRL_ENABLE)) return zero;
-  if (chains[neighbor].muted_at[n & HMASK]) return zero;
+  if (chains[neighbor].muted_at[(n - FEED_LEAD) & HMASK]) return zero;
   return chains[neighbor].z[n & HMASK];
 }
 
@@ -693,9 +699,8 @@ static void guard_strobe(void) {
     ch->slot_clip = 0;
     ch->slot_sat = 0;
     if (!over) continue;
-    ch->muted = 1;
-    model.irq_fault = 1;
-    model.fault_change = model.t + 1;
+    ch->mute_due = 1;
+    ch->mute_cycle = model.t + MUTE_DELAY;
     if (ch->bank.probation && request_rollback(c, ch->bank.gen)) ch->mute_rb_wait = 1;
   }
   model.power_change = model.t + 1;
@@ -1074,10 +1079,17 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     model.irq_commit = 1;
   }
 
-  /* the actuator runs one cycle ahead of the output, so a mute raised at a strobe in this
-     cycle reaches the sample that leaves two cycles later, one cycle after the mute is seen */
-  for (c = 0; c < model.n_chains; c++)
-    chains[c].muted_at[(t - ACTUATOR_DELAY) & HMASK] = (uint8_t)chains[c].muted;
+  /* mute raised four cycles after its strobe, gating the sample that leaves next */
+  for (c = 0; c < model.n_chains; c++) {
+    chain_t *ch = &chains[c];
+    if (ch->mute_due && t >= ch->mute_cycle) {
+      ch->mute_due = 0;
+      ch->muted = 1;
+      model.irq_fault = 1;
+      model.fault_change = t + 1;
+    }
+    ch->muted_at[(t - ACTUATOR_DELAY) & HMASK] = (uint8_t)ch->muted;
+  }
 
   /* the setup cycle travels as 32 bits, so it is placed next to the current cycle */
   setup = t - (int64_t)(uint32_t)((uint32_t)t - (uint32_t)apb_setup_cycle);

@@ -400,11 +400,19 @@ static void test_guard(void) {
   step(1);
   check(low(outputs[1]) == 4088, "clipped output in the strobe cycle", low(outputs[1]), 4088);
   check(low(outputs[0]) == 4088, "neighbor term in the strobe cycle", low(outputs[0]), 4088);
+  run(3);
+  check(!gd_model_muted(1), "no mute before the fourth cycle", gd_model_muted(1), 0);
   step(0);
-  check(low(outputs[1]) == 4088, "mute raised in the cycle after the strobe", low(outputs[1]), 4088);
+  check(gd_model_muted(1), "mute raised four cycles after the strobe", gd_model_muted(1), 1);
+  check(low(outputs[1]) == 4088, "output sent in the cycle of the mute", low(outputs[1]), 4088);
   step(0);
-  check(outputs[1] == 0, "muted from the cycle after that", low(outputs[1]), 0);
-  check(outputs[0] == 0, "neighbor feed muted from the same sample", low(outputs[0]), 0);
+  check(outputs[1] == 0, "output muted from the cycle after the mute", low(outputs[1]), 0);
+  check(low(outputs[0]) == 4088, "neighbor feed still live", low(outputs[0]), 4088);
+  run(7);
+  check(low(outputs[0]) == 4088, "neighbor feed live eight cycles after the mute", low(outputs[0]),
+        4088);
+  step(0);
+  check(outputs[0] == 0, "neighbor feed muted eight samples after the output", low(outputs[0]), 0);
   check(low(outputs[2]) == 8000, "chain 2 not muted", low(outputs[2]), 8000);
   check(gd_model_muted(1) && !gd_model_muted(0) && !gd_model_muted(2), "muted chains",
         gd_model_muted(1), 1);
@@ -418,8 +426,13 @@ static void test_guard(void) {
   write_reg(0x04c, 0xffff);
   write_reg(0x1048, 0x8);
   check(!gd_model_muted(1), "unmuted by CLEAR_FAULT", gd_model_muted(1), 0);
-  run(98);
-  check(low(outputs[1]) == 4088 && low(outputs[0]) == 4088, "back after CLEAR_FAULT",
+  for (c = 0; c < 96 && outputs[1] == 0; c++) step(0);
+  check(low(outputs[1]) == 4088 && outputs[0] == 0, "output back ahead of the neighbor feed",
+        low(outputs[1]), 4088);
+  run(7);
+  check(outputs[0] == 0, "neighbor feed muted for seven samples more", low(outputs[0]), 0);
+  step(0);
+  check(low(outputs[0]) == 4088, "neighbor feed back eight samples after the output",
         low(outputs[0]), 4088);
 }
 
@@ -449,6 +462,7 @@ static void test_guard_probation(void) {
   for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
   run(300);
   step(1);
+  run(4);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x22) == 0x22, "muted with the rollback pending", status & 0x22, 0x22);
   write_reg(0x04c, 0xffff);

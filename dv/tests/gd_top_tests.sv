@@ -1538,10 +1538,14 @@ package gd_top_tests_pkg;
       super.new(env, "guard_mute");
     endfunction
 
+    // a set with a gain leaves out the other terms, which could cancel it at the peaks
     task image(int chain, int gain = 0);
       if (!set.randomize() with {strong_neighbors == 1;})
         report_error("randomize of a coefficient set failed");
-      if (gain != 0) set.coef_i[0] = gain;
+      if (gain != 0) begin
+        set.identity();
+        set.coef_i[0] = gain;
+      end
       load_image_dma(chain, set, 32'h0040_0000 + 32'(chain) * 32'h400);
       model_image(chain, set);
       wait_ready(chain);
