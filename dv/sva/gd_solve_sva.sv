@@ -106,3 +106,26 @@ bind gd_solve gd_solve_sva #(
     .m_res_valid(m_res_valid),
     .m_res_code (m_res_code)
 );
+
+// factorization store: an answer three cycles after each read, none out of reset
+module gd_solve_store_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic s_rd_en,
+    input logic m_rd_valid
+);
+
+  answer_after_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rd_valid |-> $past(s_rd_en, 3));
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_rd_valid);
+
+endmodule
+
+bind gd_solve_store gd_solve_store_sva u_gd_solve_store_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .s_rd_en   (s_rd_en),
+    .m_rd_valid(m_rd_valid)
+);

@@ -611,7 +611,8 @@ module tb_gd_align;
           fail($sformatf("%s: exponent %0d is %0d, model %0d", c.name, s, exp_rtl, model_exp[s]));
       end
       exp_rtl = int'(header_exp[3*`GD_EXP_W+:`GD_EXP_W]);
-      if (exp_rtl > model_exp[3] || exp_rtl < model_exp_bound - 2) begin
+      if (exp_rtl > model_exp[3] || exp_rtl > model_exp_bound ||
+          exp_rtl < model_exp_bound - 2) begin
         fail($sformatf(
              "%s: error exponent %0d, error peak allows %0d, bound %0d",
              c.name,
@@ -620,9 +621,9 @@ module tb_gd_align;
              model_exp_bound
              ));
       end
-      $display("%s: exponents %0d %0d %0d %0d, error peak allows %0d", c.name,
+      $display("%s: exponents %0d %0d %0d %0d, error peak allows %0d, bound %0d", c.name,
                header_exp[0+:`GD_EXP_W], header_exp[`GD_EXP_W+:`GD_EXP_W],
-               header_exp[2*`GD_EXP_W+:`GD_EXP_W], exp_rtl, model_exp[3]);
+               header_exp[2*`GD_EXP_W+:`GD_EXP_W], exp_rtl, model_exp[3], model_exp_bound);
     end else if (beats != 0) begin
       fail($sformatf("%s: %0d beats after a refused verdict", c.name, beats));
     end
@@ -756,7 +757,25 @@ module tb_gd_align;
     $display("overdriven: %0d beats with e above full scale", model_e_over);
     if (model_e_over == 0) fail("overdriven: e stays inside full scale");
 
-    if (releases != 6) fail($sformatf("%0d releases for 6 captures", releases));
+    // quiet streams folded over at their peaks bring the error peak close to its bound
+    c = '{
+        name: "quiet folded",
+        delay: 7.9,
+        gain_i: 0.85,
+        gain_q: 0.3,
+        compress: 900.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 90,
+        chain: 21,
+        gen: 5,
+        x_dbfs: -36.0,
+        a_dbfs: -30.0,
+        b_dbfs: -45.0
+    };
+    run_case(c);
+
+    if (releases != 7) fail($sformatf("%0d releases for 7 captures", releases));
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin
