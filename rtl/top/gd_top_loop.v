@@ -358,7 +358,7 @@ module gd_top_loop #(
           .s_release    (cap_release),
           .s_exp_lock   (s_exp_lock[obs]),
           .m_exp_granted(m_exp_granted[obs]),
-          .s_exp_rd_en  (s_exp_rd_en),
+          .s_exp_rd_en  (s_exp_rd_en && s_exp_lock[obs]),
           .s_exp_addr   (s_exp_addr),
           .m_exp_data   (m_exp_data[4*IQ*obs+:4*IQ])
       );
