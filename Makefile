@@ -9,7 +9,7 @@ TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
 include tools/flow.mk
 
-.PHONY: help lint elab test coverage synth formal mutants versions
+.PHONY: help lint elab test coverage synth formal mutants loop64 versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
@@ -23,6 +23,8 @@ help:
 	@echo "make mutants   every row of dv/mutants.tsv against its unit test, then the proofs of the"
 	@echo "               survivors in dv/mutants/equivalent.list; fails on a survivor neither proved"
 	@echo "               nor waived in dv/mutants_waived.list, work folders in $(BUILD)/mutants"
+	@echo "make loop64    closed loop and revisit at 64 chains on the plant models, hours per test,"
+	@echo "               outside CI, logs in $(BUILD)/loop64"
 	@echo "make versions  versions of the tools"
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
 	@echo "           TESTS=name,name (run only these tests), COVERAGE_MIN=$(COVERAGE_MIN)"
@@ -81,6 +83,10 @@ formal:
 mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
 	  $(if $(TESTS),--tests $(TESTS))
+
+loop64:
+	$(PYTHON) dv/run_tests.py --list dv/tests/loop_n64.list --out $(BUILD)/loop64 \
+	  --jobs $(JOBS) --timeout 86400 --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
 
 versions:
 	@$(TOOL_VERSIONS)

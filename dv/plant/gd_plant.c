@@ -313,6 +313,10 @@ void gd_plant_step(int obs_sel, int obs_en) {
   plant.cycle++;
 }
 
+void gd_plant_set_rx_scale(double scale) {
+  if (plant.ready) plant.rx_gain = polar(rx_gain_magnitude * scale, rx_gain_angle);
+}
+
 int gd_plant_obs(int input) {
   if (!plant.ready || input < 0 || input >= plant.obs) return 0;
   return plant.rx[input].word;

@@ -21,6 +21,9 @@ void gd_plant_set_dac(int chain, int data);
 void gd_plant_step(int obs_sel, int obs_en);
 int gd_plant_obs(int input);
 
+/* receiver gain as a multiple of its drawn value, from the next step on */
+void gd_plant_set_rx_scale(double scale);
+
 /* LENGTH samples to outdir/NAME.txt from the first whose input has FIRST_INDEX (-1 for the
    next); 0 on success */
 int gd_plant_dump(const char *name, int length, int first_index);

@@ -26,6 +26,7 @@ package gd_plant_pkg;
     input int obs_en
   );
   import "DPI-C" function int gd_plant_obs(input int input_index);
+  import "DPI-C" function void gd_plant_set_rx_scale(input real scale);
   import "DPI-C" function int gd_plant_dump(
     input string name,
     input int length,
@@ -66,9 +67,22 @@ package gd_plant_pkg;
     bit repeat_samples = 1;
     longint start_cycle;
     int start_index;
+    real gain[Chains];
 
     function new(virtual gd_tb_if vif);
       this.vif = vif;
+      foreach (gain[c]) gain[c] = 1.0;
+    endfunction
+
+    function bit [32*Chains-1:0] scaled(bit [32*Chains-1:0] word);
+      foreach (gain[c]) begin
+        if (gain[c] != 1.0) begin
+          int i = gd_tx_source::clip16(int'(gain[c] * real'(sample_i(word[32*c+:32]))));
+          int q = gd_tx_source::clip16(int'(gain[c] * real'(sample_q(word[32*c+:32]))));
+          word[32*c+:32] = pack_iq(i, q);
+        end
+      end
+      return word;
     endfunction
 
     function int load(string path);
@@ -121,7 +135,7 @@ package gd_plant_pkg;
         @(negedge vif.clk);
         n = index_at(vif.cycle + 1);
         vif.s_tx_valid = n >= 0;
-        vif.s_tx_data = n >= 0 ? samples[n] : '0;
+        vif.s_tx_data = n >= 0 ? scaled(samples[n]) : '0;
       end
     endtask
   endclass
@@ -192,7 +206,7 @@ package gd_plant_pkg;
   // the parts of gd_env that these tests use, with the plant in place of the receiver model
   task automatic start_env(gd_env env, gd_sample_source source, gd_plant_link plant);
     virtual gd_tb_if vif = env.vif;
-    vif.rst_n = 1;
+    vif.rst_n = 0;
     vif.slot_strobe = 0;
     vif.dl_gate = 1;
     vif.s_tx_valid = 0;

@@ -12,7 +12,6 @@ from measure import CheckError, aclr_db, read_table  # noqa: E402
 
 IMPROVEMENT_TARGET_DB = 15.0
 AGREEMENT_DB = 1.0
-UPDATES = 2
 FULL_SCALE = 32768.0
 SETTLE_SAMPLES = 8
 CAPTURE_LENGTH = 4096
@@ -195,22 +194,26 @@ def read_events(path):
                 events["observations"][int(words[1])] = tuple(numbers[:2])
             elif kind == "hold":
                 events["hold"].append((int(words[1]), numbers[0]))
-            elif kind in ("solve_ctrl", "slot_period"):
+            elif kind in ("solve_ctrl", "slot_period", "sweeps"):
                 events[kind] = int(words[1])
             elif kind not in ("global", "sweep"):
                 raise ValueError(f"unknown entry {kind}")
         except (IndexError, ValueError) as error:
             raise CheckError(f"{path}:{number}: {error}") from error
-    for key in ("solve_ctrl", "slot_period"):
+    for key in ("solve_ctrl", "slot_period", "sweeps"):
         if key not in events:
             raise CheckError(f"{path}: no {key}")
     return events
 
 
 def step_sequence(solve_ctrl, updates):
+    """Full steps while the active set's update count is below ACQ, then mu.
+
+    The loop starts from the identity set of an init, whose count is 0, and every update adds one.
+    """
     mu = 2.0 ** -(solve_ctrl & 3)
-    first = 1.0 if (solve_ctrl >> 24) & 1 else mu
-    return [first] + [mu] * (updates - 1)
+    acquisition = (solve_ctrl >> 24) & 7
+    return [1.0 if count < acquisition else mu for count in range(updates)]
 
 
 def fractional_shift(values, delay):
@@ -373,7 +376,8 @@ def main(judge_undamped=False):
               f"SOLVE_CTRL 0x{events['solve_ctrl']:08x}, CH_ENV 0x{events['env'][0]:08x}")
         timing(events, chains)
 
-        steps = step_sequence(events["solve_ctrl"], UPDATES)
+        updates = events["sweeps"]
+        steps = step_sequence(events["solve_ctrl"], updates)
         reference = Reference(plant, events["env"])
         rows = []
         for chain in range(chains):
@@ -391,7 +395,7 @@ def main(judge_undamped=False):
         return 1
 
     print("ACLR at the PA output, dBc, after each update of the chain")
-    print("chain  bypass" + "".join(f"  update {u}  NumPy" for u in range(1, UPDATES + 1))
+    print("chain  bypass" + "".join(f"  update {u}  NumPy" for u in range(1, updates + 1))
           + "  improvement  reached at  difference  NumPy mu=1")
     passed = True
     for chain, bypass, hardware, numpy, undamped in rows:
@@ -414,7 +418,7 @@ def main(judge_undamped=False):
     for chain, (completed, aborts) in enumerate(observations):
         print(f"{chain:5d}  {completed:12d}  {aborts:6d}")
         passed &= aborts == 0
-    print(f"targets: {IMPROVEMENT_TARGET_DB} dB or more over bypass after {UPDATES} updates of "
+    print(f"targets: {IMPROVEMENT_TARGET_DB} dB or more over bypass after {updates} updates of "
           f"every chain, within {AGREEMENT_DB} dB of NumPy, no capture aborted with the gate open")
     print("PASS" if passed else "FAIL")
     return 0 if passed else 1

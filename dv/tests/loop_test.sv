@@ -16,13 +16,15 @@ package loop_pkg;
     int symbols = 4;
     real rms_dbfs = -15.0;
     int poll_period = 2000;
+    int window_gap = 0;
     int downlink;
     longint cycle_limit = 3000000;
 
-    // ENV_SHIFT 3 spreads the -15 dBFS signal over the LUT segments, and SOLVE_CTRL keeps its
-    // reset value
+    // ENV_SHIFT 3 spreads the -15 dBFS signal over the LUT segments, and SOLVE_CTRL is written
+    // with its reset value (two full steps, then mu of 1/2)
     int env_shift = 3;
-    bit [31:0] solve_ctrl = 32'h0118_1001;
+    bit [31:0] solve_ctrl = 32'h0218_1001;
+    bit [Chains-1:0] adapting = '1;
 
     gd_sample_source source;
     gd_plant_link plant;
@@ -93,17 +95,22 @@ package loop_pkg;
       $fdisplay(fd_events, "hold %0d %0d", hold_start, vif.cycle + 100);
     endtask
 
+    function bit [31:0] chain_ctrl(int chain);
+      return CtrlEnable | CtrlDpdEn | (adapting[chain] ? CtrlAdaptEn : 32'd0);
+    endfunction
+
     task configure();
       write_expect(RegObsCdelay, delay_setting, 0, "OBS_CDELAY");
       write_expect(RegSolveCtrl, solve_ctrl, 0, "SOLVE_CTRL");
       for (int c = 0; c < Chains; c++) begin
         bit [31:0] env_value = {11'd0, 5'h1f, 3'd0, 5'd1, 5'd0, 3'(env_shift)};
         write_expect(chain_reg(c, ChEnv), env_value, 0, "CH_ENV");
-        write_expect(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn, 0, "CH_CTRL");
+        write_expect(chain_reg(c, ChCtrl), chain_ctrl(c), 0, "CH_CTRL");
         $fdisplay(fd_events, "env %0d %0d", c, env_value);
       end
       commit_held();
       $fdisplay(fd_events, "solve_ctrl %0d", solve_ctrl);
+      $fdisplay(fd_events, "sweeps %0d", sweeps);
       $fdisplay(fd_events, "slot_period %0d", slot_period);
     endtask
 
@@ -186,6 +193,7 @@ package loop_pkg;
       void'($value$plusargs("ENV_SHIFT=%d", env_shift));
       void'($value$plusargs("SOLVE_CTRL=%h", solve_ctrl));
       void'($value$plusargs("SLOT=%d", slot_period));
+      void'($value$plusargs("WINDOW_GAP=%d", window_gap));
       if ($value$plusargs("DOWNLINK=%d", downlink)) env.radio.set_tdd(downlink);
     endtask
 
@@ -193,6 +201,7 @@ package loop_pkg;
       string dir = out_dir();
       int seed = int'($urandom % 1000000);
       int sweep = 0;
+      longint last_window = 0;
       read_settings();
       void'($value$plusargs("DATA_SEED=%d", seed));
       vif.budget = cycle_limit + 200000;
@@ -228,13 +237,17 @@ package loop_pkg;
       while (sweep < sweeps && vif.cycle < cycle_limit) begin
         env.wait_cycles(poll_period);
         poll();
-        if (swaps != dumped) dump_window($sformatf("loop_update%0d", ++windows));
+        if (swaps != dumped && vif.cycle >= last_window + window_gap) begin
+          dump_window($sformatf("loop_update%0d", ++windows));
+          last_window = vif.cycle;
+        end
         while (fewest_swaps() > sweep) begin
           sweep++;
           $fdisplay(fd_events, "sweep %0d %0d", sweep, vif.cycle);
           $display("sweep %0d complete at cycle %0d", sweep, vif.cycle);
         end
       end
+      if (window_gap > 0 && swaps != dumped) dump_window($sformatf("loop_update%0d", ++windows));
       if (sweep < sweeps)
         report_error($sformatf("sweep %0d not complete after %0d cycles", sweep + 1, vif.cycle));
       exporting = 0;
