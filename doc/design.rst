@@ -2,9 +2,10 @@ Gorontalo-DPD design
 ====================
 
 The block is one clock domain with one synchronous reset. ``gd_top`` holds the
-chain array (one ``gd_cfr``, ``gd_act`` and ``gd_bank`` per chain), the shared
-units (``gd_regs``, ``gd_lutb``, ``gd_solve``, ``gd_guard``, ``gd_dma``) and one
-``gd_obs``, ``gd_cap`` and ``gd_align`` per observation input. Shared widths,
+shared units (``gd_regs``, ``gd_lutb``, ``gd_solve``, ``gd_guard``, ``gd_dma``),
+the chain array ``gd_top_array`` (one ``gd_cfr``, ``gd_act`` and ``gd_bank``
+per chain) and ``gd_top_loop``, which holds the loop state and one ``gd_obs``,
+``gd_cap`` and ``gd_align`` per observation input. Shared widths,
 fields and constants are in ``rtl/gd_defs.vh``. Common pieces are in
 ``rtl/lib``.
 
@@ -18,6 +19,12 @@ gets the flags aligned with its own input and switches its working copy of a
 setting when the flag reaches the point where the setting is used. The active
 copies from ``gd_regs`` are registered near their use and are stable for a
 whole slot, so this is safe.
+
+The flags, the CFR settings and the builder's bank writes are registered once
+per group of eight chains, and each flag takes its last stage in that group
+register, so no register drives more than one group. The working copies of
+the two pulse tables are also kept once per group (``gd_cfr_pulse``), because
+every chain switches them at the same sample.
 
 .. list-table:: Sample timing, cycles after the sample is on ``s_tx_data``
    :header-rows: 1
@@ -62,13 +69,18 @@ gd_regs
 * ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain and
   bits. A write with INIT is refused when ``s_cmd_init_ready`` is low.
 * ``m_dma_valid`` pulses for each accepted ``DMA_CMD`` write. The write is
-  refused when ``m_dma_ready`` is low.
+  refused when the four-entry queue is full, counted as ``s_dma_level`` plus a
+  command still on its way. The queue's own ready is not used, because it is
+  low in the first cycle after reset.
 * A read of chain words 3 to 10 (``CH_STATUS`` to ``CH_OBS``) raises
   ``m_stat_req`` for one cycle with the chain and word index, and the access
   completes when ``s_stat_ack`` pulses with ``s_stat_data``. A write to a
   clearable word raises ``m_stat_clear`` in the same way.
 * ``s_irq_event`` carries one-cycle event pulses for the ``IRQ_STATUS`` bits.
   The COMMIT bit is made inside the register file.
+* ``s_apb_pready`` is the ready flop ANDed with ``rst_n``, so it is low from
+  the first cycle of reset. The top gates ``m_tx_valid`` and the DMA its AXI
+  valid and ready outputs the same way.
 
 gd_cfr
 ~~~~~~
@@ -80,9 +92,12 @@ gd_cfr
   ``s_data`` and ``m_env`` its clamped envelope ``GD_LAT_CFR_ENV`` (83)
   cycles after ``s_data``.
 * ``m_clip_hit`` and ``m_ovf`` are event pulses at a fixed delay.
-* The settings inputs are active copies. The unit keeps working copies of
-  thresholds, windows, clip level, CFR enable and both pulse tables and
-  switches each at the boundary as the interface specification states.
+* The settings inputs are active copies, except the pulse tables. The unit
+  keeps working copies of thresholds, windows, clip level and CFR enable and
+  switches each at the boundary as the interface specification states. The
+  pulse tables arrive as the working copies of the chain's group, which
+  ``gd_cfr_pulse`` switches 36 cycles (stage 1) and 76 cycles (stage 2) after
+  ``s_commit``.
 
 gd_act and gd_bank
 ~~~~~~~~~~~~~~~~~~
@@ -99,14 +114,21 @@ gd_act and gd_bank
 * ``m_pwr`` is ``(y_i^2 + y_q^2) >> 16`` of the output at a fixed delay.
 * ``m_roles`` is ``{last-good, shadow, active}`` and ``m_role_valid`` the valid
   bits in the same order.
+* Every input other than ``s_rd_en``, ``s_rd_idx`` and ``s_rd_bnd`` passes
+  an input register, so it acts one cycle after it reaches the port. The read
+  side stays unregistered because the latency budget has no cycle to spare.
 * A build begins with ``s_build_start``. The bank answers with
   ``m_build_started`` or ``m_build_refused`` (a rollback is pending) within
-  two cycles. Writes are taken only while the shadow is building and go to
+  three cycles. Writes are taken only while the shadow is building and go to
   the shadow bank. ``s_build_done`` makes the shadow ready. ``m_build_abort``
   pulses when an accepted rollback or an invalidation ends a build.
-* ``s_rollback_req`` is answered by ``m_rollback_ack`` or
-  ``m_rollback_refused`` in the next cycle. ``m_swap`` and
-  ``m_rollback_done`` pulse in the cycle after the boundary read.
+* ``s_judge`` and ``s_rollback_req`` carry the generation they were decided
+  on (``s_judge_gen``, ``s_rollback_gen``). A request whose generation is not
+  the one after the events of its cycle is dropped and answered by
+  ``m_stale`` two cycles after the port. Otherwise a rollback request is
+  answered by ``m_rollback_ack`` or ``m_rollback_refused`` at the same time.
+  ``m_swap`` and ``m_rollback_done`` pulse in the cycle after the boundary
+  read.
 * ``s_invalidate`` clears the three valid bits, empties the shadow, drops a
   pending rollback and increments the generation.
 
@@ -123,19 +145,27 @@ gd_lutb
   ``m_bld_done``. The top returns that bank's started and refused pulses one
   cycle later.
 * ``s_crd_req`` reads the 40 coefficients of a chain's active set in column
-  order. ``m_crd_init`` is high when that set is the identity set of an init.
+  order, and ``m_crd_count`` gives the update count of that set. The count of
+  each physical bank is kept beside the coefficient store and written when a
+  build starts on the bank: 0 for an init, 7 for an image and ``s_upd_count``
+  for an update. A rollback therefore brings back the count of last-good.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``s_elig`` has every eligibility condition except in-flight, which
   ``gd_obs`` keeps. ``s_release`` pulses end in-flight.
+* ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
+  which sets ``CH_STATUS.RENEWED``, raises ``IRQ_STATUS.RENEWED`` and, on
+  ``m_renew_ovr``, treats a chain on probation as failed.
 * ``s_cap_live`` is the selected chain and both its neighbors live, and
   ``s_cap_commit`` and ``s_cap_roles_change`` report a commit boundary or a
   role change of the selected chain. All three are registered in the top.
 * ``m_cap_start`` starts a capture with the top's streams. ``gd_cap`` records
   metadata from its inputs in the start cycle and reports ``m_done`` once
-  both the references and the observation are written. ``m_free`` is high
+  both the references and the observation are written. With each sample it
+  records ``s_ref_clip``, the clipper hit of the chain's actuator input at
+  the index of ``s_ref_x``. ``m_free`` is high
   when no capture runs and none is held.
 * ``gd_align`` reads the held capture, asks the guard for a verdict, streams
   the aligned window to the solver when told to go, and releases the capture.
@@ -155,8 +185,15 @@ gd_guard
 
 * The guard keeps every per-chain counter and the stored error metric, and
   answers the chain status reads of ``gd_regs``.
+* ``m_judge_gen`` and ``m_rollback_gen`` carry the generation each request
+  was decided on: the capture's for a verdict, and the chain's ``s_ch_gen`` in
+  the cycle of a mute, an overrange fault, a renewal or a ``CH_CMD.ROLLBACK``.
+  ``s_stale`` from the bank sets ``CH_STATUS.STALE``.
+* ``CH_CMD.INIT`` and an invalidation clear the chain's stored metric and its
+  probation, and the swap that brings in the init's build starts no
+  probation.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
-  at the verdict, rollback refused). The top adds bank swaps, rollbacks taking
+  at the verdict, rollback refused or dropped as stale). The top adds bank swaps, rollbacks taking
   effect, withheld or stale solver results and failed builder jobs.
 
 Chain units as built
@@ -199,14 +236,19 @@ Events of one cycle are taken in this order:
 1. the boundary event, decided from the registered state, whose result the
    flagged read already uses,
 2. an invalidation,
-3. a rollback request, judged against the roles after steps 1 and 2, so a
-   request in the boundary-read cycle applies at the next boundary,
+3. a judge or rollback request, compared with the generation after steps 1
+   and 2 and dropped as stale when it differs. A rollback request is then
+   judged against the roles after steps 1 and 2, so a request in the
+   boundary-read cycle applies at the next boundary,
 4. a build start, refused if a rollback is pending after step 3,
 5. writes and build done, taken only for a build that was running at the
    start of the cycle and was not ended in it.
 
-A judge in the cycle of a swap is dropped. An invalidation leaves the judged
-bit as it is. ``SHADOW_VALID`` is set at build done and cleared at any start,
+A judge in the cycle of a swap is taken only when it names the new
+generation, and then judges the new active bank. An invalidation leaves the
+judged bit as it is. The comparison uses the generation plus one and plus two
+held in registers, so the boundary decision only selects among three
+compares. ``SHADOW_VALID`` is set at build done and cleared at any start,
 boundary event, cancellation or invalidation. ``m_build_abort`` pulses only
 when a build in progress ends, not when a ready shadow is dropped. A build
 start deferred by a boundary read waits again if the next cycle is also a
@@ -228,8 +270,32 @@ gd_obs, gd_cap and gd_align
 
 The scheduler finds the oldest eligible chain with a pipelined comparator
 tree (``gd_obs_tree``) and judges overrange only on samples that are written
-to the capture, which is why it takes ``OBS_CDELAY``. The capture memories
-are one 4,096 by 128 reference array and one 4,096 by 32 observation array.
+to the capture, which is why it takes ``OBS_CDELAY``. Ages are a permutation
+of ranks. Each chain also has a two-bit count of consecutive aborts. The abort
+that finds the count at ``GD_OBS_RETRY`` renews the chain's age and restarts
+the count, and ``m_renew`` pulses with ``m_abort``. ``m_renew_ovr`` pulses
+with it when the overrange count is not zero after that abort is counted,
+which is the case exactly when the renewing abort is an overrange. A fault
+and a renewal can come with the same abort. Ranks move one cycle after the
+completed capture or the renewing abort, and the tree result waits for them.
+
+A pick of a chain whose abort count is not zero (a retry) earns no share
+credit. While a chain waits, every other pick is of one of three kinds. A
+chain that is older than the waiting one is picked at most ``T + 1`` times
+before it becomes younger, and only its first pick can advance the share
+count. A younger chain is picked only as a flagged or forced pick, at most
+``ceil(N / R)`` of them, or once by the oldest pick decided in the cycle the
+waiting chain became eligible, on candidates that did not yet include it. A
+waiting chain therefore sees at most ``(1 + T) * (N - 1) + ceil(N / R) + 1``
+picks of other chains, and its own pick comes ``T - 1`` picks inside the
+specification's bound or earlier. If every oldest pick earned credit, a
+priority pick could follow every retry, and with ``R = 1`` and 4 chains a
+chain could be picked 17th against a bound of 16.
+
+The capture memories are one 4,096 by 129 reference array, with the clip hit
+above the four streams, and one 4,096 by 32 observation array. The aligner
+reads the hit with ``x`` and passes it through pass 3 to the solver
+(``m_sv_clip``). A capture export leaves it out.
 Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
 verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
 the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
@@ -299,17 +365,23 @@ accumulated, so every lagged term comes from the same stream. Before the
 first sample a header item passes the envelope pipeline with the bound
 ``min(2^(31 - 2 s_x), env_max)``, and from its interpolated power ``P_k`` the
 shift ``h_k`` of each order is chosen as the largest value up to 17 that keeps
-``P_k << h_k`` within 1.0. Column ``j`` of branch ``b`` and order ``k`` is then
+``P_k << h_k`` within 1.0. The envelope of a sample is ``env_max`` when its
+clip hit is set and ``min(p(x), 2^31 - 1)`` otherwise. The delay lines hold
+the interpolated powers, so each lagged envelope comes with the hit of its own
+sample. Column ``j`` of branch ``b`` and order ``k`` is then
 ``round((d_b << s_b) * (P_k << h_k) / 2^9)``, a signed 24-bit mantissa with
 the column exponent ``E_j = s_b + h_k``, and ``e`` is ``e << 8``.
 
 Lane ``l`` at step ``t`` holds entry ``n = 128 t + l`` of the 861 sums, taken
 row by row from the lower triangle of the 41 by 41 matrix whose last row and
 column are ``e``. The entry ``(i, j)`` with ``i >= j`` is
-``sum conj(c_i) c_j``, exact in 61 bits. After the last sample the lanes are
-chained 16 at a time and shift their sums into the store in 112 cycles, so
-sum ``n`` lands in bank ``n[6:4]`` at word ``7 (15 - n[3:0]) + n[9:7]``. The
-drain waits until the factorization side is idle.
+``sum conj(c_i) c_j``, exact in 61 bits. The column values reach the lanes
+through one register copy for each group of 16 lanes, and every lane builds
+its products from partial products of 13 by 13 bits. After the last sample
+the lanes are chained 16 at a time and shift their sums into the store in 112
+cycles, so sum ``n`` lands in bank ``n[6:4]`` at word
+``7 (15 - n[3:0]) + n[9:7]``. The drain waits until the factorization side is
+idle.
 
 Number format of the factorization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -383,8 +455,9 @@ Every granted stream ends with exactly one pulse on ``m_res_valid``.
      - when the stream is granted, or when the generation has changed by the
        time the update would be sent
 
-The step is ``2^-s_mu``, or 1 when ``s_full_first`` is set and the active set
-was the identity of an init. ``m_busy_acc`` is high from the grant of an
+The step is 1 when the update count of the active set (``s_crd_count``) is
+below ``s_acq`` and ``2^-s_mu`` otherwise, and ``m_upd_count`` carries that
+count plus one, saturating at 7. ``m_busy_acc`` is high from the grant of an
 accumulated stream to the end of its drain (27,030 cycles per stream in the
 unit test), and ``m_busy_fact`` from the hand-over to the result (about
 5,400 cycles, of which about 4,400 are the two factorizations).

@@ -35,8 +35,7 @@ covers it. A row whose test does not exist yet says so.
        withheld or rolled back. Every capture carries its bank generation and
        a stale capture is discarded.
      - ``obs_sched`` in-flight cases, ``solve_unit`` stale generation, the
-       swap and release order in ``loop_obs1``; a top-level test of a single
-       adapting chain does not exist yet
+       swap and release order in ``loop_obs1``, ``loop_case_single``
    * - 3
      - A commit written just before the strobe gave the CFR no notice. A peak
        allocated before the strobe was seen had its tail on samples after B.
@@ -82,10 +81,12 @@ covers it. A row whose test does not exist yet says so.
    * - 8
      - Two damped updates from the identity set cannot reach 15 dB.
      - high
-     - The first update after an init takes a full step (``FULL_FIRST``), so
-       the target is kept. The result is compared with the undamped
-       least-squares solution.
-     - ``loop_obs1`` and ``loop_obs2``: 16.1 to 20.3 dB after two sweeps
+     - The updates of a set in acquisition (``SOLVE_CTRL.ACQ``, two by
+       default) take a full step, so the target is kept. The result is
+       compared with the least-squares solution applied with the same steps
+       (row 24).
+     - ``loop_obs1``, ``loop_obs2``, ``loop_obs1_undamped`` and
+       ``loop_obs2_undamped``
    * - 9
      - A 64 by 64 bank is exactly 4,096 bits, which the RAM wrapper keeps in
        flops, giving 12.6 Mbit of flops at 64 chains.
@@ -166,11 +167,11 @@ covers it. A row whose test does not exist yet says so.
      - Damping the NumPy reference the same way as the design hid a missed
        linearization target.
      - high
-     - The first update after an init takes a full step. The result is
-       compared with the undamped solution as well as with the same step
-       sequence.
-     - ``loop_obs1_undamped``, which still fails by 3.3 to 5.0 dB and is a
-       known issue
+     - The updates in acquisition take a full step (row 24). The result is
+       compared with the solution applied with full steps and, in tracking,
+       with the same damped steps.
+     - ``loop_obs1_undamped``, ``loop_obs2_undamped``,
+       ``loop_obs1_tracking``
    * - 20
      - With the Tikhonov term added before the pivot test, an exactly rank
        deficient Gram matrix at low drive passed the test and produced an
@@ -181,3 +182,127 @@ covers it. A row whose test does not exist yet says so.
        own column's diagonal, because the columns differ in scale by many
        orders of magnitude.
      - ``solve_unit`` rank-deficient drive in the first LUT segment
+
+Review of the changes after the first integration
+-------------------------------------------------
+
+The changes made after every unit first ran at the top level (generation tags
+on verdicts, the retry limit, acquisition steps, the clip hit in the basis,
+handshake outputs in reset) were reviewed against the requirements and the
+whole plan in the same way, and the RTL as it then stood was read for each
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - A judge pulse or rollback request reached the banks a few cycles after
+       its verdict with no generation, so a verdict that met a swap, a
+       rollback or an invalidation judged or rolled back the wrong bank.
+     - high
+     - Every judge and rollback request carries the generation it was
+       decided on, software rollbacks included. The banks act only on the
+       current generation, and drop and report a stale request. A request in
+       the cycle of the boundary read is taken as arriving after it.
+     - ``bank_unit`` (judge and rollback in, one cycle before and one after
+       each of a swap, a rollback and an invalidation), ``guard_n4_obs2``
+       tag of every rollback source, ``top_rollback_boundary``, the
+       ``gd_bank`` proof and its named-bank assertion
+   * - 22
+     - An aborted chain kept its age for ever, so a chain whose every capture
+       aborted held every other chain off, and the revisit proof had an
+       expected counterexample.
+     - high
+     - An aborted chain keeps its age for two retries and is renewed at the
+       third consecutive abort, with a sticky status bit and an interrupt
+       cause. A retry earns no share credit, because with it a flagged or
+       forced pick could follow every retry (at 4 chains and a share of 1 a
+       chain was picked 17th against a bound of 16).
+     - the six revisit proofs of both variants, ``obs_sched`` worst case and
+       random pick-bound checks, ``revisit_bound`` assertion in every
+       top-level test, ``loop_case_starved``
+   * - 23
+     - The bit-exact top-level tests could not trip a guard mute, because the
+       reference model had none, and the mute timing was not stated.
+     - medium
+     - The model has the power, clip and saturation mutes and the rollback
+       of a mute on probation. The specification gives the cycle of the mute
+       at the output and at the neighbor feeds.
+     - ``top_guard_mute``, ``top_guard_probation``, ``top_guard_random``
+   * - 24
+     - With the second update damped, the loop missed the 1 dB agreement
+       with the double-precision solution applied in full.
+     - high
+     - Every coefficient set carries its update count since the init, and an
+       update computed from a set in acquisition (count below
+       ``SOLVE_CTRL.ACQ``) takes a full step.
+     - ``loop_obs1_undamped``, ``loop_obs2_undamped``,
+       ``loop_obs1_tracking``, ``solve_unit`` and ``lutb_unit`` counts
+   * - 25
+     - The solver took ``min(p(x), C*C)`` for a clipped sample, where the
+       actuator had used the clamped envelope of the sample before the clip.
+     - medium
+     - The capture records each sample's clip hit and the basis takes the
+       clamped envelope for it.
+     - ``solve_unit`` address check of clipped and unclipped samples against
+       the actuator, ``cap_unit``
+   * - 26
+     - The handshake outputs came from flops, so in the first cycle of a
+       reset a transfer could still be offered or accepted.
+     - medium
+     - ``PREADY``, every AXI valid and ready output and ``m_tx_valid`` are
+       gated by ``rst_n`` itself, and the constraints time the reset to those
+       outputs.
+     - ``reset_handshake_a`` in every top-level test, ``top_reset_traffic``,
+       ``regs_n4``, ``dma_unit``
+   * - 27
+     - A ``DMA_CMD`` write in the first cycle after reset was refused with an
+       empty queue, because the queue's ready was still low, and a write right
+       behind another could be accepted and lost.
+     - medium
+     - The register file counts the queue entries itself.
+     - ``regs_n4``, ``dma_unit``
+   * - 28
+     - An ``CH_CMD.INIT`` write cleared the stored metric and probation at
+       once, so an update still on air after an aborted or replaced init was
+       never judged against its metric.
+     - high
+     - The metric and probation are cleared by the swap that brings in the
+       init's build, and by an invalidation.
+     - ``guard_n4_obs2``, ``top_bank_rollback``, ``loop_case_init``
+   * - 29
+     - A rollback accepted while that chain's solve ran could let the update
+       computed on the rolled-back set swap in at the next boundary.
+     - high
+     - The banks refuse a build start while a rollback is pending and drop a
+       ready shadow when one is accepted.
+     - ``bank_unit`` refusal cases, ``loop_case_rollback_solve``
+   * - 30
+     - An init after a converged set, or an invalidation by a shift change,
+       judged the new set against the metric of the old one and rolled it
+       back.
+     - high
+     - As row 28, and the first verdict of a new set always passes.
+     - ``guard_n4_obs2``, ``loop_case_init``, ``loop_case_env_shift``
+   * - 31
+     - A muted neighbor's columns stayed in the solve of the chains next to
+       it, and every one of their updates failed the rank test.
+     - high
+     - Columns of a neighbor that was not live for the capture are left out
+       of the solve and the rank test.
+     - ``solve_unit`` neighbor case, ``loop_case_mute``
+   * - 32
+     - On a chain on probation a bad update that drove the receiver to full
+       scale was rolled back only a sweep later when the overrange limit was
+       above the retry count.
+     - high
+     - The overrange count carries across a renewal, and a renewal of a
+       chain on probation with overrange aborts counts as a failed verdict.
+     - ``obs_sched`` overrange limits 2 to 4, ``guard_n4_obs2`` limits 2, 3
+       and 5, ``loop_case_overrange``

@@ -31,8 +31,8 @@ class depends on the order in which the simulator runs processes at an edge.
    * - ``gd_tx_source``
      - transmit samples for all chains: zero, random, full scale, a sum of
        tones on a 1,024-point grid, and the same with noise and peaks, with
-       optional bursts of ``s_tx_valid`` (with random data while it is low)
-       and samples injected at chosen cycles
+       optional bursts of ``s_tx_valid`` (with random data while it is low),
+       samples injected at chosen cycles and zero samples around every strobe
    * - ``gd_dac_monitor``
      - history of ``m_tx_data`` for the latency measurement
    * - ``gd_obs_receiver``
@@ -41,7 +41,8 @@ class depends on the order in which the simulator runs processes at an edge.
        kept off full scale
    * - ``gd_axi_memory``
      - AXI4 completer with random latency, random ready and valid on every
-       channel, a stall switch, and SLVERR or DECERR on chosen beats
+       channel, a stall switch, SLVERR or DECERR on chosen beats, and read
+       data, a write response and every ready offered in a chosen cycle
    * - ``gd_scoreboard``
      - steps the model once per cycle, compares ``m_tx_valid`` and
        ``m_tx_data`` of every chain, checks every APB response against the
@@ -49,8 +50,10 @@ class depends on the order in which the simulator runs processes at an edge.
    * - ``gd_env``
      - builds the above, starts them, and applies resets
 
-``tb_top`` instantiates ``gd_top`` with ``GD_NUM_CHAINS`` and ``GD_NUM_OBS``
-and holds the port assertions and a cycle watchdog. A test that runs past its
+``gd_tb_dut`` holds the ``gd_top`` instance with ``GD_NUM_CHAINS`` and
+``GD_NUM_OBS``, the port assertions, the cover points and a cycle watchdog.
+Its only port is the interface, so ``tb_top`` and the plant testbench
+instantiate the same module. A test that runs past its
 cycle budget ends with ``$fatal``. The test is chosen with ``+TEST=name`` and
 the budget can be changed with ``+CYCLES=n``. A passing test prints ``PASS``
 as its last line. Every failed check calls ``$error``, and a test with errors
@@ -61,6 +64,10 @@ ends with ``$fatal``.
 
    * - Assertion
      - Rule
+   * - ``reset_handshake_a``
+     - in every cycle in which ``rst_n`` is low, the first included,
+       ``PREADY``, ``m_tx_valid`` and every AXI valid and ready output are
+       low
    * - ``reset_quiet_a``
      - one cycle after ``rst_n`` is seen low, ``PREADY``, ``m_tx_valid``,
        ``m_tx_data``, ``m_obs_en``, ``irq`` and every AXI valid and ready
@@ -76,6 +83,70 @@ ends with ``$fatal``.
 The AXI memory model also checks that no burst crosses a 4 KiB boundary,
 that read bursts have at most 16 beats, that at most 4 read bursts are
 outstanding, and that ``WLAST`` marks the last beat of each write burst.
+
+The cover points are sampled in ``gd_tb_dut`` from the ports, and from the
+registers as the APB transfers show them. They are plain coverpoints and
+crosses, because Verilator ignores ``binsof`` and returns zero from
+``get_coverage``, so the figures are read from the coverage data.
+``make coverage`` lists every bin in its report and fails when a bin of
+``corner_cg`` has no hit over the tests run. ``commit_in_strobe`` is hit by
+``top_commit_timing`` and ``rollback_while_building`` by ``top_bank_rollback``.
+The other four are hit only by the loop tests through the plant testbench
+(``loop_case_disable``, ``loop_case_uplink``, ``loop_case_low_drive`` and
+``loop_case_rank``).
+
+.. list-table:: Cover groups
+   :header-rows: 1
+
+   * - Group
+     - Sampled at
+     - Points
+   * - ``apb_cg``
+     - every completed APB transfer
+     - register kind, read or write, ``PSLVERR``, and their cross
+   * - ``commit_cg``
+     - every strobe after a ``COMMIT`` write
+     - write completing in the strobe cycle, one cycle before or earlier,
+       crossed with whether the strobe applies a commit
+   * - ``reset_cg``
+     - the end of every reset
+     - length (1, 2 to 4, 5 to 12, longer), input valid, an APB access and
+       an AXI transfer offered in the first cycle of reset
+   * - ``axi_read_cg``, ``axi_resp_cg``, ``axi_write_cg``
+     - every AR, R and B handshake
+     - burst length 1 to 16, burst ending at a 4 KiB boundary, OKAY, SLVERR
+       and DECERR
+   * - ``switch_cg``
+     - every rise of ``m_obs_en``
+     - the selected chain
+   * - ``status_cg``
+     - every ``CH_STATUS`` read
+     - shadow state, ``RESULT``, every flag, the role-table cross of shadow
+       state, active valid, judged and last-good valid, probation with muted
+   * - ``irq_cg``
+     - every ``IRQ_STATUS`` read
+     - each cause seen set
+   * - ``corner_cg``
+     - the event
+     - the corner cases below
+
+.. list-table:: Corner cases
+   :header-rows: 1
+
+   * - Bin
+     - Seen when
+   * - ``commit_in_strobe``
+     - a ``COMMIT`` write completes in the strobe cycle
+   * - ``disable_mid_capture``
+     - a strobe applies a commit that clears ``CH_CTRL.ENABLE`` of a chain
+       whose switch has been enabled for longer than ``OBS_SETTLE`` cycles
+   * - ``uplink_mid_capture``
+     - ``dl_gate`` falls while such a switch is enabled
+   * - ``rollback_while_building``
+     - ``CH_CMD.ROLLBACK`` is written while the last ``CH_STATUS`` read of the
+       chain showed the shadow building
+   * - ``rank_no_update``, ``low_drive_no_update``
+     - a ``CH_STATUS`` read shows ``RESULT`` rank or low drive
 
 Reference model
 ---------------
@@ -104,7 +175,12 @@ The model covers:
   identity set,
 * bank roles with the swap and rollback table (including the judged rule),
   refused rollbacks, invalidation by a change of ``ENV_SHIFT`` or the
-  neighbor offsets, the bank generation and the update counters,
+  neighbor offsets, the bank generation, stale rollback requests, probation
+  and the update counters,
+* the guard: slot counts, limits, mutes of the output and of the neighbor
+  samples, ``CH_STATUS.MUTED``, ``IRQ_STATUS.FAULT``, ``FAULT_LO``,
+  ``CH_POWER``, the rollback requested by a mute on probation and
+  ``CLEAR_FAULT``,
 * commits (``B`` is the sample 32 cycles after the strobe, settings follow
   ``B`` by sample index in every unit, a ``COMMIT`` completing in the strobe
   cycle waits for the next strobe, pending ends 136 cycles after the
@@ -122,16 +198,45 @@ accepts either answer and follows the one the design gave.
 The model does not see four events at the ports, so the tests report them to
 it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), a
 coefficient image delivered by the DMA without error, the judged bit set by a
-passing observation, and whether the observation loop is running. To keep
-these reports exact, the tests hold the slot strobe while a build runs and
-issue rollbacks well away from any boundary. Mutes raised by the guard, the
-observation loop and the solver are not modeled. The tests keep the guard
-limits at their reset values and the adaptation withheld.
+passing observation (which also stores a metric), and whether the observation
+loop is running. To keep these reports exact, the tests hold the slot strobe
+while a build runs and issue rollbacks well away from any boundary. The model
+makes the actuator read of sample ``n`` in cycle ``n + 95``, and the
+specification places the boundary read of a swap a few cycles earlier without
+fixing the cycle at the ports. ``top_rollback_boundary`` therefore holds its
+software rollbacks back in the model, reads the outcome from ``CH_STATUS``
+once the boundary has passed with the input at zero, checks that it is one
+that the generation rule allows, and settles the model on it. Faults,
+verdicts and rollbacks raised by the observation loop and the solver are not
+modeled, and the tests withhold the adaptation.
+
+The guard is modeled by sample index. The slot counts take the power
+``(y_i^2 + y_q^2) >> 16`` of the actuator output ahead of the output gating,
+the clip hits and the saturations of every sample that leaves up to the
+strobe cycle. The clip and saturation counts saturate at 0xffff, so the reset
+limits never mute. A count above its limit at the strobe in cycle ``t``
+raises the mute in cycle ``t + 4``, and the chain's output is zero from the
+sample that leaves in cycle ``t + 5``. Its samples as a neighbor are gated
+eight samples later, from the sample whose own output would leave in cycle
+``t + 13``. ``CLEAR_FAULT`` clears the sticky bits and ends the mute in the
+same order, output first and neighbor samples eight samples later, unless the
+rollback that the mute requested on probation has yet to take effect. The
+specification does not fix the cycle in which the mute ends, so the tests
+clear it while the output carries zero samples. Probation starts at a swap of
+a chain with a stored metric and ends at a rollback or an invalidation. The
+swap of an init's set clears the stored metric, and between the init and
+that swap the probation bit is not compared. The specification does not fix
+the first and last sample of a slot, so the fault bits, ``FAULT_LO`` and
+``CH_POWER`` are compared only in tests that either keep the input at zero
+from 160 cycles before to 80 cycles after every strobe or set the limits far
+from the counts.
 
 ``dv/model/gd_model_test.c`` is the model's own check: table entries worked
 by hand, a single cancelled peak, the clipper, the blackout edges, the ninth
 peak in a window, commit timing, the refusals, interpolation, a memory tap, a
-neighbor tap and the bank role sequence. It runs in the simulator as the test
+neighbor tap, the bank role sequence, a mute by the clip limit with its
+neighbor term, a mute on probation and a stale rollback. It runs in the
+simulator as the test
 ``model_self_test`` and builds alone with ``-DGD_MODEL_TEST_MAIN``.
 
 Plant models and target checks
@@ -151,7 +256,9 @@ within about 530 cycles, so a capture started inside the settle time would
 abort on overrange. The receiver delays the switch output by 40 cycles,
 applies a fixed complex gain, adds noise at -70 dBFS, then rounds and
 saturates at full scale. The drawn parameters are written to ``plant.txt`` in
-the run folder.
+the run folder. The plant testbench ``gd_plant_tb`` instantiates the design
+through ``gd_tb_dut``, the wrapper of ``tb_top``, so it runs under the same
+port assertions and watchdog.
 
 ``dv/py/ofdm.py`` makes the 100 MHz OFDM test signal (3,276 subcarriers at
 30 kHz, QPSK, 16QAM and 64QAM per resource block, -15 dBFS) at test time.
@@ -163,9 +270,82 @@ every capture through the DMA, solves each update again in double precision
 with the 40-column basis, and reproduces every dumped PA output from the
 plant parameters to 1e-9 before it reports a figure. The solution in double
 precision serves as the floating-point model of alignment and solver.
-``loop_obs1`` and ``loop_obs2`` compare with that solution applied with the
-same step sequence as the hardware, and ``loop_obs1_undamped`` with the last
-update applied in full.
+The reference applies the steps that the specification prescribes for the
+update count, a full step while the count of the active set is below
+``SOLVE_CTRL.ACQ`` and ``mu`` after that, so with the reset value the first two
+updates after the init are full. ``loop_obs1`` and ``loop_obs2`` compare after
+two sweeps with that solution applied with these steps, ``loop_obs1_undamped``
+and ``loop_obs2_undamped`` with the last update applied in full, and
+``loop_obs1_tracking`` after a third sweep at ``mu = 1/2``.
+
+The loop cases (``+TEST=loop_case +CASE=name``) run on the same plant and
+check the outcome at the ports and in the registers. Only ``mute`` exports a
+capture. The test can scale the input of a chain and the gain of the
+receivers while it runs.
+
+.. list-table:: Loop cases
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - ``uplink``
+     - ``dl_gate`` falls inside a capture
+     - the switch opens, one abort, the same chain is picked next and
+       later updated
+   * - ``disable``
+     - a commit disables the chain inside its capture
+     - one abort, the chain is not picked while disabled, updated after it
+       is enabled again
+   * - ``mute``
+     - the power guard mutes neighbor A inside a capture, and the neighbor
+       stays muted
+     - one abort, then an update from a capture with the neighbor muted
+       throughout, whose set leaves the neighbor A terms at zero
+       (``dv/py/check_mute.py`` identifies the set from the next capture)
+   * - ``low_drive``, ``rank``
+     - the chain's input at -33 dBFS, and at -45 dBFS with
+       ``SOLVE_MIN_DRIVE`` zero, where the LUT index stays 0 and orders 2 and
+       3 of branch 0 are proportional
+     - no swap, ``RESULT`` low drive or rank, and rank alone in the second
+       case, ``IRQ_STATUS.WITHHELD``
+   * - ``bound``
+     - ``SOLVE_COEF_BOUND`` of 0.5
+     - no swap, ``RESULT`` bound, updates resume when the bound is restored
+   * - ``single``
+     - one adapting chain
+     - every pick after the first finds the update of the previous one
+       swapped in
+   * - ``rollback_solve``
+     - ``CH_CMD.ROLLBACK`` 1,000 cycles after a completed capture, while the
+       solve runs
+     - accepted, last-good becomes active, nothing is swapped in before a
+       capture after the rollback
+   * - ``init``, ``env_shift``
+     - an init after two updates, and a commit that changes ``ENV_SHIFT``
+       followed by an init
+     - the identity set is not on probation, its first observation updates
+       and no rollback follows
+   * - ``overrange``
+     - an image of gain 2 swapped in on probation, with the receiver gain
+       raised threefold until the third abort (the PA compresses, so the
+       image alone lifts the peaks by only about 40 %)
+     - rollback at the renewal after three aborts on overrange,
+       ``CH_STATUS.RENEWED`` and ``IRQ_STATUS.RENEWED``, not faulted
+   * - ``starved``
+     - ``dl_gate`` cut inside every capture of chain 0
+     - every other chain picked within ``(1 + T) * N + ceil(N / R)`` picks of
+       becoming eligible, chain 0 renewed
+   * - ``revisit``
+     - every chain adapting for three updates
+     - picks and cycles between updates within the bounds of the
+       specification, with ``t_obs`` taken as the longest time from one pick
+       to the next on the input
+
+Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
+cycles, so a pick count can be low by the picks of one poll interval.
+``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
+full slot. It takes hours and is run outside CI.
 
 Tests
 -----
@@ -249,10 +429,38 @@ be taken for the chain's own.
        present
    * - ``top_reset_traffic``
      - resets of 1 to 12 cycles in mid-traffic, during a pending commit and
-       during an image load, each followed by an APB access whose setup is
-       in the first cycle after reset
-     - outputs zero in reset, pipeline empty after reset, registers at
-       reset values, first access without wait state
+       during an image load, with an APB write whose setup or access phase
+       falls in the first cycle of reset and read data, a write response and
+       every ready offered by the memory in that cycle, each reset followed
+       by an APB access whose setup is in the first cycle after reset
+     - handshake outputs low in every reset cycle, outputs zero in reset,
+       pipeline empty after reset, registers at reset values, the write
+       offered in reset without effect, first access without wait state
+   * - ``top_guard_mute``
+     - strong neighbor terms, a clip limit of 3 with only chain 1 clipping,
+       then a saturation limit with a gain of 2 on chain 3 and a power limit
+       with a gain of 1.5 on chain 0, each set under traffic and cleared with
+       the input stopped
+     - mute of the output and the neighbor samples from the specified
+       sample, ``CH_STATUS.MUTED``, ``IRQ_STATUS.FAULT``, ``FAULT_LO``,
+       output back after ``CLEAR_FAULT``
+   * - ``top_guard_probation``
+     - an observation of chain 0, a swap (on probation), a mute by the clip
+       limit and ``CLEAR_FAULT`` before the boundary
+     - rollback at the boundary of the muting strobe, mute held until it
+       has taken effect, released by a later ``CLEAR_FAULT``
+   * - ``top_guard_random``
+     - ``top_cfr_random`` with random coefficient sets and ``DPD_EN``, the
+       input at zero around every strobe, one limit per round drawn between
+       the smallest and largest slot count of the chains
+     - mutes by every count, ``CH_POWER``, ``FAULT_LO`` and
+       ``IRQ_STATUS.FAULT`` exact
+   * - ``top_rollback_boundary``
+     - an observation of every chain, then eight rounds of a swap on every
+       chain with ``CH_CMD.ROLLBACK`` completing 100 to 131 cycles after the
+       strobe, one offset per chain and round
+     - rollback before the swap, stale drop and rollback after the swap, in
+       that order of the offset, with at least one stale drop
    * - ``top_random_start``
      - ``top_bypass_datapath`` from a random initial state of ``gd_top``
        with a reset of one cycle
@@ -277,7 +485,7 @@ first ``$error`` unless the run is given ``+verilator+error+limit+n``.
 Formal proofs
 -------------
 
-Four invariants of the LUT banks and the observation loop are proved in
+Five invariants of the LUT banks and the observation loop are proved in
 SymbiYosys at 4 chains. Each harness in ``dv/formal`` states its properties as
 single-expression assertions over monitor registers. The same properties run
 in simulation, under the same names, as concurrent assertions in
@@ -316,9 +524,16 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
        the last observation sample and on until done or abort.
    * - revisit bound
      - ``revisit_bound``
-     - While a chain stays eligible, fewer than N + ceil(N / SHARE) picks of
-       other chains are made, N being the chains eligible at some cycle of
-       the wait.
+     - While a chain stays eligible, fewer than (1 + T) N + ceil(N / SHARE)
+       picks of other chains are made, whatever the aborts, N being the
+       chains eligible at some cycle of the wait and T the retry limit of 2.
+   * - renewal
+     - ``renew_with_abort``, ``renew_ovr_with_renew``,
+       ``renew_at_retry_limit``
+     - A renewal comes only with an abort, and ``m_renew_ovr`` only with a
+       renewal. In simulation, the abort that follows T aborts of a chain in
+       a row, with no completed capture between them, renews it and no other
+       abort does.
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -337,40 +552,64 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
      - ``gd_obs``, one input serving 4 chains
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 3 s
+     - 4 s
    * - ``gd_obs2_switch``
      - ``gd_obs``, input 1 of the two-input build
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 1 s
+     - 2 s
    * - ``gd_obs_revisit_share1``
-     - ``gd_obs``, 4 chains, SHARE 1
-     - ``abc pdr``
+     - ``gd_obs``, one input serving 4 chains, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 96 s
+     - 5 s
    * - ``gd_obs_revisit_share2``
-     - ``gd_obs``, 4 chains, SHARE 2
-     - ``abc pdr``
+     - ``gd_obs``, one input serving 4 chains, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 91 s
-   * - ``gd_obs_revisit_aborts``
-     - ``gd_obs``, 4 chains, SHARE 1, aborted waits judged
-     - ``abc pdr``
-     - fails as expected, counterexample of 21 cycles
-     - 8 s
+     - 6 s
+   * - ``gd_obs2_revisit_in0_share1``
+     - ``gd_obs``, input 0 of the two-input build, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 3 s
+   * - ``gd_obs2_revisit_in0_share2``
+     - ``gd_obs``, input 0 of the two-input build, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 2 s
+   * - ``gd_obs2_revisit_in1_share1``
+     - ``gd_obs``, input 1 of the two-input build, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 2 s
+   * - ``gd_obs2_revisit_in1_share2``
+     - ``gd_obs``, input 1 of the two-input build, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 3 s
 
 Every proof starts from reset and leaves all other inputs free. In
 ``gd_bank`` the RAM wrapper ``gd_ram_1r1w`` is replaced by a model without
 storage, because the properties concern addresses and enables only. The
 revisit proofs hold ``OBS_CTRL.SHARE`` constant and cut the settle, capture
 length, capture delay and overrange counters of ``gd_obs`` to free values, so
-a capture may end at any time. The switch proofs carry lemmas that tie the
-monitors to the state register and counters of ``gd_obs``, so that induction
-closes over the 4,096-cycle capture.
+a capture may complete or abort at any time and an overrange may fault the
+chain on any abort. Every abort cause, flag, force, release and
+``dl_gate`` is a free input, which includes the gate held open. They watch one
+chain, chosen freely at reset and then held, and carry lemmas that sort the
+picks of its wait into picks of older chains (at most one per abort the older
+chain has had, plus one), flagged or forced picks of younger chains (bounded
+by the share credit) and one pick decided on candidates that did not yet hold
+the watched chain. The switch proofs carry lemmas that tie the monitors to the
+state register and counters of ``gd_obs``, so that induction closes over the
+4,096-cycle capture.
 
-Two rules are narrower than a plain reading of the invariants. The generation
+In simulation ``revisit_bound`` needs no qualification for the downlink
+gate, because the bound counts picks and a closed gate only delays them. It
+is disabled in reset and judged per wait, with N the chains eligible in some
+cycle of the wait and SHARE its smallest setting.
+
+One rule is narrower than a plain reading of the invariants. The generation
 also advances at an invalidation, which arrives with the commit and not at a
-boundary read. The revisit bound is judged only for waits without an aborted
-capture, because an aborted chain keeps its age and is picked again. A chain
-whose every capture aborts therefore holds off the others without limit, as
-``gd_obs_revisit_aborts`` shows.
+boundary read.
