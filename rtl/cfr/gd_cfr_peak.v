@@ -118,7 +118,10 @@ module gd_cfr_peak #(
   wire [5:0] scale_shift = {1'b0, SCALE_SHIFT} - {2'b00, rsqrt_exp};
   wire [SCALE_W-1:0] full_mask = {SCALE_W{1'b1}} << (UNITY_SHIFT + scale_shift);
   wire [SCALE_W-1:0] scale = s_thr * rsqrt_mant;
+  // only the low bits of the shifted product are used, the overflow test reads the mask
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SCALE_W-1:0] scale_down = scale >> scale_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [UNITY_SHIFT-1:0] scale_low = scale_down[UNITY_SHIFT-1:0];
   wire scale_full = |(scale & full_mask);
 

@@ -124,7 +124,6 @@ module gd_guard_chain (
   reg                       rb_out_reg;
   reg                       stale_reg;
   reg                       renewed_reg;
-  reg                       init_pending_reg;
   reg                       init_built_reg;
   reg  [               2:0] result_reg;
   reg  [     `GD_ERR_W-1:0] err_stored_reg;
@@ -357,21 +356,17 @@ module gd_guard_chain (
     end
   end
 
-  // init in progress, up to the swap of its build
+  // init built and waiting for its swap
   always @(posedge clk) begin
     if (!rst_n) begin
-      init_pending_reg <= 1'b0;
-      init_built_reg   <= 1'b0;
+      init_built_reg <= 1'b0;
     end else begin
       if (s_cmd_init) begin
-        init_pending_reg <= 1'b1;
-        init_built_reg   <= 1'b0;
+        init_built_reg <= 1'b0;
       end else if (s_job_init) begin
-        init_pending_reg <= !s_job_fail;
-        init_built_reg   <= !s_job_fail;
+        init_built_reg <= !s_job_fail;
       end else if (s_swap && init_built_reg) begin
-        init_pending_reg <= 1'b0;
-        init_built_reg   <= 1'b0;
+        init_built_reg <= 1'b0;
       end
     end
   end
