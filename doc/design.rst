@@ -37,9 +37,9 @@ every chain switches them at the same sample.
      - 84
    * - ``gd_cfr`` clipped sample out
      - 87
-   * - ``gd_act`` envelope in (neighbor transport register)
+   * - ``gd_act`` envelope input register
      - 85
-   * - ``gd_act`` sample and neighbor samples in
+   * - ``gd_act`` sample and neighbor sample input registers
      - 88
    * - ``gd_act`` predistorted sample out
      - 95
@@ -103,8 +103,12 @@ gd_act and gd_bank
 ~~~~~~~~~~~~~~~~~~
 
 * ``s_env`` leads ``s_data`` of the same sample by ``GD_ACT_ENV_LEAD`` (3)
-  cycles, and ``s_env_bnd`` and ``s_env_commit`` mark B on ``s_env``.
-  ``m_data`` follows ``s_data`` by ``GD_LAT_ACT`` (7) cycles.
+  cycles, and ``s_env_bnd`` and ``s_env_commit`` mark B beside ``s_env_valid``.
+  ``m_data`` follows ``s_valid`` by ``GD_LAT_ACT`` (7) cycles.
+* ``s_env``, ``s_data``, ``s_nbr_a`` and ``s_nbr_b`` arrive one cycle ahead
+  of their flags and go straight into input registers of ``gd_act``. The
+  top feeds them from the ``gd_cfr`` outputs and the neighbor select, and
+  the valid gating acts behind those registers.
 * ``m_rd_en`` with ``m_rd_idx`` reads the 16 branch words of one output sample
   in one cycle. ``m_rd_bnd`` is asserted with the read of sample B at every
   boundary. ``gd_bank`` applies the boundary event so that this read already
@@ -220,8 +224,8 @@ level.
 gd_act
 ~~~~~~
 
-The LUT read is issued 4 cycles after ``s_env``, one cycle after ``s_data``.
-The stages after ``s_data`` are address, read, interpolation, multiply, one
+The LUT read is issued 4 cycles after ``s_env_valid``, one cycle after
+``s_valid``. The stages after ``s_valid`` are address, read, interpolation, multiply, one
 carry-save tree, one 39-bit carry-propagate add, and rounding with
 saturation and bypass. ``m_gen`` and ``m_sat_hit`` are aligned with
 ``m_data`` and ``m_pwr`` follows 2 cycles later. The raw envelope is delayed

@@ -19,7 +19,8 @@ module gd_act_sva (
   localparam int RD_LEAD = `GD_ACT_ENV_LEAD + 1;
   localparam int GEN_DELAY = LAT - 2;
 
-  // what the ports carried some cycles ago, index k for k + 1 cycles
+  // what the ports carried some cycles ago, index k for k + 1 cycles after s_valid
+  logic [      `GD_IQ_W-1:0] data_seen;
   logic [      `GD_IQ_W-1:0] sample_line [      LAT];
   logic [`GD_BANK_GEN_W-1:0] gen_line    [GEN_DELAY];
   logic [       RD_LEAD-1:0] bnd_line;
@@ -28,7 +29,8 @@ module gd_act_sva (
   logic                      settled;
 
   always_ff @(posedge clk) begin
-    sample_line[0] <= s_valid ? s_data : '0;
+    data_seen <= s_data;
+    sample_line[0] <= s_valid ? data_seen : '0;
     for (int k = 1; k < LAT; k++) begin
       sample_line[k] <= sample_line[k-1];
     end

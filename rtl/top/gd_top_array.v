@@ -326,7 +326,6 @@ module gd_top_array #(
   reg [N-1:0] own_clip_reg;
   reg [IQ*N-1:0] nbr_a_reg;
   reg [IQ*N-1:0] nbr_b_reg;
-  reg [`GD_ENV_W*N-1:0] env_reg;
 
   wire [IQ*N-1:0] act_data;
   wire [N-1:0] bank_started;
@@ -391,12 +390,13 @@ module gd_top_array #(
         end
       end
 
+      // The actuator registers its own copy of these at its inputs, one cycle ahead of its
+      // flags, so the copies here serve only the capture.
       always @(posedge clk) begin
         own_reg[IQ*chain+:IQ] <= cfr_data[IQ*chain+:IQ];
         own_clip_reg[chain] <= m_clip_hit[chain];
         nbr_a_reg[IQ*chain+:IQ] <= pick_a;
         nbr_b_reg[IQ*chain+:IQ] <= pick_b;
-        env_reg[`GD_ENV_W*chain+:`GD_ENV_W] <= cfr_env[`GD_ENV_W*chain+:`GD_ENV_W];
       end
 
       wire rd_en;
@@ -410,14 +410,14 @@ module gd_top_array #(
       gd_act u_act (
           .clk         (clk),
           .rst_n       (rst_n),
-          .s_env       (env_reg[`GD_ENV_W*chain+:`GD_ENV_W]),
+          .s_env       (cfr_env[`GD_ENV_W*chain+:`GD_ENV_W]),
           .s_env_valid (flags[FLAG_VALID_ENV]),
           .s_env_bnd   (flags[FLAG_BND_ENV]),
           .s_env_commit(flags[FLAG_COMMIT_ENV]),
           .s_valid     (flags[FLAG_VALID_ACT]),
-          .s_data      (own_reg[IQ*chain+:IQ]),
-          .s_nbr_a     (nbr_a_reg[IQ*chain+:IQ]),
-          .s_nbr_b     (nbr_b_reg[IQ*chain+:IQ]),
+          .s_data      (cfr_data[IQ*chain+:IQ]),
+          .s_nbr_a     (pick_a),
+          .s_nbr_b     (pick_b),
           .s_commit    (flags[FLAG_COMMIT_ACT]),
           .s_dpd_en    (s_ch_dpd_en[chain]),
           .s_shift     (s_ch_shift[3*chain+:3]),

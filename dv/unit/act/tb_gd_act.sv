@@ -371,14 +371,30 @@ module tb_gd_act;
     s_dpd_en <= cyc_dpd[c];
     s_shift <= cyc_shift[c];
 
-    k = c;
+    // envelope and samples come one cycle before their flags
+    k = c + 1;
     if (k < NUM_SAMPLES) begin
       s_env <= smp_u[k][30:0];
+    end else begin
+      s_env <= '0;
+    end
+    k = c - LEAD + 1;
+    if (k >= 0 && k < NUM_SAMPLES) begin
+      s_data  <= smp_x[k];
+      s_nbr_a <= smp_a[k];
+      s_nbr_b <= smp_b[k];
+    end else begin
+      s_data  <= random_sample();
+      s_nbr_a <= random_sample();
+      s_nbr_b <= random_sample();
+    end
+
+    k = c;
+    if (k < NUM_SAMPLES) begin
       s_env_valid <= smp_valid[k];
       s_env_bnd <= smp_bnd[k];
       s_env_commit <= smp_commit[k];
     end else begin
-      s_env <= '0;
       s_env_valid <= 1'b0;
       s_env_bnd <= 1'b0;
       s_env_commit <= 1'b0;
@@ -387,15 +403,9 @@ module tb_gd_act;
     k = c - LEAD;
     if (k >= 0 && k < NUM_SAMPLES) begin
       s_valid  <= smp_valid[k];
-      s_data   <= smp_x[k];
-      s_nbr_a  <= smp_a[k];
-      s_nbr_b  <= smp_b[k];
       s_commit <= smp_commit[k];
     end else begin
       s_valid  <= 1'b0;
-      s_data   <= random_sample();
-      s_nbr_a  <= random_sample();
-      s_nbr_b  <= random_sample();
       s_commit <= 1'b0;
     end
   endtask
