@@ -1,0 +1,58 @@
+LAYPNR  ?= $(shell command -v laypnr)
+EQCHECK ?= eqcheck
+
+# layout of the 4-chain builds, unit by unit, smallest first
+PNR_CHAINS   ?= 4
+PNR_VARIANTS ?= obs1 obs2
+PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align \
+	gd_solve
+PNR_STEPS    ?= synth layout equiv
+PNR_CORES    ?= 4
+PNR_WORK     ?= $(BUILD)/pnr
+PNR_UNIT     ?= gd_cap
+PNR_VARIANT  ?= obs1
+EQUIV_SECONDS ?= 1800
+
+# gd_obs serves its share of the chains in the 2-receiver build
+PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
+
+# $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
+pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
+	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) EQUIV_SECONDS=$(EQUIV_SECONDS) \
+	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+	PARAMS='$(PNR_PARAMS_$(3)_$(2))' \
+	tools/pnr_unit.sh $(1)/$(3) $(2) rtl/gd_top_$(3).f $(PNR_STEPS)
+
+# $(call pnr_report,WORK): figures of every unit laid out under WORK, the folders found by
+# the shell when the recipe runs
+pnr_report = $(PYTHON) syn/layout_report.py $(foreach v,$(PNR_VARIANTS),$(1)/$(v)/*/flow)
+
+# $(call pnr_all,WORK): every unit of every variant, then the figures; fails if any step
+# or any figure failed
+pnr_all = failed=; \
+	for variant in $(PNR_VARIANTS); do \
+	  for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-unit PNR_WORK=$(1) \
+	      PNR_UNIT=$$unit PNR_VARIANT=$$variant || failed="$$failed $$variant/$$unit"; \
+	  done; \
+	done; \
+	$(call pnr_report,$(1)) || failed="$$failed figures"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# gate-level runs of a netlist of gd_top (make synth NUM_CHAINS=4 writes the default one)
+GATE_NETLIST ?= $(BUILD)/synth/gd_top_obs1.v
+GATE_TEST    ?= bypass_datapath
+GATE_SEED    ?= 1
+
+# $(call gate_run,LOG,ARGS): one run, which passes if it exits 0 and prints PASS last
+gate_run = { tools/gate_sim.sh $(2) > $(1) 2>&1 && tail -n 1 $(1) | grep -qx PASS \
+	  && echo "gate: $(basename $(notdir $(1))) passed"; } \
+	|| { tail -n 20 $(1); echo "gate: $(basename $(notdir $(1))) failed"; false; }
+
+# $(call gate_sim,WORK): the reset check from unknown values and one top-level test
+gate_sim = mkdir -p $(1) && failed=; \
+	$(call gate_run,$(1)/reset.log,$(1)/reset $(GATE_NETLIST) tools/gate_reset_tb.sv \
+	  gate_reset_tb $(GATE_SEED)) || failed=1; \
+	$(call gate_run,$(1)/$(GATE_TEST).log,$(1)/$(GATE_TEST) $(GATE_NETLIST) dv/tb/tb.f tb_top \
+	  $(GATE_SEED) +TEST=$(GATE_TEST)) || failed=1; \
+	[ -z "$$failed" ]

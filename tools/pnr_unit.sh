@@ -1,0 +1,113 @@
+#!/usr/bin/env bash
+# usage: tools/pnr_unit.sh WORK UNIT FILELIST STEP..
+# Steps: synth (gatesyn, with stages for the checker), layout (the stock flow on laypnr from
+# that netlist), equiv (eqcheck of the routed netlist against the RTL). Run from the top of
+# the sources; NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE and PARAMS come from tools/pnr.mk.
+set -euo pipefail
+
+if [ $# -lt 4 ]; then
+  echo "usage: $0 WORK UNIT FILELIST STEP.." >&2
+  exit 2
+fi
+
+work=$(realpath -m "$1")
+unit=$2
+filelist=$3
+shift 3
+
+sources=$(pwd)
+gatesyn=${GATESYN:-gatesyn}
+laypnr=${LAYPNR:-$(command -v laypnr)}
+eqcheck=${EQCHECK:-eqcheck}
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+variant=$(basename "$work")
+chains=${NUM_CHAINS:-4}
+cores=${CORES:-2}
+read -r -a libs <<< "${SYNTH_LIBS:?SYNTH_LIBS is not set}"
+read -r -a dont_use <<< "${SYNTH_DONT_USE:-}"
+read -r -a params <<< "${PARAMS:-}"
+
+unit_dir=$work/$unit
+netlist=$unit_dir/synth/$unit.v
+results=$unit_dir/flow/results/asap7/$unit/$variant
+
+lib_args=()
+for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
+design_args=(--top "$unit" -D "GD_NUM_CHAINS=$chains" -f "$filelist")
+for param in "${params[@]}"; do design_args+=(-G "$param"); done
+
+run_synth() {
+  local dir=$unit_dir/synth
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local use_args=()
+  for pattern in "${dont_use[@]}"; do use_args+=(--dont-use "$pattern"); done
+  TMPDIR=/tmp "$gatesyn" "${design_args[@]}" "${lib_args[@]}" "${use_args[@]}" \
+    --sdc syn/gd_top.sdc --same-polarity --threads "$cores" --stages "$dir/stages" \
+    --stat "$dir/$unit.stat" -o "$netlist" > "$dir/$unit.log" 2>&1
+}
+
+# The flow starts from the netlist: 1_2_yosys.v and its SDC are put in place by hand and
+# named to make with -o, so that no stage before floorplan runs again.
+run_layout() {
+  local dir=$unit_dir/flow
+  rm -rf "$dir"
+  mkdir -p "$results"
+  cp "$netlist" "$results/1_2_yosys.v"
+  cp syn/gd_layout.sdc "$results/1_2_yosys.sdc"
+  make -C "$dir" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
+    FLOW_HOME="$flow_home" WORK_HOME="$dir" GD_UNIT="$unit" GD_VARIANT="$variant" \
+    GD_NETLIST="$netlist" OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
+    POST_FINAL_REPORT_TCL="$sources/tools/pnr_figures.tcl" \
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$unit_dir/flow.log" 2>&1
+}
+
+# the checker takes its inputs from a folder below the one it runs in, and no links
+run_equiv() {
+  local dir=$unit_dir/equiv
+  rm -rf "$dir"
+  mkdir -p "$dir/in"
+  "$gatesyn" ref "${design_args[@]}" "${lib_args[@]}" -o "$dir/in/ref.v" \
+    --findings "$dir/in/ref.findings" > "$dir/ref.log" 2>&1
+  cp "$results/6_final.v" "$dir/in/net.v"
+  cp -r "$unit_dir/synth/stages" "$dir/in/stages"
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$unit'"
+    echo "verilog_design2_top: '$unit'"
+    printf "liberty_files: ["
+    printf "'%s', " "${libs[@]::${#libs[@]}-1}"
+    printf "'%s']\n" "${libs[-1]}"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    echo "hints: ['in/stages']"
+    echo "threads: $cores"
+    echo "budget_wall_s: ${EQUIV_SECONDS:-1800}"
+    echo "report_json: 'report.json'"
+  } > "$dir/job.yaml"
+  local status=0
+  (cd "$dir" && "$eqcheck" --config job.yaml > equiv.log 2>&1) || status=$?
+  echo "$status" > "$dir/exit"
+  return "$status"
+}
+
+for step in "$@"; do
+  start=$(date +%s)
+  status=0
+  case $step in
+    synth) run_synth || status=$? ;;
+    layout) run_layout || status=$? ;;
+    equiv) run_equiv || status=$? ;;
+    *)
+      echo "$0: unknown step $step" >&2
+      exit 2
+      ;;
+  esac
+  printf '%-6s %-10s %-6s %6d s  %s\n' "$variant" "$unit" "$step" $(($(date +%s) - start)) \
+    "$([ $status -eq 0 ] && echo ok || echo "FAILED ($status)")"
+  [ $status -eq 0 ] || exit 1
+done
