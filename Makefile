@@ -8,8 +8,10 @@ COVERAGE_MIN ?= 90
 TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
 include tools/flow.mk
+include tools/pnr.mk
 
-.PHONY: help lint elab test coverage synth formal mutants loop64 versions
+.PHONY: help lint elab test coverage synth formal mutants loop64 pnr pnr-unit pnr-report \
+	gate-sim versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
@@ -23,6 +25,11 @@ help:
 	@echo "make mutants   every row of dv/mutants.tsv against its unit test, then the proofs of the"
 	@echo "               survivors in dv/mutants/equivalent.list; fails on a survivor neither proved"
 	@echo "               nor waived in dv/mutants_waived.list, work folders in $(BUILD)/mutants"
+	@echo "make pnr       layout of each unit at 4 chains, both builds, equivalence of each routed"
+	@echo "               netlist with its RTL, then the figures; outside CI, work in $(PNR_WORK)"
+	@echo "make pnr-unit  one unit: PNR_UNIT=gd_regs PNR_VARIANT=obs1 [PNR_STEPS=synth layout equiv]"
+	@echo "make pnr-report  figures of the units laid out so far"
+	@echo "make gate-sim  reset check from X and one top-level test on the 4-chain netlist of make synth"
 	@echo "make loop64    closed loop and revisit at 64 chains on the plant models, hours per test,"
 	@echo "               outside CI, logs in $(BUILD)/loop64"
 	@echo "make versions  versions of the tools"
@@ -87,6 +94,19 @@ mutants:
 loop64:
 	$(PYTHON) dv/run_tests.py --list dv/tests/loop_n64.list --out $(BUILD)/loop64 \
 	  --jobs $(JOBS) --timeout 86400 --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	@$(call pnr_all,$(PNR_WORK))
+
+pnr-unit:
+	@$(call pnr_unit,$(PNR_WORK),$(PNR_UNIT),$(PNR_VARIANT))
+
+pnr-report:
+	@$(call pnr_report,$(PNR_WORK))
+
+gate-sim:
+	@$(call gate_sim,$(BUILD)/gate)
 
 versions:
 	@$(TOOL_VERSIONS)
