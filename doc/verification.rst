@@ -267,9 +267,15 @@ port assertions and watchdog.
 0.01 % CCDF peak-to-average ratio and the EVM against the uncut signal.
 ``dv/py/check_loop.py`` computes the ACLR at the modeled PA output, exports
 every capture through the DMA, solves each update again in double precision
-with the 40-column basis, and reproduces every dumped PA output from the
-plant parameters to 1e-9 before it reports a figure. The solution in double
-precision serves as the floating-point model of alignment and solver.
+with the 40-column basis and the Tikhonov term of ``SOLVE_CTRL.TIKH``, and
+reproduces every dumped PA output from the plant parameters to 1e-9 before it
+reports a figure. The solution in double precision serves as the
+floating-point model of alignment and solver. The Gram matrix of the OFDM
+signal is badly conditioned, so a plain least-squares solution differs from
+the regularized one in its weak directions and can miss the hardware's ACLR by
+more than 1 dB. The check fails on a capture whose actuator input differs from
+the plain input or whose neighbor input is zero throughout, because the export
+carries neither the clip hits nor the neighbor liveness.
 The reference applies the steps that the specification prescribes for the
 update count, a full step while the count of the active set is below
 ``SOLVE_CTRL.ACQ`` and ``mu`` after that, so with the reset value the first two

@@ -235,13 +235,15 @@ class Reference:
     """Double-precision direct learning on the exported captures, as the specification states it.
 
     The coefficients in use during a capture are identified from its actuator input and output.
-    The observation is aligned to the actuator output, and mu times the plain least-squares
-    solution for the error x - y/G over the solver's window is added to them.
+    The observation is aligned to the actuator output, and mu times the solution of the Gram
+    system for the error x - y/G over the solver's window, with the Tikhonov term
+    maxdiag * 2^-TIKH on its diagonal, is added to them.
     """
 
-    def __init__(self, plant, envs):
+    def __init__(self, plant, envs, solve_ctrl):
         self.plant = plant
         self.envs = envs
+        self.tikh = (solve_ctrl >> 8) & 0x1f
         self.delays = []
         self.residuals = []
 
@@ -259,7 +261,13 @@ class Reference:
         x = capture.x[SOLVE_WINDOW] / FULL_SCALE
         y = aligned[SOLVE_WINDOW]
         error = x - y / (np.vdot(x, y) / np.vdot(x, x))
-        return weights, np.linalg.lstsq(columns, error, rcond=None)[0]
+
+        # The Gram matrix is badly conditioned, so leaving out the Tikhonov term changes dw by far
+        # more than 2^-8 of max |dw| and its ACLR on a later window by more than 1 dB.
+        gram = columns.conj().T @ columns
+        load = np.max(gram.diagonal().real) * 2.0 ** -self.tikh
+        step = np.linalg.solve(gram + load * np.eye(len(COLUMNS)), columns.conj().T @ error)
+        return weights, step
 
     def aclr(self, window, chain, weights):
         """ACLR of the chain with these coefficients in place of its own, the others as dumped."""
@@ -357,6 +365,12 @@ def measure_chain(folder, events, names, windows, inputs, reference, chain, step
             raise CheckError(f"chain {chain}: no capture exported before update {update}")
         capture = Capture(folder / f"{used[-1][0]}.txt")
         locate(capture, inputs, chain, pair, used[-1][0])
+
+        # x equal to the plain inputs means the clipper hit no sample, so its envelope is p(x).
+        # The liveness flags are not exported, and a silent neighbor would need its columns left
+        # out, so the check fails on such a capture.
+        if not (np.any(capture.a) and np.any(capture.b)):
+            raise CheckError(f"{used[-1][0]}: a neighbor input is zero for the whole capture")
         start, step = reference.solve(capture, chain)
         window = windows[after[0]]
         hardware.append(aclr_db(window.pa[chain][SETTLE_SAMPLES:]))
@@ -378,7 +392,7 @@ def main(judge_undamped=False):
 
         updates = events["sweeps"]
         steps = step_sequence(events["solve_ctrl"], updates)
-        reference = Reference(plant, events["env"])
+        reference = Reference(plant, events["env"], events["solve_ctrl"])
         rows = []
         for chain in range(chains):
             bypass = aclr_db(windows["loop_bypass"].pa[chain][SETTLE_SAMPLES:])
@@ -408,7 +422,8 @@ def main(judge_undamped=False):
         print(f"{chain:5d}  {bypass:6.1f}{figures}  {gain:11.1f}  {reached:>10}"
               f"  {difference:10.1f}  {undamped:10.1f}")
     print(f"NumPy: steps {', '.join(f'{mu:g}' for mu in steps)}, each from the capture the solver "
-          f"used, coefficients in use identified to {max(reference.residuals):.1e}, "
+          f"used, Tikhonov term maxdiag * 2^-{reference.tikh}, "
+          f"coefficients in use identified to {max(reference.residuals):.1e}, "
           f"observation delays {min(reference.delays):+.2f} to {max(reference.delays):+.2f}")
     if judge_undamped:
         print("NumPy mu=1: the last update applied in full, the reference of the difference")
