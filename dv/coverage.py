@@ -44,15 +44,22 @@ def function_lines(path, name):
 
 
 def read_exclusions(path, tests):
-    lines, arguments = [], {}
+    lines, arguments, skipped = [], {}, {}
     test_args = {test["name"]: test["args"] for test in tests}
     for number, text in enumerate(path.read_text().splitlines(), 1):
         words = text.split("#", 1)[0].split(None, 3)
         if not words:
             continue
+        if words and words[0] == "test":
+            words = text.split("#", 1)[0].split(None, 2)
+            if len(words) < 3 or words[1] not in test_args:
+                sys.exit(f"{path}:{number}: expected 'test NAME REASON' with a test of the list")
+            skipped[words[1]] = words[2]
+            continue
         if len(words) < 4 or words[0] not in ("lines", "function", "argument"):
             sys.exit(f"{path}:{number}: expected 'lines FILE FIRST[-LAST] REASON', "
-                     f"'function FILE NAME REASON' or 'argument TEST ARGUMENT REASON'")
+                     f"'function FILE NAME REASON', 'argument TEST ARGUMENT REASON' "
+                     f"or 'test NAME REASON'")
         if words[0] in ("lines", "function") and not pathlib.Path(words[1]).is_file():
             sys.exit(f"{path}:{number}: no file {words[1]}")
         if words[0] == "lines":
@@ -67,7 +74,7 @@ def read_exclusions(path, tests):
             arguments[(words[1], words[2])] = words[3]
         else:
             sys.exit(f"{path}:{number}: no test {words[1]} with argument {words[2]} in the test list")
-    return lines, arguments
+    return lines, arguments, skipped
 
 
 def source_size(filelist, seen):
@@ -379,7 +386,10 @@ def main():
 
     tests = read_tests(args.list)
     known = read_names(args.known_failing)
-    excluded_lines, arguments = read_exclusions(args.exclusions, tests)
+    excluded_lines, arguments, skipped = read_exclusions(args.exclusions, tests)
+    for name, reason in skipped.items():
+        print(f"note {name}: left out of the coverage run, {reason}")
+    tests = [test for test in tests if test["name"] not in skipped]
     if args.only:
         wanted = set(args.only.split(","))
         unknown = wanted - {test["name"] for test in tests}
