@@ -3,6 +3,9 @@
 module tb_top;
   import gd_tb_pkg::*;
   import gd_top_tests_pkg::*;
+  import gd_safety_tests_pkg::*;
+  import gd_corner_tests_pkg::*;
+  import gd_stress_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -18,6 +21,9 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", name)) name = "bypass_datapath";
     env  = new(tb_if);
     test = gd_make_test(name, env);
+    if (test == null) test = gd_make_safety_test(name, env);
+    if (test == null) test = gd_make_corner_test(name, env);
+    if (test == null) test = gd_make_stress_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();

@@ -1,0 +1,11 @@
+package gd_corner_tests_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+
+  function automatic gd_test gd_make_corner_test(string name, gd_env env);
+    case (name)
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
