@@ -1,11 +1,13 @@
 Gorontalo-DPD design
 ====================
 
-The block is one clock domain with one synchronous reset. ``gd_top`` holds the
-shared units (``gd_regs``, ``gd_lutb``, ``gd_solve``, ``gd_guard``, ``gd_dma``),
-the chain array ``gd_top_array`` (one ``gd_cfr``, ``gd_act`` and ``gd_bank``
-per chain) and ``gd_top_loop``, which holds the loop state and one ``gd_obs``,
-``gd_cap`` and ``gd_align`` per observation input. Shared widths,
+The block is one clock domain with one synchronous reset. ``gd_top`` connects
+four parts: the chain array ``gd_top_array`` (one ``gd_cfr``, ``gd_act`` and
+``gd_bank`` per chain), ``gd_top_loop``, which holds the loop state and one
+``gd_obs``, ``gd_cap`` and ``gd_align`` per observation input,
+``gd_top_update`` with the solver ``gd_solve`` and the LUT builder
+``gd_lutb``, and ``gd_top_control`` with the register file ``gd_regs``, the
+``gd_dma`` and the ``gd_guard``. Shared widths,
 fields and constants are in ``rtl/gd_defs.vh``. Common pieces are in
 ``rtl/lib``.
 
@@ -193,12 +195,26 @@ gd_guard
   was decided on: the capture's for a verdict, and the chain's ``s_ch_gen`` in
   the cycle of a mute, an overrange fault, a renewal or a ``CH_CMD.ROLLBACK``.
   ``s_stale`` from the bank sets ``CH_STATUS.STALE``.
-* ``CH_CMD.INIT`` and an invalidation clear the chain's stored metric and its
-  probation, and the swap that brings in the init's build starts no
-  probation.
+* An invalidation, and the swap that brings in the build of an init, clear
+  the chain's stored metric and its probation. The ``CH_CMD.INIT`` write
+  alone clears neither.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
-  at the verdict, rollback refused or dropped as stale). The top adds bank swaps, rollbacks taking
-  effect, withheld or stale solver results and failed builder jobs.
+  at the verdict, rollback refused or dropped as stale). The top adds bank
+  swaps, rollbacks taking effect, withheld or stale solver results and failed
+  builder jobs.
+* The slot counts are taken at the actuator output. ``m_sat_hit`` of a sample
+  reaches the guard 95 cycles after the sample's input cycle, and the array
+  delays the clipper's ``m_clip_hit`` by 8 cycles so that it arrives with it.
+  ``m_pwr`` arrives two cycles later, so the power slot closes one cycle
+  after the flag slots and takes the sample then in the guard's input
+  register as its last, adding it straight into the compared total. With the
+  strobe in cycle t, ``s_bnd`` is high in t+1, both compare results are
+  registered in t+3 and the mute rises in t+4.
+* ``m_mute`` is a guard register. The array gates its output register with it,
+  and the neighbor feeds at the clipper output, eight samples ahead of that
+  register, so the feeds follow a mute and an unmute eight samples after the
+  chain's own output. A clear command reaches the guard one cycle after the
+  APB write completes and drops the mute in the next cycle.
 
 Chain units as built
 --------------------

@@ -409,7 +409,9 @@ Output gating
 
 ``m_tx_data`` of a chain is zero when the chain is disabled
 (``CH_CTRL.ENABLE`` low, following the commit boundary) or muted. A mute takes
-effect on the sample that leaves in the cycle after the mute is raised.
+effect on the sample that leaves in the cycle after the mute is raised, and
+the first sample sent again is the one that leaves in the cycle after the mute
+is dropped.
 
 LUT banks
 ---------
@@ -759,15 +761,36 @@ For every chain the guard keeps per slot the output power
 ``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
 compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
 ``GUARD_SAT_LIMIT``. Allocator overflows are counted in ``CH_OVF`` and have no
-limit. A count above its limit at the strobe in cycle ``t`` mutes the chain in
-cycle ``t + 4`` and sets ``CH_STATUS.MUTED`` and ``IRQ_STATUS.FAULT``. The
-chain's ``m_tx_data`` is zero from cycle ``t + 5`` (Output gating). Its samples
-leave the crosstalk inputs of its neighbors where they cross between chains,
-eight cycles ahead of the output, so they are zero there from the sample whose
-own output would leave in cycle ``t + 13``. Clearing the fault ends the mute in
-the same way, output first and neighbor feeds eight samples later. If the chain was on probation its rollback is requested,
-and ``CH_CMD.CLEAR_FAULT`` does not unmute it until the rollback has taken
-effect. ``CH_CMD.ROLLBACK`` requests a rollback through the same path.
+limit.
+
+The counts compared at the strobe in cycle ``t`` are those of the samples that
+entered ``s_tx_data`` in cycles ``t' - 95`` to ``t - 96``, where ``t'`` is the
+cycle of the previous strobe. These are the samples that leave ``m_tx_data`` in
+cycles ``t' + 1`` to ``t``, so the sample leaving in the strobe cycle is the
+last one of the slot. Every sample is counted, including one that is gated at
+the output, and ``y`` is the actuator output ahead of the gating. The clip and
+saturation counts of a slot saturate at ``2^17 - 1``, so even a limit of
+``0xffff`` is exceeded by a slot with more events. The power saturates at
+``2^32 - 1``.
+
+A count above its limit at the strobe in cycle ``t`` mutes the chain in cycle
+``t + 4`` and sets ``CH_STATUS.MUTED`` and ``IRQ_STATUS.FAULT``. The chain's
+``m_tx_data`` is zero from cycle ``t + 5`` (Output gating). Its samples leave
+the crosstalk inputs of its neighbors where they cross between chains, eight
+cycles ahead of the output, so they are zero there from the sample whose own
+output would leave in cycle ``t + 13``.
+
+``CH_CMD.CLEAR_FAULT`` ends the mute in the same way. If the write completes
+(``PREADY`` high) in cycle ``w``, the mute is dropped in cycle ``w + 2``. The
+chain's samples leave ``m_tx_data`` again from cycle ``w + 3``, and its
+neighbors take them again from the sample whose own output leaves in cycle
+``w + 11``. The next strobe whose counts are above a limit mutes the chain
+again.
+
+If the chain was on probation when it was muted its rollback is requested,
+and a ``CH_CMD.CLEAR_FAULT`` written before the rollback has taken effect or
+been refused is ignored. ``CH_CMD.ROLLBACK`` requests a rollback through the
+same path.
 
 Registers
 ---------

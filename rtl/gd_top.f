@@ -75,3 +75,5 @@ rtl/top/gd_top.v
 rtl/top/gd_top_array.v
 rtl/top/gd_top_loop.v
 rtl/top/gd_top_capmux.v
+rtl/top/gd_top_control.v
+rtl/top/gd_top_update.v

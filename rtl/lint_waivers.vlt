@@ -9,15 +9,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/gd_ram_1r1w_block.v" -match "*'rd_da
 
 
 // gd_top: measurement and status outputs of the units that no logic reads; the testbench reads them
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'regs_pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_control.v" -match "*'commit_pending'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_array.v" -match "*'out_gen'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'probation'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_control.v" -match "*'probation'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_loop.v" -match "*'obs_pick'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_loop.v" -match "*'lag'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_loop.v" -match "*'gain'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'busy_acc'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'busy_fact'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_update.v" -match "*'busy_acc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_update.v" -match "*'busy_fact'*"
 
 // gd_top: the register file counts the dma command queue itself, because the queue's ready is low
 // in the first cycle after reset
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top.v" -match "*'dma_cmd_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/gd_top_control.v" -match "*'dma_cmd_ready'*"

@@ -6,6 +6,7 @@ module gd_guard_sva #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    bnd,
     input logic [     NUM_OBS-1:0] vrd_valid,
     input logic [   6*NUM_OBS-1:0] vrd_chain,
     input logic [   8*NUM_OBS-1:0] vrd_gen,
@@ -152,6 +153,12 @@ module gd_guard_sva #(
         mute[chain] && !(cmd_valid && cmd_bits[CMD_CLEAR_FAULT] && cmd_chain == chain) |=>
         mute[chain]);
 
+    // a mute rises only in the third cycle after a boundary
+    a_mute_at_check :
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !mute[chain] ##1 mute[chain] |-> $past(
+        bnd, 3
+    ));
+
     // every passing verdict judges, and nothing else does
     a_go_judges :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) go_chain[chain] |=> judge[chain]);
@@ -189,6 +196,7 @@ bind gd_guard gd_guard_sva #(
 ) u_gd_guard_sva (
     .clk         (clk),
     .rst_n       (rst_n),
+    .bnd         (s_bnd),
     .vrd_valid   (s_vrd_valid),
     .vrd_chain   (s_vrd_chain),
     .vrd_gen     (s_vrd_gen),

@@ -103,10 +103,6 @@ module gd_guard_chain (
 
   // slot check
   reg                       snap_valid_reg;
-  reg  [              15:0] snap_lo_reg;
-  reg                       snap_carry_reg;
-  reg  [              15:0] snap_hi_reg;
-  reg                       snap_full_reg;
   reg  [        SLOT_W-1:0] snap_clip_reg;
   reg  [        SLOT_W-1:0] snap_sat_reg;
   reg                       check_valid_reg;
@@ -148,6 +144,7 @@ module gd_guard_chain (
 
   wire [              16:0] lo_sum;
   wire                      hi_full;
+  wire [              16:0] hi_sum;
   wire [              31:0] slot_power;
   wire                      over;
   wire                      mute_set;
@@ -203,68 +200,69 @@ module gd_guard_chain (
     end
   end
 
-  // the power sum carries into the upper half one cycle late to keep each add at 16 bits
-  assign lo_sum  = {1'b0, pwr_lo_reg} + {1'b0, pwr_in_reg};
-  assign hi_full = (pwr_hi_reg == 16'hffff) && pwr_carry_reg;
-
+  // flag counts, closed by the boundary
   always @(posedge clk) begin
     if (!rst_n) begin
-      pwr_lo_reg     <= 16'd0;
-      pwr_carry_reg  <= 1'b0;
-      pwr_hi_reg     <= 16'd0;
-      pwr_full_reg   <= 1'b0;
       clip_slot_reg  <= {SLOT_W{1'b0}};
       sat_slot_reg   <= {SLOT_W{1'b0}};
       snap_valid_reg <= 1'b0;
-      snap_lo_reg    <= 16'd0;
-      snap_carry_reg <= 1'b0;
-      snap_hi_reg    <= 16'd0;
-      snap_full_reg  <= 1'b0;
       snap_clip_reg  <= {SLOT_W{1'b0}};
       snap_sat_reg   <= {SLOT_W{1'b0}};
     end else begin
       snap_valid_reg <= s_bnd;
       if (s_bnd) begin
-        snap_lo_reg    <= pwr_lo_reg;
-        snap_carry_reg <= pwr_carry_reg;
-        snap_hi_reg    <= pwr_hi_reg;
-        snap_full_reg  <= pwr_full_reg;
-        snap_clip_reg  <= clip_slot_reg;
-        snap_sat_reg   <= sat_slot_reg;
-        pwr_lo_reg     <= pwr_in_reg;
-        pwr_carry_reg  <= 1'b0;
-        pwr_hi_reg     <= 16'd0;
-        pwr_full_reg   <= 1'b0;
-        clip_slot_reg  <= {{(SLOT_W - 1) {1'b0}}, clip_in_reg};
-        sat_slot_reg   <= {{(SLOT_W - 1) {1'b0}}, sat_in_reg};
+        snap_clip_reg <= clip_slot_reg;
+        snap_sat_reg  <= sat_slot_reg;
+        clip_slot_reg <= {{(SLOT_W - 1) {1'b0}}, clip_in_reg};
+        sat_slot_reg  <= {{(SLOT_W - 1) {1'b0}}, sat_in_reg};
       end else begin
-        pwr_lo_reg    <= lo_sum[15:0];
-        pwr_carry_reg <= lo_sum[16];
-        if (hi_full) begin
-          pwr_full_reg <= 1'b1;
-        end else begin
-          pwr_hi_reg <= pwr_hi_reg + {15'd0, pwr_carry_reg};
-        end
         clip_slot_reg <= inc_slot(clip_slot_reg, clip_in_reg);
         sat_slot_reg  <= inc_slot(sat_slot_reg, sat_in_reg);
       end
     end
   end
 
-  // slot totals, then the limit compare
-  assign slot_power = (snap_full_reg || (snap_hi_reg == 16'hffff && snap_carry_reg)) ?
-      32'hffffffff : {snap_hi_reg + {15'd0, snap_carry_reg}, snap_lo_reg};
+  // The power of a sample arrives two cycles after its flags, so its slot closes two
+  // cycles later and takes the sample in the input register as its last. The running sum
+  // carries into the upper half one cycle late to keep each add at 16 bits.
+  assign lo_sum = {1'b0, pwr_lo_reg} + {1'b0, pwr_in_reg};
+  assign hi_full = (pwr_hi_reg == 16'hffff) && pwr_carry_reg;
+  assign hi_sum = {1'b0, pwr_hi_reg} + {16'd0, pwr_carry_reg} + {16'd0, lo_sum[16]};
+  assign slot_power = (pwr_full_reg || hi_sum[16]) ? 32'hffffffff : {hi_sum[15:0], lo_sum[15:0]};
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pwr_lo_reg    <= 16'd0;
+      pwr_carry_reg <= 1'b0;
+      pwr_hi_reg    <= 16'd0;
+      pwr_full_reg  <= 1'b0;
+      power_reg     <= 32'd0;
+    end else if (snap_valid_reg) begin
+      power_reg     <= slot_power;
+      pwr_lo_reg    <= 16'd0;
+      pwr_carry_reg <= 1'b0;
+      pwr_hi_reg    <= 16'd0;
+      pwr_full_reg  <= 1'b0;
+    end else begin
+      pwr_lo_reg    <= lo_sum[15:0];
+      pwr_carry_reg <= lo_sum[16];
+      if (hi_full) begin
+        pwr_full_reg <= 1'b1;
+      end else begin
+        pwr_hi_reg <= pwr_hi_reg + {15'd0, pwr_carry_reg};
+      end
+    end
+  end
+
+  // limit compare
   always @(posedge clk) begin
     if (!rst_n) begin
       check_valid_reg <= 1'b0;
       clip_over_reg   <= 1'b0;
       sat_over_reg    <= 1'b0;
-      power_reg       <= 32'd0;
     end else begin
       check_valid_reg <= snap_valid_reg;
       if (snap_valid_reg) begin
-        power_reg     <= slot_power;
         clip_over_reg <= snap_clip_reg > {1'b0, s_clip_limit};
         sat_over_reg  <= snap_sat_reg > {1'b0, s_sat_limit};
       end

@@ -82,10 +82,9 @@ module gd_top #(
   localparam GEN_W = `GD_BANK_GEN_W;
   localparam CHAIN_W = `GD_CHAIN_W;
 
-  // register file outputs
+  // control outputs
   wire regs_bnd;
   wire regs_commit;
-  wire regs_pending;
   wire [15:0] cfr_thr1;
   wire [15:0] cfr_thr2;
   wire [1:0] cfr_win1;
@@ -112,111 +111,11 @@ module gd_top #(
   wire [`GD_ACQ_W-1:0] solve_acq;
   wire [31:0] solve_min_drive;
   wire [31:0] solve_coef_bound;
-  wire [7:0] guard_margin;
-  wire [31:0] guard_pwr_limit;
-  wire [15:0] guard_sat_limit;
-  wire [15:0] guard_clip_limit;
   wire cmd_valid;
   wire [CHAIN_W-1:0] cmd_chain;
   wire [3:0] cmd_bits;
   wire init_ready;
-  wire dma_cmd_valid;
-  wire dma_cmd_ready;
-  wire [1:0] dma_cmd_kind;
-  wire [CHAIN_W-1:0] dma_cmd_chain;
-  wire [31:0] dma_cmd_addr;
-  wire [23:0] dma_cmd_len;
-  wire [2:0] dma_level;
-  wire dma_busy;
-  wire dma_error;
-  wire [7:0] dma_done_count;
-  wire dma_irq_done;
-  wire dma_irq_error;
-  wire stat_req;
-  wire stat_clear;
-  wire [CHAIN_W-1:0] stat_chain;
-  wire [3:0] stat_word;
-  wire stat_ack;
-  wire [31:0] stat_data;
-  wire [`GD_IRQ_W-1:0] guard_irq_event;
-  wire [`GD_IRQ_W-1:0] irq_event;
   wire [N-1:0] fault_vec;
-
-  assign irq_event = guard_irq_event | {5'd0, dma_irq_error, dma_irq_done, 1'b0};
-
-  gd_regs #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NUM_OBS   (NUM_OBS)
-  ) u_regs (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_apb_psel        (s_apb_psel),
-      .s_apb_penable     (s_apb_penable),
-      .s_apb_pwrite      (s_apb_pwrite),
-      .s_apb_paddr       (s_apb_paddr),
-      .s_apb_pwdata      (s_apb_pwdata),
-      .s_apb_pstrb       (s_apb_pstrb),
-      .s_apb_pprot       (s_apb_pprot),
-      .s_apb_prdata      (s_apb_prdata),
-      .s_apb_pready      (s_apb_pready),
-      .s_apb_pslverr     (s_apb_pslverr),
-      .slot_strobe       (slot_strobe),
-      .m_bnd             (regs_bnd),
-      .m_commit          (regs_commit),
-      .m_commit_pending  (regs_pending),
-      .m_cfr_thr1        (cfr_thr1),
-      .m_cfr_thr2        (cfr_thr2),
-      .m_cfr_win1        (cfr_win1),
-      .m_cfr_win2        (cfr_win2),
-      .m_clip_level      (clip_level),
-      .m_pulse1          (pulse1),
-      .m_pulse2          (pulse2),
-      .m_ch_enable       (ch_enable),
-      .m_ch_cfr_en       (ch_cfr_en),
-      .m_ch_dpd_en       (ch_dpd_en),
-      .m_ch_adapt_en     (ch_adapt_en),
-      .m_ch_shift        (ch_shift),
-      .m_ch_nbr_a        (ch_nbr_a),
-      .m_ch_nbr_b        (ch_nbr_b),
-      .m_ch_env_changed  (ch_env_changed),
-      .m_obs_enable      (obs_enable),
-      .m_obs_share       (obs_share),
-      .m_obs_ovr_limit   (obs_ovr_limit),
-      .m_obs_settle      (obs_settle),
-      .m_obs_cdelay      (obs_cdelay),
-      .m_solve_mu        (solve_mu),
-      .m_solve_tikh      (solve_tikh),
-      .m_solve_pivot     (solve_pivot),
-      .m_solve_acq       (solve_acq),
-      .m_solve_min_drive (solve_min_drive),
-      .m_solve_coef_bound(solve_coef_bound),
-      .m_guard_margin    (guard_margin),
-      .m_guard_pwr_limit (guard_pwr_limit),
-      .m_guard_sat_limit (guard_sat_limit),
-      .m_guard_clip_limit(guard_clip_limit),
-      .m_cmd_valid       (cmd_valid),
-      .m_cmd_chain       (cmd_chain),
-      .m_cmd_bits        (cmd_bits),
-      .s_cmd_init_ready  (init_ready),
-      .m_dma_valid       (dma_cmd_valid),
-      .m_dma_kind        (dma_cmd_kind),
-      .m_dma_chain       (dma_cmd_chain),
-      .m_dma_addr        (dma_cmd_addr),
-      .m_dma_len         (dma_cmd_len),
-      .s_dma_level       (dma_level),
-      .s_dma_busy        (dma_busy),
-      .s_dma_error       (dma_error),
-      .s_dma_done_count  (dma_done_count),
-      .m_stat_req        (stat_req),
-      .m_stat_clear      (stat_clear),
-      .m_stat_chain      (stat_chain),
-      .m_stat_word       (stat_word),
-      .s_stat_ack        (stat_ack),
-      .s_stat_data       (stat_data),
-      .s_irq_event       (irq_event),
-      .s_fault_vec       (fault_vec),
-      .irq               (irq)
-  );
 
   // chain array
   wire [IQ*N-1:0] act_x;
@@ -333,7 +232,6 @@ module gd_top #(
   wire job_ok;
   wire [N-1:0] in_flight;
   wire [N-1:0] obs_faulted;
-  wire [N-1:0] probation;
   wire [N-1:0] guard_release;
   wire [N-1:0] guard_flag;
   wire [N-1:0] dpd_live;
@@ -452,26 +350,17 @@ module gd_top #(
       .m_exp_data     (exp_data)
   );
 
-  // solver
-  wire crd_req;
-  wire [CHAIN_W-1:0] crd_chain;
-  wire crd_valid;
-  wire [`GD_COEF_CPLX_W-1:0] crd_coef;
-  wire crd_last;
-  wire [`GD_ACQ_W-1:0] crd_count;
-  wire [`GD_ACQ_W-1:0] upd_count;
-  wire upd_valid;
-  wire upd_ready;
-  wire [CHAIN_W-1:0] upd_chain;
-  wire [`GD_COEF_CPLX_W-1:0] upd_coef;
-  wire upd_last;
-  wire busy_acc;
-  wire busy_fact;
+  // solver and lut builder
+  wire img_valid;
+  wire img_ready;
+  wire [CHAIN_W-1:0] img_chain;
+  wire [`GD_COEF_CPLX_W-1:0] img_coef;
+  wire img_last;
 
-  gd_solve #(
+  gd_top_update #(
       .NUM_CHAINS(NUM_CHAINS),
       .NUM_OBS   (NUM_OBS)
-  ) u_solve (
+  ) u_update (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_mu         (solve_mu),
@@ -496,43 +385,6 @@ module gd_top #(
       .s_sv_env_max (sv_env_max),
       .s_sv_drive   (sv_drive),
       .s_sv_exp     (sv_exp),
-      .m_crd_req    (crd_req),
-      .m_crd_chain  (crd_chain),
-      .s_crd_valid  (crd_valid),
-      .s_crd_coef   (crd_coef),
-      .s_crd_last   (crd_last),
-      .s_crd_count  (crd_count),
-      .m_upd_valid  (upd_valid),
-      .m_upd_ready  (upd_ready),
-      .m_upd_chain  (upd_chain),
-      .m_upd_coef   (upd_coef),
-      .m_upd_last   (upd_last),
-      .m_upd_count  (upd_count),
-      .m_res_valid  (res_valid),
-      .m_res_chain  (res_chain),
-      .m_res_code   (res_code),
-      .m_busy_acc   (busy_acc),
-      .m_busy_fact  (busy_fact)
-  );
-
-  // lut builder
-  wire img_valid;
-  wire img_ready;
-  wire [CHAIN_W-1:0] img_chain;
-  wire [`GD_COEF_CPLX_W-1:0] img_coef;
-  wire img_last;
-
-  gd_lutb #(
-      .NUM_CHAINS(NUM_CHAINS)
-  ) u_lutb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_upd_valid  (upd_valid),
-      .s_upd_ready  (upd_ready),
-      .s_upd_chain  (upd_chain),
-      .s_upd_coef   (upd_coef),
-      .s_upd_last   (upd_last),
-      .s_upd_count  (upd_count),
       .s_img_valid  (img_valid),
       .s_img_ready  (img_ready),
       .s_img_chain  (img_chain),
@@ -541,12 +393,6 @@ module gd_top #(
       .s_init_valid (cmd_valid & cmd_bits[0]),
       .s_init_ready (init_ready),
       .s_init_chain (cmd_chain),
-      .s_crd_req    (crd_req),
-      .s_crd_chain  (crd_chain),
-      .m_crd_valid  (crd_valid),
-      .m_crd_coef   (crd_coef),
-      .m_crd_last   (crd_last),
-      .m_crd_count  (crd_count),
       .s_roles      (roles),
       .s_swap       (swap),
       .m_bld_start  (bld_start),
@@ -559,162 +405,158 @@ module gd_top #(
       .m_wr_entry   (bld_wr_entry),
       .m_wr_data    (bld_wr_data),
       .m_bld_done   (bld_done),
+      .m_res_valid  (res_valid),
+      .m_res_chain  (res_chain),
+      .m_res_code   (res_code),
       .m_job_valid  (job_valid),
       .m_job_chain  (job_chain),
       .m_job_kind   (job_kind),
       .m_job_ok     (job_ok)
   );
 
-  // guard
-  wire met_req;
-  wire [CHAIN_W-1:0] met_chain;
-  wire met_ack;
-  wire [127:0] met_data;
-
-  gd_guard #(
+  // register file, dma and guard
+  gd_top_control #(
       .NUM_CHAINS(NUM_CHAINS),
       .NUM_OBS   (NUM_OBS)
-  ) u_guard (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_bnd          (regs_bnd),
-      .s_margin       (guard_margin),
-      .s_pwr_limit    (guard_pwr_limit),
-      .s_sat_limit    (guard_sat_limit),
-      .s_clip_limit   (guard_clip_limit),
-      .s_clip_hit     (clip_hit),
-      .s_sat_hit      (sat_hit),
-      .s_ovf          (ovf),
-      .s_pwr          (pwr),
-      .s_vrd_valid    (vrd_valid),
-      .s_vrd_chain    (vrd_chain),
-      .s_vrd_gen      (vrd_gen),
-      .s_vrd_err      (vrd_err),
-      .m_vrd_ack      (vrd_ack),
-      .m_vrd_go       (vrd_go),
-      .s_ch_gen       (bank_gen),
-      .s_roles        (roles),
-      .s_role_valid   (role_valid),
-      .s_judged       (judged),
-      .s_shadow_state (shadow_state),
-      .s_rb_pending   (rb_pending),
-      .s_swap         (swap),
-      .s_rollback_done(rollback_done),
-      .s_rb_ack       (rb_ack),
-      .s_rb_refused   (rb_refused),
-      .s_stale        (bank_stale),
-      .s_dpd_live     (dpd_live),
-      .s_in_flight    (in_flight),
-      .s_faulted      (obs_faulted),
-      .s_obs_done     (cap_done),
-      .s_obs_abort    (obs_abort),
-      .s_ovr_fault    (obs_ovr_fault),
-      .s_renew        (obs_renew),
-      .s_renew_ovr    (obs_renew_ovr),
-      .s_obs_chain    (obs_event_chain),
-      .s_res_valid    (res_valid),
-      .s_res_chain    (res_chain),
-      .s_res_code     (res_code),
-      .s_job_valid    (job_valid),
-      .s_job_chain    (job_chain),
-      .s_job_kind     (job_kind),
-      .s_job_ok       (job_ok),
-      .s_cmd_valid    (cmd_valid),
-      .s_cmd_chain    (cmd_chain),
-      .s_cmd_bits     (cmd_bits),
-      .m_mute         (mute),
-      .m_rollback_req (rollback_req),
-      .m_judge        (judge),
-      .m_rollback_gen (rollback_gen),
-      .m_judge_gen    (judge_gen),
-      .m_flag         (guard_flag),
-      .m_release      (guard_release),
-      .m_probation    (probation),
-      .m_irq_event    (guard_irq_event),
-      .m_fault_vec    (fault_vec),
-      .s_stat_req     (stat_req),
-      .s_stat_clear   (stat_clear),
-      .s_stat_chain   (stat_chain),
-      .s_stat_word    (stat_word),
-      .m_stat_ack     (stat_ack),
-      .m_stat_data    (stat_data),
-      .s_met_req      (met_req),
-      .s_met_chain    (met_chain),
-      .m_met_ack      (met_ack),
-      .m_met_data     (met_data)
-  );
-
-  // dma
-  gd_dma #(
-      .NUM_CHAINS(NUM_CHAINS),
-      .NUM_OBS   (NUM_OBS),
-      .EXP_RD_LAT(1)
-  ) u_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_cmd_valid  (dma_cmd_valid),
-      .s_cmd_ready  (dma_cmd_ready),
-      .s_cmd_kind   (dma_cmd_kind),
-      .s_cmd_chain  (dma_cmd_chain),
-      .s_cmd_addr   (dma_cmd_addr),
-      .s_cmd_len    (dma_cmd_len),
-      .m_level      (dma_level),
-      .m_busy       (dma_busy),
-      .m_error      (dma_error),
-      .m_done_count (dma_done_count),
-      .m_irq_done   (dma_irq_done),
-      .m_irq_error  (dma_irq_error),
-      .m_img_valid  (img_valid),
-      .m_img_ready  (img_ready),
-      .m_img_chain  (img_chain),
-      .m_img_coef   (img_coef),
-      .m_img_last   (img_last),
-      .m_exp_lock   (exp_lock),
-      .s_exp_granted(exp_granted),
-      .m_exp_rd_en  (exp_rd_en),
-      .m_exp_addr   (exp_addr),
-      .s_exp_data   (exp_data),
-      .m_met_req    (met_req),
-      .m_met_chain  (met_chain),
-      .s_met_ack    (met_ack),
-      .s_met_data   (met_data),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arqos  (m_axi_arqos),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+  ) u_control (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .m_axi_awid        (m_axi_awid),
+      .m_axi_awaddr      (m_axi_awaddr),
+      .m_axi_awlen       (m_axi_awlen),
+      .m_axi_awsize      (m_axi_awsize),
+      .m_axi_awburst     (m_axi_awburst),
+      .m_axi_awlock      (m_axi_awlock),
+      .m_axi_awcache     (m_axi_awcache),
+      .m_axi_awprot      (m_axi_awprot),
+      .m_axi_awqos       (m_axi_awqos),
+      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awready     (m_axi_awready),
+      .m_axi_wdata       (m_axi_wdata),
+      .m_axi_wstrb       (m_axi_wstrb),
+      .m_axi_wlast       (m_axi_wlast),
+      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wready      (m_axi_wready),
+      .m_axi_bid         (m_axi_bid),
+      .m_axi_bresp       (m_axi_bresp),
+      .m_axi_bvalid      (m_axi_bvalid),
+      .m_axi_bready      (m_axi_bready),
+      .m_axi_arid        (m_axi_arid),
+      .m_axi_araddr      (m_axi_araddr),
+      .m_axi_arlen       (m_axi_arlen),
+      .m_axi_arsize      (m_axi_arsize),
+      .m_axi_arburst     (m_axi_arburst),
+      .m_axi_arlock      (m_axi_arlock),
+      .m_axi_arcache     (m_axi_arcache),
+      .m_axi_arprot      (m_axi_arprot),
+      .m_axi_arqos       (m_axi_arqos),
+      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arready     (m_axi_arready),
+      .m_axi_rid         (m_axi_rid),
+      .m_axi_rdata       (m_axi_rdata),
+      .m_axi_rresp       (m_axi_rresp),
+      .m_axi_rlast       (m_axi_rlast),
+      .m_axi_rvalid      (m_axi_rvalid),
+      .m_axi_rready      (m_axi_rready),
+      .irq               (irq),
+      .slot_strobe       (slot_strobe),
+      .m_bnd             (regs_bnd),
+      .m_commit          (regs_commit),
+      .m_cfr_thr1        (cfr_thr1),
+      .m_cfr_thr2        (cfr_thr2),
+      .m_cfr_win1        (cfr_win1),
+      .m_cfr_win2        (cfr_win2),
+      .m_clip_level      (clip_level),
+      .m_pulse1          (pulse1),
+      .m_pulse2          (pulse2),
+      .m_ch_enable       (ch_enable),
+      .m_ch_cfr_en       (ch_cfr_en),
+      .m_ch_dpd_en       (ch_dpd_en),
+      .m_ch_adapt_en     (ch_adapt_en),
+      .m_ch_shift        (ch_shift),
+      .m_ch_nbr_a        (ch_nbr_a),
+      .m_ch_nbr_b        (ch_nbr_b),
+      .m_ch_env_changed  (ch_env_changed),
+      .m_obs_enable      (obs_enable),
+      .m_obs_share       (obs_share),
+      .m_obs_ovr_limit   (obs_ovr_limit),
+      .m_obs_settle      (obs_settle),
+      .m_obs_cdelay      (obs_cdelay),
+      .m_solve_mu        (solve_mu),
+      .m_solve_tikh      (solve_tikh),
+      .m_solve_pivot     (solve_pivot),
+      .m_solve_acq       (solve_acq),
+      .m_solve_min_drive (solve_min_drive),
+      .m_solve_coef_bound(solve_coef_bound),
+      .m_cmd_valid       (cmd_valid),
+      .m_cmd_chain       (cmd_chain),
+      .m_cmd_bits        (cmd_bits),
+      .s_cmd_init_ready  (init_ready),
+      .m_img_valid       (img_valid),
+      .m_img_ready       (img_ready),
+      .m_img_chain       (img_chain),
+      .m_img_coef        (img_coef),
+      .m_img_last        (img_last),
+      .m_exp_lock        (exp_lock),
+      .s_exp_granted     (exp_granted),
+      .m_exp_rd_en       (exp_rd_en),
+      .m_exp_addr        (exp_addr),
+      .s_exp_data        (exp_data),
+      .s_clip_hit        (clip_hit),
+      .s_sat_hit         (sat_hit),
+      .s_ovf             (ovf),
+      .s_pwr             (pwr),
+      .s_vrd_valid       (vrd_valid),
+      .s_vrd_chain       (vrd_chain),
+      .s_vrd_gen         (vrd_gen),
+      .s_vrd_err         (vrd_err),
+      .m_vrd_ack         (vrd_ack),
+      .m_vrd_go          (vrd_go),
+      .s_ch_gen          (bank_gen),
+      .s_roles           (roles),
+      .s_role_valid      (role_valid),
+      .s_judged          (judged),
+      .s_shadow_state    (shadow_state),
+      .s_rb_pending      (rb_pending),
+      .s_swap            (swap),
+      .s_rollback_done   (rollback_done),
+      .s_rb_ack          (rb_ack),
+      .s_rb_refused      (rb_refused),
+      .s_stale           (bank_stale),
+      .s_dpd_live        (dpd_live),
+      .s_in_flight       (in_flight),
+      .s_faulted         (obs_faulted),
+      .s_obs_done        (cap_done),
+      .s_obs_abort       (obs_abort),
+      .s_ovr_fault       (obs_ovr_fault),
+      .s_renew           (obs_renew),
+      .s_renew_ovr       (obs_renew_ovr),
+      .s_obs_chain       (obs_event_chain),
+      .s_res_valid       (res_valid),
+      .s_res_chain       (res_chain),
+      .s_res_code        (res_code),
+      .s_job_valid       (job_valid),
+      .s_job_chain       (job_chain),
+      .s_job_kind        (job_kind),
+      .s_job_ok          (job_ok),
+      .m_mute            (mute),
+      .m_rollback_req    (rollback_req),
+      .m_rollback_gen    (rollback_gen),
+      .m_judge           (judge),
+      .m_judge_gen       (judge_gen),
+      .m_flag            (guard_flag),
+      .m_release         (guard_release),
+      .m_fault_vec       (fault_vec)
   );
 
 endmodule

@@ -320,6 +320,7 @@ module gd_top_array #(
   // chain array
   wire [IQ*N-1:0] cfr_data;
   wire [`GD_ENV_W*N-1:0] cfr_env;
+  wire [N-1:0] clip_hit;
   wire [N-1:0] live_nbr = enable_nbr & ~s_mute;
 
   reg [IQ*N-1:0] own_reg;
@@ -364,7 +365,7 @@ module gd_top_array #(
           .s_pulse2       (pulse2_work[`GD_PULSE_BITS*GROUP+:`GD_PULSE_BITS]),
           .m_data         (cfr_data[IQ*chain+:IQ]),
           .m_env          (cfr_env[`GD_ENV_W*chain+:`GD_ENV_W]),
-          .m_clip_hit     (m_clip_hit[chain]),
+          .m_clip_hit     (clip_hit[chain]),
           .m_ovf          (m_ovf[2*chain+:2])
       );
 
@@ -394,7 +395,7 @@ module gd_top_array #(
       // flags, so the copies here serve only the capture.
       always @(posedge clk) begin
         own_reg[IQ*chain+:IQ] <= cfr_data[IQ*chain+:IQ];
-        own_clip_reg[chain] <= m_clip_hit[chain];
+        own_clip_reg[chain] <= clip_hit[chain];
         nbr_a_reg[IQ*chain+:IQ] <= pick_a;
         nbr_b_reg[IQ*chain+:IQ] <= pick_b;
       end
@@ -472,6 +473,19 @@ module gd_top_array #(
       );
     end
   endgenerate
+
+  // The guard counts a slot by the samples at the actuator output, so the clip
+  // flags wait there for their samples.
+  gd_delay #(
+      .WIDTH(N),
+      .DELAY(`GD_LAT_NBR + `GD_LAT_ACT),
+      .RESET(1)
+  ) u_dly_clip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (clip_hit),
+      .q    (m_clip_hit)
+  );
 
   // output gating
   reg out_valid_reg;

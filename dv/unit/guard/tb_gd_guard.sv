@@ -664,6 +664,92 @@ module tb_gd_guard;
     if (rollback_reqs[chain] != 0) fail("mute off probation requested a rollback");
   endtask
 
+  // Two boundaries, at EDGE_FIRST and EDGE_SECOND, with events at the cycles given. A mute
+  // from the first boundary is cleared before the second, whose outcome is returned.
+  localparam int EDGE_FIRST = 4;
+  localparam int EDGE_SECOND = EDGE_FIRST + 24;
+  localparam int EDGE_CLEAR = EDGE_FIRST + 6;
+
+  task automatic edge_run(int chain, bit sat, int first, int second, output bit muted);
+    muted = 1'b0;
+    for (int i = 0; i < EDGE_SECOND + 6; i++) begin
+      s_bnd = i == EDGE_FIRST || i == EDGE_SECOND;
+      s_clip_hit[chain] = !sat && (i == first || i == second);
+      s_sat_hit[chain] = sat && (i == first || i == second);
+      s_cmd_valid = i == EDGE_CLEAR;
+      s_cmd_chain = 6'(chain);
+      s_cmd_bits = CMD_CLEAR;
+      if (i == EDGE_CLEAR + 1 && m_mute[chain]) fail("clear fault late");
+      if (i == EDGE_SECOND + 3) muted = m_mute[chain];
+      if (i == EDGE_SECOND + 2 && m_mute[chain]) fail("mute ahead of its cycle");
+      tick();
+    end
+    s_bnd = 1'b0;
+    s_clip_hit = '0;
+    s_sat_hit = '0;
+    s_cmd_valid = 1'b0;
+    if (m_mute[chain]) command(chain, CMD_CLEAR);
+  endtask
+
+  // first and last event of a slot: flags two cycles ahead of the boundary, power in its cycle
+  task automatic check_slot_edges();
+    int chain = chain_of(2);
+    bit muted;
+    clear_counts();
+    for (int sat = 0; sat < 2; sat++) begin
+      for (int limit = 0; limit < 2; limit++) begin
+        s_clip_limit = sat ? 16'hffff : 16'(limit);
+        s_sat_limit  = sat ? 16'(limit) : 16'hffff;
+        edge_run(chain, sat[0], EDGE_FIRST - 2, EDGE_FIRST - 1, muted);
+        if (muted != (limit == 0)) fail($sformatf("first sample of the slot, sat %0d", sat));
+        edge_run(chain, sat[0], EDGE_SECOND - 2, EDGE_SECOND - 1, muted);
+        if (muted != (limit == 0)) fail($sformatf("last sample of the slot, sat %0d", sat));
+      end
+    end
+    s_clip_limit = 16'hffff;
+    s_sat_limit  = 16'hffff;
+
+    // power values told apart by their digits
+    for (int i = 0; i < EDGE_SECOND + 6; i++) begin
+      s_bnd = i == EDGE_FIRST || i == EDGE_SECOND;
+      case (i)
+        EDGE_FIRST: s_pwr[16*chain+:16] = 16'd1;
+        EDGE_FIRST + 1: s_pwr[16*chain+:16] = 16'd10;
+        EDGE_SECOND: s_pwr[16*chain+:16] = 16'd100;
+        EDGE_SECOND + 1: s_pwr[16*chain+:16] = 16'd1000;
+        default: s_pwr[16*chain+:16] = 16'd0;
+      endcase
+      tick();
+    end
+    s_bnd = 1'b0;
+    s_pwr = '0;
+    expect_word(chain, CH_POWER, 32'd110);
+    boundary();
+    tick(3);
+    expect_word(chain, CH_POWER, 32'd1000);
+
+    // mute in the fourth cycle after the boundary, unmute in the cycle after the command
+    if (m_mute[chain]) fail("muted ahead of the power check");
+    s_pwr_limit = 32'd0;
+    s_pwr[16*chain+:16] = 16'd1;
+    tick();
+    s_pwr = '0;
+    s_bnd = 1'b1;
+    for (int i = 1; i <= 4; i++) begin
+      tick();
+      s_bnd = 1'b0;
+      if (m_mute[chain] != (i >= 3)) fail($sformatf("mute %0d cycles after the boundary", i));
+    end
+    s_pwr_limit = 32'hffffffff;
+    s_cmd_valid = 1'b1;
+    s_cmd_chain = 6'(chain);
+    s_cmd_bits  = CMD_CLEAR;
+    tick();
+    s_cmd_valid = 1'b0;
+    if (m_mute[chain]) fail("unmute one cycle after the clear command");
+    if (rollback_reqs[chain] != 0) fail("slot edge mutes requested a rollback");
+  endtask
+
   // a mute on probation rolls back and holds until the rollback took effect
   task automatic check_probation_mute();
     int chain = chain_of(3);
@@ -1171,6 +1257,7 @@ module tb_gd_guard;
     check_first_after_init();
     check_verdicts();
     check_limits();
+    check_slot_edges();
     check_probation_mute();
     check_overrange();
     check_refused_probation_mute();

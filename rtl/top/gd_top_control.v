@@ -1,0 +1,442 @@
+`include "gd_defs.vh"
+
+module gd_top_control #(
+    parameter NUM_CHAINS = `GD_NUM_CHAINS,
+    parameter NUM_OBS    = `GD_NUM_OBS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // apb4 completer
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`GD_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+
+    // axi4 manager
+    output wire [    `GD_AXI_ID_W-1:0] m_axi_awid,
+    output wire [  `GD_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                 7:0] m_axi_awlen,
+    output wire [                 2:0] m_axi_awsize,
+    output wire [                 1:0] m_axi_awburst,
+    output wire                        m_axi_awlock,
+    output wire [                 3:0] m_axi_awcache,
+    output wire [                 2:0] m_axi_awprot,
+    output wire [                 3:0] m_axi_awqos,
+    output wire                        m_axi_awvalid,
+    input  wire                        m_axi_awready,
+    output wire [  `GD_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`GD_AXI_DATA_W/8-1:0] m_axi_wstrb,
+    output wire                        m_axi_wlast,
+    output wire                        m_axi_wvalid,
+    input  wire                        m_axi_wready,
+    input  wire [    `GD_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                 1:0] m_axi_bresp,
+    input  wire                        m_axi_bvalid,
+    output wire                        m_axi_bready,
+    output wire [    `GD_AXI_ID_W-1:0] m_axi_arid,
+    output wire [  `GD_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                 7:0] m_axi_arlen,
+    output wire [                 2:0] m_axi_arsize,
+    output wire [                 1:0] m_axi_arburst,
+    output wire                        m_axi_arlock,
+    output wire [                 3:0] m_axi_arcache,
+    output wire [                 2:0] m_axi_arprot,
+    output wire [                 3:0] m_axi_arqos,
+    output wire                        m_axi_arvalid,
+    input  wire                        m_axi_arready,
+    input  wire [    `GD_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `GD_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                 1:0] m_axi_rresp,
+    input  wire                        m_axi_rlast,
+    input  wire                        m_axi_rvalid,
+    output wire                        m_axi_rready,
+
+    // interrupt
+    output wire irq,
+
+    // slot timing
+    input  wire slot_strobe,
+    output wire m_bnd,
+    output wire m_commit,
+
+    // active cfr settings
+    output wire [              15:0] m_cfr_thr1,
+    output wire [              15:0] m_cfr_thr2,
+    output wire [               1:0] m_cfr_win1,
+    output wire [               1:0] m_cfr_win2,
+    output wire [              15:0] m_clip_level,
+    output wire [`GD_PULSE_BITS-1:0] m_pulse1,
+    output wire [`GD_PULSE_BITS-1:0] m_pulse2,
+
+    // active chain settings
+    output wire [  NUM_CHAINS-1:0] m_ch_enable,
+    output wire [  NUM_CHAINS-1:0] m_ch_cfr_en,
+    output wire [  NUM_CHAINS-1:0] m_ch_dpd_en,
+    output wire [  NUM_CHAINS-1:0] m_ch_adapt_en,
+    output wire [3*NUM_CHAINS-1:0] m_ch_shift,
+    output wire [6*NUM_CHAINS-1:0] m_ch_nbr_a,
+    output wire [6*NUM_CHAINS-1:0] m_ch_nbr_b,
+    output wire [  NUM_CHAINS-1:0] m_ch_env_changed,
+
+    // plain settings
+    output wire                 m_obs_enable,
+    output wire [          4:0] m_obs_share,
+    output wire [          3:0] m_obs_ovr_limit,
+    output wire [         15:0] m_obs_settle,
+    output wire [          7:0] m_obs_cdelay,
+    output wire [          1:0] m_solve_mu,
+    output wire [          4:0] m_solve_tikh,
+    output wire [          4:0] m_solve_pivot,
+    output wire [`GD_ACQ_W-1:0] m_solve_acq,
+    output wire [         31:0] m_solve_min_drive,
+    output wire [         31:0] m_solve_coef_bound,
+
+    // chain commands
+    output wire                   m_cmd_valid,
+    output wire [`GD_CHAIN_W-1:0] m_cmd_chain,
+    output wire [            3:0] m_cmd_bits,
+    input  wire                   s_cmd_init_ready,
+
+    // image loads to the builder
+    output wire                       m_img_valid,
+    input  wire                       m_img_ready,
+    output wire [    `GD_CHAIN_W-1:0] m_img_chain,
+    output wire [`GD_COEF_CPLX_W-1:0] m_img_coef,
+    output wire                       m_img_last,
+
+    // capture export
+    output wire [           NUM_OBS-1:0] m_exp_lock,
+    input  wire [           NUM_OBS-1:0] s_exp_granted,
+    output wire                          m_exp_rd_en,
+    output wire [      `GD_CAP_ADDR_W:0] m_exp_addr,
+    input  wire [4*`GD_IQ_W*NUM_OBS-1:0] s_exp_data,
+
+    // datapath events
+    input wire [   NUM_CHAINS-1:0] s_clip_hit,
+    input wire [   NUM_CHAINS-1:0] s_sat_hit,
+    input wire [ 2*NUM_CHAINS-1:0] s_ovf,
+    input wire [16*NUM_CHAINS-1:0] s_pwr,
+
+    // verdict requests
+    input  wire [               NUM_OBS-1:0] s_vrd_valid,
+    input  wire [   `GD_CHAIN_W*NUM_OBS-1:0] s_vrd_chain,
+    input  wire [`GD_BANK_GEN_W*NUM_OBS-1:0] s_vrd_gen,
+    input  wire [     `GD_ERR_W*NUM_OBS-1:0] s_vrd_err,
+    output wire [               NUM_OBS-1:0] m_vrd_ack,
+    output wire [               NUM_OBS-1:0] m_vrd_go,
+
+    // bank state
+    input wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] s_ch_gen,
+    input wire [   `GD_ROLES_W*NUM_CHAINS-1:0] s_roles,
+    input wire [             3*NUM_CHAINS-1:0] s_role_valid,
+    input wire [               NUM_CHAINS-1:0] s_judged,
+    input wire [             2*NUM_CHAINS-1:0] s_shadow_state,
+    input wire [               NUM_CHAINS-1:0] s_rb_pending,
+    input wire [               NUM_CHAINS-1:0] s_swap,
+    input wire [               NUM_CHAINS-1:0] s_rollback_done,
+    input wire [               NUM_CHAINS-1:0] s_rb_ack,
+    input wire [               NUM_CHAINS-1:0] s_rb_refused,
+    input wire [               NUM_CHAINS-1:0] s_stale,
+    input wire [               NUM_CHAINS-1:0] s_dpd_live,
+
+    // scheduler state and events
+    input wire [         NUM_CHAINS-1:0] s_in_flight,
+    input wire [         NUM_CHAINS-1:0] s_faulted,
+    input wire [            NUM_OBS-1:0] s_obs_done,
+    input wire [            NUM_OBS-1:0] s_obs_abort,
+    input wire [            NUM_OBS-1:0] s_ovr_fault,
+    input wire [            NUM_OBS-1:0] s_renew,
+    input wire [            NUM_OBS-1:0] s_renew_ovr,
+    input wire [`GD_CHAIN_W*NUM_OBS-1:0] s_obs_chain,
+
+    // solver and builder results
+    input wire                   s_res_valid,
+    input wire [`GD_CHAIN_W-1:0] s_res_chain,
+    input wire [            2:0] s_res_code,
+    input wire                   s_job_valid,
+    input wire [`GD_CHAIN_W-1:0] s_job_chain,
+    input wire [            1:0] s_job_kind,
+    input wire                   s_job_ok,
+
+    // guard decisions
+    output wire [               NUM_CHAINS-1:0] m_mute,
+    output wire [               NUM_CHAINS-1:0] m_rollback_req,
+    output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_rollback_gen,
+    output wire [               NUM_CHAINS-1:0] m_judge,
+    output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_judge_gen,
+    output wire [               NUM_CHAINS-1:0] m_flag,
+    output wire [               NUM_CHAINS-1:0] m_release,
+    output wire [               NUM_CHAINS-1:0] m_fault_vec
+);
+
+  localparam CHAIN_W = `GD_CHAIN_W;
+
+  // outputs that no logic reads
+  wire commit_pending;
+  wire [NUM_CHAINS-1:0] probation;
+
+  // The register file counts the dma command queue itself, because the queue's ready is
+  // low in the first cycle after reset.
+  wire dma_cmd_ready;
+
+  // register file to dma and guard
+  wire [7:0] guard_margin;
+  wire [31:0] guard_pwr_limit;
+  wire [15:0] guard_sat_limit;
+  wire [15:0] guard_clip_limit;
+  wire dma_cmd_valid;
+  wire [1:0] dma_cmd_kind;
+  wire [CHAIN_W-1:0] dma_cmd_chain;
+  wire [31:0] dma_cmd_addr;
+  wire [23:0] dma_cmd_len;
+  wire [2:0] dma_level;
+  wire dma_busy;
+  wire dma_error;
+  wire [7:0] dma_done_count;
+  wire dma_irq_done;
+  wire dma_irq_error;
+  wire stat_req;
+  wire stat_clear;
+  wire [CHAIN_W-1:0] stat_chain;
+  wire [3:0] stat_word;
+  wire stat_ack;
+  wire [31:0] stat_data;
+  wire met_req;
+  wire [CHAIN_W-1:0] met_chain;
+  wire met_ack;
+  wire [127:0] met_data;
+  wire [`GD_IRQ_W-1:0] guard_irq_event;
+  wire [`GD_IRQ_W-1:0] irq_event;
+
+  assign irq_event = guard_irq_event | {5'd0, dma_irq_error, dma_irq_done, 1'b0};
+
+  // register file
+  gd_regs #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NUM_OBS   (NUM_OBS)
+  ) u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_apb_psel        (s_apb_psel),
+      .s_apb_penable     (s_apb_penable),
+      .s_apb_pwrite      (s_apb_pwrite),
+      .s_apb_paddr       (s_apb_paddr),
+      .s_apb_pwdata      (s_apb_pwdata),
+      .s_apb_pstrb       (s_apb_pstrb),
+      .s_apb_pprot       (s_apb_pprot),
+      .s_apb_prdata      (s_apb_prdata),
+      .s_apb_pready      (s_apb_pready),
+      .s_apb_pslverr     (s_apb_pslverr),
+      .slot_strobe       (slot_strobe),
+      .m_bnd             (m_bnd),
+      .m_commit          (m_commit),
+      .m_commit_pending  (commit_pending),
+      .m_cfr_thr1        (m_cfr_thr1),
+      .m_cfr_thr2        (m_cfr_thr2),
+      .m_cfr_win1        (m_cfr_win1),
+      .m_cfr_win2        (m_cfr_win2),
+      .m_clip_level      (m_clip_level),
+      .m_pulse1          (m_pulse1),
+      .m_pulse2          (m_pulse2),
+      .m_ch_enable       (m_ch_enable),
+      .m_ch_cfr_en       (m_ch_cfr_en),
+      .m_ch_dpd_en       (m_ch_dpd_en),
+      .m_ch_adapt_en     (m_ch_adapt_en),
+      .m_ch_shift        (m_ch_shift),
+      .m_ch_nbr_a        (m_ch_nbr_a),
+      .m_ch_nbr_b        (m_ch_nbr_b),
+      .m_ch_env_changed  (m_ch_env_changed),
+      .m_obs_enable      (m_obs_enable),
+      .m_obs_share       (m_obs_share),
+      .m_obs_ovr_limit   (m_obs_ovr_limit),
+      .m_obs_settle      (m_obs_settle),
+      .m_obs_cdelay      (m_obs_cdelay),
+      .m_solve_mu        (m_solve_mu),
+      .m_solve_tikh      (m_solve_tikh),
+      .m_solve_pivot     (m_solve_pivot),
+      .m_solve_acq       (m_solve_acq),
+      .m_solve_min_drive (m_solve_min_drive),
+      .m_solve_coef_bound(m_solve_coef_bound),
+      .m_guard_margin    (guard_margin),
+      .m_guard_pwr_limit (guard_pwr_limit),
+      .m_guard_sat_limit (guard_sat_limit),
+      .m_guard_clip_limit(guard_clip_limit),
+      .m_cmd_valid       (m_cmd_valid),
+      .m_cmd_chain       (m_cmd_chain),
+      .m_cmd_bits        (m_cmd_bits),
+      .s_cmd_init_ready  (s_cmd_init_ready),
+      .m_dma_valid       (dma_cmd_valid),
+      .m_dma_kind        (dma_cmd_kind),
+      .m_dma_chain       (dma_cmd_chain),
+      .m_dma_addr        (dma_cmd_addr),
+      .m_dma_len         (dma_cmd_len),
+      .s_dma_level       (dma_level),
+      .s_dma_busy        (dma_busy),
+      .s_dma_error       (dma_error),
+      .s_dma_done_count  (dma_done_count),
+      .m_stat_req        (stat_req),
+      .m_stat_clear      (stat_clear),
+      .m_stat_chain      (stat_chain),
+      .m_stat_word       (stat_word),
+      .s_stat_ack        (stat_ack),
+      .s_stat_data       (stat_data),
+      .s_irq_event       (irq_event),
+      .s_fault_vec       (m_fault_vec),
+      .irq               (irq)
+  );
+
+  // guard
+  gd_guard #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NUM_OBS   (NUM_OBS)
+  ) u_guard (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_bnd          (m_bnd),
+      .s_margin       (guard_margin),
+      .s_pwr_limit    (guard_pwr_limit),
+      .s_sat_limit    (guard_sat_limit),
+      .s_clip_limit   (guard_clip_limit),
+      .s_clip_hit     (s_clip_hit),
+      .s_sat_hit      (s_sat_hit),
+      .s_ovf          (s_ovf),
+      .s_pwr          (s_pwr),
+      .s_vrd_valid    (s_vrd_valid),
+      .s_vrd_chain    (s_vrd_chain),
+      .s_vrd_gen      (s_vrd_gen),
+      .s_vrd_err      (s_vrd_err),
+      .m_vrd_ack      (m_vrd_ack),
+      .m_vrd_go       (m_vrd_go),
+      .s_ch_gen       (s_ch_gen),
+      .s_roles        (s_roles),
+      .s_role_valid   (s_role_valid),
+      .s_judged       (s_judged),
+      .s_shadow_state (s_shadow_state),
+      .s_rb_pending   (s_rb_pending),
+      .s_swap         (s_swap),
+      .s_rollback_done(s_rollback_done),
+      .s_rb_ack       (s_rb_ack),
+      .s_rb_refused   (s_rb_refused),
+      .s_stale        (s_stale),
+      .s_dpd_live     (s_dpd_live),
+      .s_in_flight    (s_in_flight),
+      .s_faulted      (s_faulted),
+      .s_obs_done     (s_obs_done),
+      .s_obs_abort    (s_obs_abort),
+      .s_ovr_fault    (s_ovr_fault),
+      .s_renew        (s_renew),
+      .s_renew_ovr    (s_renew_ovr),
+      .s_obs_chain    (s_obs_chain),
+      .s_res_valid    (s_res_valid),
+      .s_res_chain    (s_res_chain),
+      .s_res_code     (s_res_code),
+      .s_job_valid    (s_job_valid),
+      .s_job_chain    (s_job_chain),
+      .s_job_kind     (s_job_kind),
+      .s_job_ok       (s_job_ok),
+      .s_cmd_valid    (m_cmd_valid),
+      .s_cmd_chain    (m_cmd_chain),
+      .s_cmd_bits     (m_cmd_bits),
+      .m_mute         (m_mute),
+      .m_rollback_req (m_rollback_req),
+      .m_judge        (m_judge),
+      .m_rollback_gen (m_rollback_gen),
+      .m_judge_gen    (m_judge_gen),
+      .m_flag         (m_flag),
+      .m_release      (m_release),
+      .m_probation    (probation),
+      .m_irq_event    (guard_irq_event),
+      .m_fault_vec    (m_fault_vec),
+      .s_stat_req     (stat_req),
+      .s_stat_clear   (stat_clear),
+      .s_stat_chain   (stat_chain),
+      .s_stat_word    (stat_word),
+      .m_stat_ack     (stat_ack),
+      .m_stat_data    (stat_data),
+      .s_met_req      (met_req),
+      .s_met_chain    (met_chain),
+      .m_met_ack      (met_ack),
+      .m_met_data     (met_data)
+  );
+
+  // dma
+  gd_dma #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .NUM_OBS   (NUM_OBS),
+      .EXP_RD_LAT(1)
+  ) u_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_cmd_valid  (dma_cmd_valid),
+      .s_cmd_ready  (dma_cmd_ready),
+      .s_cmd_kind   (dma_cmd_kind),
+      .s_cmd_chain  (dma_cmd_chain),
+      .s_cmd_addr   (dma_cmd_addr),
+      .s_cmd_len    (dma_cmd_len),
+      .m_level      (dma_level),
+      .m_busy       (dma_busy),
+      .m_error      (dma_error),
+      .m_done_count (dma_done_count),
+      .m_irq_done   (dma_irq_done),
+      .m_irq_error  (dma_irq_error),
+      .m_img_valid  (m_img_valid),
+      .m_img_ready  (m_img_ready),
+      .m_img_chain  (m_img_chain),
+      .m_img_coef   (m_img_coef),
+      .m_img_last   (m_img_last),
+      .m_exp_lock   (m_exp_lock),
+      .s_exp_granted(s_exp_granted),
+      .m_exp_rd_en  (m_exp_rd_en),
+      .m_exp_addr   (m_exp_addr),
+      .s_exp_data   (s_exp_data),
+      .m_met_req    (met_req),
+      .m_met_chain  (met_chain),
+      .s_met_ack    (met_ack),
+      .s_met_data   (met_data),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arqos  (m_axi_arqos),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+endmodule
