@@ -283,7 +283,17 @@ words. Jobs take arrival tickets, and jobs of one cycle go update, image,
 init. The DMA keeps up to four read and four write bursts outstanding and
 stages an image of 20 beats before it hands the set to the builder. Its
 AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
-ready in the first reset cycle.
+ready in the first reset cycle. A write beat can be offered before the
+address of its burst has been accepted.
+
+A capture export reads the buffer in four passes: the reference words, the
+observation words, the observation words again for the clip hits, and one
+read for the trailer. An observation read of ``gd_cap`` also returns the clip
+hit of its index in bit 32 and the trailer fields in bits 127 to 64, so the
+export port keeps its width. ``gd_dma_exp`` shifts 127 clip hits into a
+register and queues the beat with the 128th. The clip pass takes 4,096 reads
+for 32 beats, which adds about 4,100 cycles to the time the export holds the
+buffer.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,7 +325,7 @@ chain could be picked 17th against a bound of 16.
 The capture memories are one 4,096 by 129 reference array, with the clip hit
 above the four streams, and one 4,096 by 32 observation array. The aligner
 reads the hit with ``x`` and passes it through pass 3 to the solver
-(``m_sv_clip``). A capture export leaves it out.
+(``m_sv_clip``). A capture export reads it with the observation samples.
 Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
 verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
 the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because

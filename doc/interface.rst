@@ -1067,8 +1067,63 @@ coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 ``IRQ_STATUS.DMA_ERROR``. Every command that ends, with or without an error,
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
 commands ignore ``DMA_LEN``, and a capture command naming an input that the
-build does not have exports input 0. A capture export writes the held capture of the
-chosen input, one beat per sample index with ``{xB, xA, y, x}`` and then the
-observation samples four per beat, up to ``DMA_LEN`` bytes. A metrics export
-writes one beat per chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``.
-Write responses other than OKAY abort the command in the same way.
+build does not have exports input 0. A metrics export writes one beat per
+chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. Write responses other than
+OKAY abort the command in the same way.
+
+A capture export writes the capture buffer of the chosen input as its last
+capture left it. Beat ``n`` goes to ``DMA_ADDR + 16 n`` in the order of the
+table, and the export stops after ``DMA_LEN`` bytes or after the trailer,
+whichever comes first, so a full export is 5,153 beats (82,448 bytes). Word
+``k`` of a beat is bits ``[32k+31:32k]``, and a sample word has I in the low
+half. Sample index ``n`` counts from the capture start (Capture).
+
+.. list-table:: Capture export
+   :header-rows: 1
+
+   * - Beats
+     - Contents
+   * - 0 to 4,095
+     - beat ``n``: ``x``, ``y``, ``xA`` and ``xB`` of sample index ``n`` in
+       words 0 to 3
+   * - 4,096 to 5,119
+     - beat ``4,096 + m``: observation samples ``4m`` to ``4m + 3`` in words 0
+       to 3
+   * - 5,120 to 5,151
+     - beat ``5,120 + m``: bit ``i`` is the clip hit of sample index
+       ``128m + i``
+   * - 5,152
+     - trailer
+
+.. list-table:: Export trailer
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [5:0]
+     - CHAIN
+     - the captured chain
+   * - [15:8]
+     - BANK_GEN
+     - the chain's bank generation at the capture start
+   * - [16]
+     - LIVE_A
+     - neighbor A was live for the capture
+   * - [17]
+     - LIVE_B
+     - neighbor B was live for the capture
+   * - [24]
+     - COMPLETE
+     - the capture completed; after an abort the buffer holds part of a
+       capture and this bit is low
+   * - [62:32]
+     - ENV_LIMIT
+     - envelope of a clipped sample, ``min(C*C, 2^31 - 1)`` with the chain's
+       CFR on and ``2^31 - 1`` with it bypassed, ``C`` being the clip level
+       at the capture start
+
+Every other trailer bit is zero, and every field is zero for a buffer that
+has held no capture since reset. The clip hits, the neighbor liveness and
+``ENV_LIMIT`` are what the solver takes for the basis (Solver), so software
+can rebuild its columns from the export and the chain's ``ENV_SHIFT``.

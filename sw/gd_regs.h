@@ -159,6 +159,30 @@
 #define GD_DMA_STATUS_DONE_SHIFT    24
 #define GD_DMA_STATUS_DONE_MASK     0xFF000000u
 
+/* capture export, in 16-byte beats from DMA_ADDR */
+#define GD_EXPORT_REF_BEAT          0u
+#define GD_EXPORT_OBS_BEAT          4096u
+#define GD_EXPORT_CLIP_BEAT         5120u
+#define GD_EXPORT_TRAILER_BEAT      5152u
+#define GD_EXPORT_BEATS             5153u
+#define GD_EXPORT_BYTES             (16u * GD_EXPORT_BEATS)
+
+/* export trailer, 32-bit word 0 */
+#define GD_TRAILER_CHAIN_SHIFT      0
+#define GD_TRAILER_CHAIN_MASK       0x0000003Fu
+#define GD_TRAILER_BANK_GEN_SHIFT   8
+#define GD_TRAILER_BANK_GEN_MASK    0x0000FF00u
+#define GD_TRAILER_LIVE_A_SHIFT     16
+#define GD_TRAILER_LIVE_A_MASK      0x00010000u
+#define GD_TRAILER_LIVE_B_SHIFT     17
+#define GD_TRAILER_LIVE_B_MASK      0x00020000u
+#define GD_TRAILER_COMPLETE_SHIFT   24
+#define GD_TRAILER_COMPLETE_MASK    0x01000000u
+
+/* export trailer, 32-bit word 1 */
+#define GD_TRAILER_ENV_LIMIT_SHIFT  0
+#define GD_TRAILER_ENV_LIMIT_MASK   0x7FFFFFFFu
+
 /* IRQ_STATUS, IRQ_ENABLE and IRQ_RAW */
 #define GD_IRQ_FAULT                0x00000001u
 #define GD_IRQ_DMA_DONE             0x00000002u

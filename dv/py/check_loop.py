@@ -5,10 +5,9 @@ import pathlib
 import sys
 
 import numpy as np
-from scipy import optimize
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from measure import CheckError, aclr_db, read_table  # noqa: E402
+from measure import CheckError, aclr_db, distortion_aclr_db, read_table  # noqa: E402
 
 IMPROVEMENT_TARGET_DB = 15.0
 AGREEMENT_DB = 1.0
@@ -17,6 +16,8 @@ SETTLE_SAMPLES = 8
 CAPTURE_LENGTH = 4096
 SOLVE_WINDOW = slice(128, 128 + 3840)
 LAGS = range(-64, 64)
+ENVELOPE_MAX = 2 ** 31 - 1
+NEIGHBOR_COLUMNS = (range(34, 37), range(37, 40))
 
 # basis columns of the specification: (branch, order)
 COLUMNS = ([(0, k) for k in range(1, 8)]
@@ -95,15 +96,42 @@ def power_tables():
 POWER, SLOPE = power_tables()
 
 
+def rsqrt_table():
+    index = np.arange(128)
+    return np.floor(2.0 ** 16 / np.sqrt((index + 0.5) / 128.0) + 0.5).astype(np.int64)
+
+
+RSQRT = rsqrt_table()
+
+
+def clip(x, level):
+    """Clipper output and hits for integer samples, bit-exact while both CFR stages pass x, as
+    they do with the thresholds and pulse tables at their reset values."""
+    i, q = x.real.astype(np.int64), x.imag.astype(np.int64)
+    power = i * i + q * q
+    hit = power > level * level
+    lengths = np.array([int(value).bit_length() for value in power.ravel()]).reshape(power.shape)
+    shift = (32 - lengths) // 2
+    index = ((power << (2 * shift)) & 0xffffffff) >> 25
+    scale = np.minimum((level * RSQRT[index]) >> (17 - shift), 2 ** 15 - 1)
+    clipped = ((i * scale) >> 15) + 1j * ((q * scale) >> 15)
+    return np.where(hit, clipped, x), hit
+
+
 def delayed(values, lag):
     if lag == 0:
         return values
     return np.concatenate([np.zeros(lag, values.dtype), values[:values.size - lag]])
 
 
-def basis(x, neighbor_a, neighbor_b, env_shift):
-    """The 40 columns for integer samples x and the neighbors' samples, full scale 1.0."""
-    power = np.minimum(x.real.astype(np.int64) ** 2 + x.imag.astype(np.int64) ** 2, 2 ** 31 - 1)
+def basis(x, neighbor_a, neighbor_b, env_shift, hit=None, limit=ENVELOPE_MAX):
+    """The 40 columns for integer samples x and the neighbors' samples, full scale 1.0.
+
+    A sample that the clipper hit takes the clamped envelope, min(C*C, 2^31 - 1), as the limit.
+    """
+    power = np.minimum(x.real.astype(np.int64) ** 2 + x.imag.astype(np.int64) ** 2, ENVELOPE_MAX)
+    if hit is not None:
+        power = np.where(hit, limit, power)
     address = np.minimum(power << env_shift, 2 ** 31 - 1)
     index = address >> 25
     frac = (address >> 15) & 1023
@@ -144,31 +172,43 @@ class Window:
 
 
 class Capture:
-    """An exported capture: actuator input and output, neighbor inputs and the observation."""
+    """An exported capture: actuator input and output, neighbor inputs, observation, clip hits.
 
-    def __init__(self, path):
-        table = read_table(path, 10)
+    The trailer fields come from the events: chain, bank generation, liveness of neighbors A and
+    B, the envelope limit and whether the capture completed.
+    """
+
+    def __init__(self, path, trailer=None):
+        table = read_table(path, 11)
         if len(table) != CAPTURE_LENGTH:
             raise CheckError(f"{path}: {len(table)} samples, expected {CAPTURE_LENGTH}")
         self.x, self.y, self.a, self.b, self.observed = (
             table[:, 2 * k] + 1j * table[:, 2 * k + 1] for k in range(5))
+        self.hit = table[:, 10] != 0
+        self.chain, self.generation, live_a, live_b, self.limit, self.complete = (
+            trailer if trailer is not None else (-1, -1, 1, 1, ENVELOPE_MAX, 1))
+        self.live = (bool(live_a), bool(live_b))
 
 
-def locate(capture, inputs, chain, pair, name):
-    """Check that the exported streams are one run of the chain's and its neighbors' inputs."""
-    for start in np.nonzero(inputs[chain] == capture.x[0])[0]:
-        index = (start + np.arange(CAPTURE_LENGTH)) % inputs.shape[1]
-        if (np.all(inputs[chain, index] == capture.x)
-                and np.all(inputs[pair[0], index] == capture.a)
-                and np.all(inputs[pair[1], index] == capture.b)):
+def locate(capture, actuator, hits, chain, pair, name):
+    """Check that the exported streams are one run of the actuator inputs of the chain and its
+    live neighbors, with the clip hits of the chain, and that a neighbor not live is silent."""
+    for start in np.nonzero(actuator[chain] == capture.x[0])[0]:
+        index = (start + np.arange(CAPTURE_LENGTH)) % actuator.shape[1]
+        neighbors_match = all(
+            np.all(capture_input == (actuator[neighbor, index] if live else 0))
+            for capture_input, neighbor, live in zip((capture.a, capture.b), pair, capture.live))
+        if (np.all(actuator[chain, index] == capture.x) and neighbors_match
+                and np.all(hits[chain, index] == capture.hit)):
             return
-    raise CheckError(f"{name}: x, xA and xB are not one run of the inputs of chains "
-                     f"{chain}, {pair[0]} and {pair[1]}")
+    raise CheckError(f"{name}: x, xA, xB and the clip hits are not one run of the actuator "
+                     f"inputs of chains {chain}, {pair[0]} and {pair[1]} (live {capture.live})")
 
 
 def read_events(path):
     events = {"windows": [], "window_swaps": {}, "switch": [], "poll": [], "env": {},
-              "observations": {}, "hold": [], "captures": [], "baseline": {}}
+              "observations": {}, "hold": [], "captures": [], "baseline": {}, "trailers": {},
+              "disabled": set()}
     try:
         lines = pathlib.Path(path).read_text().splitlines()
     except OSError as error:
@@ -184,6 +224,10 @@ def read_events(path):
                 events["window_swaps"].setdefault(words[1], {})[numbers[0]] = numbers[1]
             elif kind == "capture":
                 events["captures"].append((words[1], *numbers[:4]))
+            elif kind == "trailer":
+                events["trailers"][words[1]] = tuple(numbers[:6])
+            elif kind == "disabled":
+                events["disabled"].add(int(words[1]))
             elif kind == "switch":
                 events["switch"].append(tuple(int(word) for word in words[1:5]))
             elif kind == "poll":
@@ -194,7 +238,7 @@ def read_events(path):
                 events["observations"][int(words[1])] = tuple(numbers[:2])
             elif kind == "hold":
                 events["hold"].append((int(words[1]), numbers[0]))
-            elif kind in ("solve_ctrl", "slot_period", "sweeps"):
+            elif kind in ("solve_ctrl", "slot_period", "sweeps", "clip_level"):
                 events[kind] = int(words[1])
             elif kind not in ("global", "sweep"):
                 raise ValueError(f"unknown entry {kind}")
@@ -216,19 +260,30 @@ def step_sequence(solve_ctrl, updates):
     return [1.0 if count < acquisition else mu for count in range(updates)]
 
 
-def fractional_shift(values, delay):
-    """values[n + delay] for every n, by a phase ramp over the whole (circular) record."""
-    frequencies = np.fft.fftfreq(values.size)
-    return np.fft.ifft(np.fft.fft(values) * np.exp(2j * np.pi * frequencies * delay))
+def lagrange_weights(mu):
+    """Weights of the samples at offsets -3..+4 for the value at offset mu."""
+    nodes = np.arange(-3, 5)
+    return np.array([np.prod([(mu - m) / (k - m) for m in nodes if m != k]) for k in nodes])
 
 
 def align(observed, reference, window, lags):
-    """The observation shifted to match the reference best over the window, whole lag first."""
-    def mismatch(delay):
-        return -abs(np.vdot(reference[window], fractional_shift(observed, delay)[window]))
-    lag = min(lags, key=mismatch)
-    delay = optimize.minimize_scalar(mismatch, bounds=(lag - 1.0, lag + 1.0), method="bounded").x
-    return fractional_shift(observed, delay), delay
+    """The observation interpolated to match the reference over the window, as the specification's
+    aligner does it in double precision: the lag of the largest |R|^2, a parabola through it and
+    its two neighbors, and the 8-tap Lagrange interpolator."""
+    index = np.arange(window.start, window.stop)
+    power = np.array([abs(np.sum(observed[index] * np.conj(reference[index - lag]))) ** 2
+                      for lag in lags])
+    best = int(np.argmax(power))
+    delay = float(lags[best])
+    if 0 < best < len(power) - 1:
+        left, peak, right = power[best - 1:best + 2]
+        if 2 * peak - left - right > 0:
+            delay += (right - left) / (2 * (2 * peak - left - right))
+    base = int(np.floor(delay))
+    aligned = np.zeros_like(observed)
+    for offset, weight in zip(range(-3, 5), lagrange_weights(delay - base)):
+        aligned[index] += weight * observed[index + base + offset]
+    return aligned, delay
 
 
 class Reference:
@@ -240,21 +295,30 @@ class Reference:
     maxdiag * 2^-TIKH on its diagonal, is added to them.
     """
 
-    def __init__(self, plant, envs, solve_ctrl):
+    def __init__(self, plant, envs, solve_ctrl, clip_level):
         self.plant = plant
         self.envs = envs
+        self.clip_level = clip_level
+        self.limit = min(clip_level * clip_level, ENVELOPE_MAX) if clip_level else ENVELOPE_MAX
         self.tikh = (solve_ctrl >> 8) & 0x1f
         self.delays = []
         self.residuals = []
+        self.hits = []
 
-    def columns(self, chain, x, neighbor_a, neighbor_b):
-        return basis(x, neighbor_a, neighbor_b, self.envs[chain] & 7)
+    def columns(self, chain, x, neighbor_a, neighbor_b, hit):
+        return basis(x, neighbor_a, neighbor_b, self.envs[chain] & 7, hit, self.limit)
 
     def solve(self, capture, chain):
-        columns = self.columns(chain, capture.x, capture.a, capture.b)[SOLVE_WINDOW]
+        """Coefficients in use and the step, both zero in the columns of a neighbor not live."""
+        kept = np.ones(len(COLUMNS), bool)
+        for live, columns in zip(capture.live, NEIGHBOR_COLUMNS):
+            kept[list(columns)] = live
+        columns = self.columns(chain, capture.x, capture.a, capture.b,
+                               capture.hit)[SOLVE_WINDOW][:, kept]
         applied = capture.y[SOLVE_WINDOW] / FULL_SCALE
-        weights = np.linalg.lstsq(columns, applied, rcond=None)[0]
-        self.residuals.append(np.linalg.norm(columns @ weights - applied)
+        weights = np.zeros(len(COLUMNS), complex)
+        weights[kept] = np.linalg.lstsq(columns, applied, rcond=None)[0]
+        self.residuals.append(np.linalg.norm(columns @ weights[kept] - applied)
                               / np.linalg.norm(applied))
         aligned, delay = align(capture.observed, capture.y, SOLVE_WINDOW, LAGS)
         self.delays.append(delay)
@@ -266,15 +330,27 @@ class Reference:
         # more than 2^-8 of max |dw| and its ACLR on a later window by more than 1 dB.
         gram = columns.conj().T @ columns
         load = np.max(gram.diagonal().real) * 2.0 ** -self.tikh
-        step = np.linalg.solve(gram + load * np.eye(len(COLUMNS)), columns.conj().T @ error)
+        step = np.zeros(len(COLUMNS), complex)
+        step[kept] = np.linalg.solve(gram + load * np.eye(int(kept.sum())),
+                                     columns.conj().T @ error)
         return weights, step
 
     def aclr(self, window, chain, weights):
         """ACLR of the chain with these coefficients in place of its own, the others as dumped."""
         a, b = neighbors(self.envs[chain], chain, self.plant.chains)
         dac = window.dac / FULL_SCALE
-        dac[chain] = self.columns(chain, window.x[chain], window.x[a], window.x[b]) @ weights
-        return aclr_db(self.plant.outputs(dac, window.cycles)[chain][SETTLE_SAMPLES:])
+        dac[chain] = self.columns(chain, window.actuator[chain], window.actuator[a],
+                                  window.actuator[b], window.hit[chain]) @ weights
+        return figure(self.plant.outputs(dac, window.cycles)[chain], window, chain,
+                      self.clip_level)
+
+
+def figure(pa, window, chain, clip_level):
+    """ACLR at the PA output. With the clipper on, the regrowth of the clipped actuator input is
+    no fault of the PA or the DPD, so the figure is the ACLR of what the PA adds to it."""
+    if not clip_level:
+        return aclr_db(pa[SETTLE_SAMPLES:])
+    return distortion_aclr_db(pa[SETTLE_SAMPLES:], window.actuator[chain][SETTLE_SAMPLES:])
 
 
 def swap_cycles(events, chain):
@@ -323,6 +399,14 @@ def load(folder):
         raise CheckError(f"windows {names[:2]}, expected loop_bypass and loop_identity first")
     signal = read_table(folder / "ofdm.txt", 2 * chains)
     inputs = (signal[:, 0::2] + 1j * signal[:, 1::2]).T
+    clip_level = events.get("clip_level", 0)
+    if clip_level:
+        actuator, hits = clip(inputs, clip_level)
+    else:
+        actuator, hits = inputs.copy(), np.zeros(inputs.shape, bool)
+    for chain in events["disabled"]:
+        actuator[chain] = 0
+        hits[chain] = False
 
     windows = {}
     for name, length in events["windows"]:
@@ -335,6 +419,8 @@ def load(folder):
             raise CheckError(f"{name}: not the input samples of {names[0]}")
         if np.any(inputs[:, window.index % inputs.shape[1]] != window.x):
             raise CheckError(f"{name}: inputs are not the samples of ofdm.txt at their indices")
+        window.actuator = actuator[:, window.index % inputs.shape[1]]
+        window.hit = hits[:, window.index % inputs.shape[1]]
 
         # the C plant and its mirror here must agree before any figure counts
         mirror = plant.outputs(window.dac / FULL_SCALE, window.cycles)[:, SETTLE_SAMPLES:]
@@ -343,12 +429,13 @@ def load(folder):
             raise CheckError(f"{name}: PA mirror differs from the plant")
         windows[name] = window
     for name in names[:2]:
-        if np.any(windows[name].dac != windows[name].x):
-            raise CheckError(f"{name}: DAC samples differ from the inputs 96 cycles earlier")
-    return plant, events, names, windows, inputs
+        if np.any(windows[name].dac != windows[name].actuator):
+            raise CheckError(f"{name}: DAC samples differ from the actuator inputs of the samples "
+                             "96 cycles earlier")
+    return plant, events, names, windows, actuator, hits
 
 
-def measure_chain(folder, events, names, windows, inputs, reference, chain, steps):
+def measure_chain(folder, events, names, windows, actuator, hits, reference, chain, steps):
     """Hardware and NumPy ACLR after each update of the chain, and the full last step."""
     counts = [(name, events["window_swaps"][name][chain]) for name in names[1:]]
     swaps = swap_cycles(events, chain)
@@ -363,17 +450,22 @@ def measure_chain(folder, events, names, windows, inputs, reference, chain, step
                 if entry[2] == chain and earlier < entry[3] < swaps[update - 1]]
         if not used:
             raise CheckError(f"chain {chain}: no capture exported before update {update}")
-        capture = Capture(folder / f"{used[-1][0]}.txt")
-        locate(capture, inputs, chain, pair, used[-1][0])
-
-        # x equal to the plain inputs means the clipper hit no sample, so its envelope is p(x).
-        # The liveness flags are not exported, and a silent neighbor would need its columns left
-        # out, so the check fails on such a capture.
-        if not (np.any(capture.a) and np.any(capture.b)):
-            raise CheckError(f"{used[-1][0]}: a neighbor input is zero for the whole capture")
+        name = used[-1][0]
+        if name not in events["trailers"]:
+            raise CheckError(f"{name}: no trailer in the events")
+        capture = Capture(folder / f"{name}.txt", events["trailers"][name])
+        live = tuple(neighbor not in events["disabled"] for neighbor in pair)
+        if (capture.chain != chain or not capture.complete or capture.live != live
+                or capture.limit != reference.limit):
+            raise CheckError(f"{name}: trailer chain {capture.chain}, complete "
+                             f"{capture.complete}, live {capture.live}, limit {capture.limit}; "
+                             f"expected chain {chain}, complete, live {live}, "
+                             f"limit {reference.limit}")
+        locate(capture, actuator, hits, chain, pair, name)
+        reference.hits.append(capture.hit[SOLVE_WINDOW].mean())
         start, step = reference.solve(capture, chain)
         window = windows[after[0]]
-        hardware.append(aclr_db(window.pa[chain][SETTLE_SAMPLES:]))
+        hardware.append(figure(window.pa[chain], window, chain, reference.clip_level))
         numpy.append(reference.aclr(window, chain, start + mu * step))
     return hardware, numpy, reference.aclr(window, chain, start + step)
 
@@ -384,20 +476,28 @@ def main(judge_undamped=False):
         return 2
     folder = pathlib.Path(sys.argv[1])
     try:
-        plant, events, names, windows, inputs = load(folder)
+        plant, events, names, windows, actuator, hits = load(folder)
         chains = plant.chains
+        clip_level = events.get("clip_level", 0)
         print(f"slot strobe period {events['slot_period']} cycles, "
               f"SOLVE_CTRL 0x{events['solve_ctrl']:08x}, CH_ENV 0x{events['env'][0]:08x}")
+        if clip_level:
+            print(f"CFR on, clip level {clip_level}, ACLR of the PA output less its linear part "
+                  "in the clipped actuator input")
+        if events["disabled"]:
+            print(f"chains {sorted(events['disabled'])} disabled, their neighbors' columns left "
+                  "out of the NumPy solution")
         timing(events, chains)
 
         updates = events["sweeps"]
         steps = step_sequence(events["solve_ctrl"], updates)
-        reference = Reference(plant, events["env"], events["solve_ctrl"])
+        reference = Reference(plant, events["env"], events["solve_ctrl"], clip_level)
         rows = []
-        for chain in range(chains):
-            bypass = aclr_db(windows["loop_bypass"].pa[chain][SETTLE_SAMPLES:])
-            rows.append((chain, bypass) + measure_chain(folder, events, names, windows, inputs,
-                                                        reference, chain, steps))
+        for chain in sorted(set(range(chains)) - events["disabled"]):
+            bypass = figure(windows["loop_bypass"].pa[chain], windows["loop_bypass"], chain,
+                            clip_level)
+            rows.append((chain, bypass) + measure_chain(folder, events, names, windows, actuator,
+                                                        hits, reference, chain, steps))
         if max(reference.residuals) > 1e-2:
             raise CheckError("the 40 columns do not explain the actuator output of a capture")
         observations = [events["observations"].get(chain) for chain in range(chains)]
@@ -424,7 +524,9 @@ def main(judge_undamped=False):
     print(f"NumPy: steps {', '.join(f'{mu:g}' for mu in steps)}, each from the capture the solver "
           f"used, Tikhonov term maxdiag * 2^-{reference.tikh}, "
           f"coefficients in use identified to {max(reference.residuals):.1e}, "
-          f"observation delays {min(reference.delays):+.2f} to {max(reference.delays):+.2f}")
+          f"observation delays {min(reference.delays):+.2f} to {max(reference.delays):+.2f}, "
+          f"clip hits {100 * min(reference.hits):.2f} to {100 * max(reference.hits):.2f} % of the "
+          "window")
     if judge_undamped:
         print("NumPy mu=1: the last update applied in full, the reference of the difference")
     else:

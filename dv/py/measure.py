@@ -10,22 +10,47 @@ class CheckError(Exception):
     pass
 
 
-def aclr_db(samples, channel_offset=100e6):
-    """Worse of the two adjacent 100 MHz channels, relative to the carrier, in dB."""
+def spectrum(samples):
     samples = np.asarray(samples, complex)
     if samples.size < 4096:
         raise CheckError(f"{samples.size} samples are too few for a spectrum")
-    freq, psd = signal.welch(samples, fs=ofdm.SAMPLE_RATE, window="blackmanharris", nperseg=4096,
-                             noverlap=2048, return_onesided=False, detrend=False)
-    half = ofdm.CHANNEL_BANDWIDTH / 2
+    return signal.welch(samples, fs=ofdm.SAMPLE_RATE, window="blackmanharris", nperseg=4096,
+                        noverlap=2048, return_onesided=False, detrend=False)
 
-    def band(center):
-        return psd[np.abs(freq - center) <= half].sum()
 
-    carrier = band(0.0)
-    if carrier <= 0.0:
+def band_power(freq, psd, center):
+    power = psd[np.abs(freq - center) <= ofdm.CHANNEL_BANDWIDTH / 2].sum()
+    if center == 0.0 and power <= 0.0:
         raise CheckError("no power in the carrier")
-    adjacent = max(band(channel_offset), band(-channel_offset))
+    return power
+
+
+def aclr_db(samples, channel_offset=100e6):
+    """Worse of the two adjacent 100 MHz channels, relative to the carrier, in dB."""
+    freq, psd = spectrum(samples)
+    carrier = band_power(freq, psd, 0.0)
+    adjacent = max(band_power(freq, psd, channel_offset), band_power(freq, psd, -channel_offset))
+    return 10.0 * np.log10(max(adjacent, 1e-30) / carrier)
+
+
+def distortion_aclr_db(samples, reference, taps=range(-2, 5)):
+    """ACLR of what is left of the samples after the best linear filter of the reference.
+
+    The filter takes out the reference's own spectrum, including its regrowth, so that only the
+    power that the samples add to it counts in the adjacent channels. The carrier is that of the
+    samples themselves.
+    """
+    samples = np.asarray(samples, complex)
+    reference = np.asarray(reference, complex)
+    edge = max(abs(tap) for tap in taps)
+    shifted = np.stack([np.roll(reference, tap) for tap in taps], axis=1)[edge:-edge]
+    target = samples[edge:-edge]
+    fit = np.linalg.lstsq(shifted, target, rcond=None)[0]
+    residual = target - shifted @ fit
+    freq, psd = spectrum(target)
+    _, residual_psd = spectrum(residual)
+    carrier = band_power(freq, psd, 0.0)
+    adjacent = max(band_power(freq, residual_psd, offset) for offset in (-100e6, 100e6))
     return 10.0 * np.log10(max(adjacent, 1e-30) / carrier)
 
 

@@ -1,18 +1,19 @@
 module gd_cap_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] state,
-    input logic       s_start,
-    input logic       s_abort,
-    input logic       m_free,
-    input logic       m_done,
-    input logic       s_rd_en,
-    input logic       s_release,
-    input logic       s_exp_lock,
-    input logic       m_exp_granted,
-    input logic       s_exp_rd_en,
-    input logic       ref_we,
-    input logic       obs_we
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 1:0] state,
+    input logic        s_start,
+    input logic        s_abort,
+    input logic        m_free,
+    input logic        m_done,
+    input logic        s_rd_en,
+    input logic        s_release,
+    input logic        s_exp_lock,
+    input logic        m_exp_granted,
+    input logic        s_exp_rd_en,
+    input logic        ref_we,
+    input logic        obs_we,
+    input logic [63:0] metadata
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -58,6 +59,14 @@ module gd_cap_sva (
   export_reads_granted :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_exp_rd_en |-> m_exp_granted);
 
+  // the export trailer reads the metadata, so it holds while the export owns the buffer
+  export_metadata_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted && $past(
+      m_exp_granted
+  ) |-> $stable(
+      metadata
+  ));
+
   release_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_release |-> state == STATE_HELD);
 
@@ -81,5 +90,6 @@ bind gd_cap gd_cap_sva u_gd_cap_sva (
     .m_exp_granted(m_exp_granted),
     .s_exp_rd_en  (s_exp_rd_en),
     .ref_we       (ref_we_reg),
-    .obs_we       (obs_we_reg)
+    .obs_we       (obs_we_reg),
+    .metadata     (exp_metadata)
 );

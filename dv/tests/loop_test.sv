@@ -26,6 +26,11 @@ package loop_pkg;
     bit [31:0] solve_ctrl = 32'h0218_1001;
     bit [Chains-1:0] adapting = '1;
 
+    // CFR with its clipper at this level on every chain (0 leaves the CFR bypassed), and chains
+    // disabled for the whole run
+    int clip_level = 0;
+    bit [Chains-1:0] disabled = '0;
+
     gd_sample_source source;
     gd_plant_link plant;
     int fd_events;
@@ -64,8 +69,8 @@ package loop_pkg;
     endtask
 
     function int fewest_swaps();
-      int fewest = swaps[0];
-      foreach (swaps[c]) if (swaps[c] < fewest) fewest = swaps[c];
+      int fewest = -1;
+      foreach (swaps[c]) if (!disabled[c] && (fewest < 0 || swaps[c] < fewest)) fewest = swaps[c];
       return fewest;
     endfunction
 
@@ -96,17 +101,24 @@ package loop_pkg;
     endtask
 
     function bit [31:0] chain_ctrl(int chain);
-      return CtrlEnable | CtrlDpdEn | (adapting[chain] ? CtrlAdaptEn : 32'd0);
+      if (disabled[chain]) return 32'd0;
+      return CtrlEnable | CtrlDpdEn | (adapting[chain] ? CtrlAdaptEn : 32'd0) |
+          (clip_level > 0 ? CtrlCfrEn : 32'd0);
     endfunction
 
     task configure();
       write_expect(RegObsCdelay, delay_setting, 0, "OBS_CDELAY");
       write_expect(RegSolveCtrl, solve_ctrl, 0, "SOLVE_CTRL");
+      if (clip_level > 0) begin
+        write_expect(RegClipLevel, clip_level, 0, "CLIP_LEVEL");
+        $fdisplay(fd_events, "clip_level %0d", clip_level);
+      end
       for (int c = 0; c < Chains; c++) begin
         bit [31:0] env_value = {11'd0, 5'h1f, 3'd0, 5'd1, 5'd0, 3'(env_shift)};
         write_expect(chain_reg(c, ChEnv), env_value, 0, "CH_ENV");
         write_expect(chain_reg(c, ChCtrl), chain_ctrl(c), 0, "CH_CTRL");
         $fdisplay(fd_events, "env %0d %0d", c, env_value);
+        if (disabled[c]) $fdisplay(fd_events, "disabled %0d", c);
       end
       commit_held();
       $fdisplay(fd_events, "solve_ctrl %0d", solve_ctrl);
@@ -115,8 +127,8 @@ package loop_pkg;
     endtask
 
     task start_identity();
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      for (int c = 0; c < Chains; c++) if (!disabled[c]) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) if (!disabled[c]) wait_ready(c);
       env.radio.start(100);
       wait_strobe();
       env.wait_cycles(400);
@@ -124,7 +136,7 @@ package loop_pkg;
         bit [31:0] status, updates;
         read(chain_reg(c, ChStatus), status);
         read(chain_reg(c, ChUpdates), updates);
-        if (!status[8])
+        if (!status[8] && !disabled[c])
           report_error($sformatf(
                        "chain %0d: no valid active bank after init, CH_STATUS 0x%08h", c, status));
         base_swaps[c] = int'(updates[15:0]);
@@ -137,8 +149,12 @@ package loop_pkg;
     // the NumPy solution can be computed from exactly the same samples.
     task export_capture(int obs_input, int chain, longint fall);
       localparam bit [31:0] Base = 32'h0010_0000;
-      localparam int Beats = `GD_CAP_LEN + `GD_CAP_LEN / 4;
+      localparam int ObsBeat = `GD_CAP_LEN;
+      localparam int ClipBeat = ObsBeat + `GD_CAP_LEN / 4;
+      localparam int TrailerBeat = ClipBeat + `GD_CAP_LEN / 128;
+      localparam int Beats = TrailerBeat + 1;
       bit [31:0] observations, previous, status;
+      bit [127:0] trailer;
       longint start;
       int fd;
       string name;
@@ -159,7 +175,8 @@ package loop_pkg;
       fd   = $fopen({out_dir(), "/", name, ".txt"}, "w");
       for (int n = 0; n < `GD_CAP_LEN; n++) begin
         bit [127:0] beat = env.axi.mem[longint'(Base>>4)+n];
-        bit [127:0] group = env.axi.mem[longint'(Base>>4)+`GD_CAP_LEN+n/4];
+        bit [127:0] group = env.axi.mem[longint'(Base>>4)+ObsBeat+n/4];
+        bit [127:0] clips = env.axi.mem[longint'(Base>>4)+ClipBeat+n/128];
         bit [31:0] observed = group[32*(n%4)+:32];
         string line = "";
         for (int k = 0; k < 4; k++) begin
@@ -167,11 +184,16 @@ package loop_pkg;
           int q = sample_q(beat[32*k+:32]);
           line = {line, $sformatf("%0d %0d ", i, q)};
         end
-        $fdisplay(fd, "%s%0d %0d", line, sample_i(observed), sample_q(observed));
+        $fdisplay(fd, "%s%0d %0d %0d", line, sample_i(observed), sample_q(observed), clips[n%128]);
       end
       $fclose(fd);
       $fdisplay(fd_events, "capture %s %0d %0d %0d %0d %0d %0d", name, obs_input, chain, fall,
                 vif.cycle, observations[15:0], observations[31:16]);
+
+      // trailer fields
+      trailer = env.axi.mem[longint'(Base>>4)+TrailerBeat];
+      $fdisplay(fd_events, "trailer %s %0d %0d %0d %0d %0d %0d", name, trailer[5:0], trailer[15:8],
+                trailer[16], trailer[17], trailer[62:32], trailer[24]);
       export_lock.put();
     endtask
 
@@ -187,11 +209,14 @@ package loop_pkg;
 
     task read_settings();
       longint limit;
+      int chain;
       void'($value$plusargs("SWEEPS=%d", sweeps));
       if ($value$plusargs("CYCLES=%d", limit)) cycle_limit = limit;
       void'($value$plusargs("CDELAY=%d", delay_setting));
       void'($value$plusargs("ENV_SHIFT=%d", env_shift));
       void'($value$plusargs("SOLVE_CTRL=%h", solve_ctrl));
+      void'($value$plusargs("CLIP_LEVEL=%d", clip_level));
+      if ($value$plusargs("DISABLE=%d", chain)) disabled[chain] = 1'b1;
       void'($value$plusargs("SLOT=%d", slot_period));
       void'($value$plusargs("WINDOW_GAP=%d", window_gap));
       if ($value$plusargs("DOWNLINK=%d", downlink)) env.radio.set_tdd(downlink);

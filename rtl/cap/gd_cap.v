@@ -54,6 +54,7 @@ module gd_cap (
   localparam WORD_W = REF_W + 1;
   localparam [COUNT_W-1:0] CAP_LEN = `GD_CAP_LEN;
   localparam [ADDR_W-1:0] ADDR_LAST = {ADDR_W{1'b1}};
+  localparam METADATA_W = 64;
 
   // states
   localparam STATE_W = 2;
@@ -200,6 +201,19 @@ module gd_cap (
     end
   end
 
+  // marks a buffer whose last capture completed, for the export trailer
+  reg complete_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg <= 1'b0;
+    end else if (start) begin
+      complete_reg <= 1'b0;
+    end else if (done_reg) begin
+      complete_reg <= 1'b1;
+    end
+  end
+
   // memories, the clip hit rides above the four reference streams in one word
   wire [  WORD_W-1:0] ref_rdata;
   wire [`GD_IQ_W-1:0] obs_rdata;
@@ -230,6 +244,23 @@ module gd_cap (
       .m_rdata(obs_rdata)
   );
 
+  // An observation read also returns the clip hit of its index and the capture's metadata, so
+  // the export needs no wider read port for its clip and trailer beats.
+  wire [METADATA_W-1:0] exp_metadata = {
+    1'b0,
+    env_max_reg,
+    7'd0,
+    complete_reg,
+    6'd0,
+    nbr_live_reg,
+    gen_reg,
+    {(8 - `GD_CHAIN_W) {1'b0}},
+    chain_reg
+  };
+  wire [REF_W-1:0] exp_obs_word = {
+    exp_metadata, {(REF_W - METADATA_W - `GD_IQ_W - 1) {1'b0}}, ref_rdata[REF_W], obs_rdata
+  };
+
   // outputs
   assign m_free = free;
   assign m_done = done_reg;
@@ -241,6 +272,6 @@ module gd_cap (
   assign m_rd_clip = ref_rdata[REF_W];
   assign m_rd_obs = obs_rdata;
   assign m_exp_granted = granted_reg;
-  assign m_exp_data = exp_obs_reg ? {{(REF_W - `GD_IQ_W) {1'b0}}, obs_rdata} : ref_rdata[REF_W-1:0];
+  assign m_exp_data = exp_obs_reg ? exp_obs_word : ref_rdata[REF_W-1:0];
 
 endmodule

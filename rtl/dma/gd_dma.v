@@ -89,8 +89,8 @@ module gd_dma #(
   localparam CMD_DEPTH = 4;
   localparam CMD_LEVEL_W = 3;
 
-  // a capture export is 4,096 reference beats and 1,024 observation beats
-  localparam [COUNT_W-1:0] CAPTURE_BEATS = 13'd5120;
+  // a capture export is 4,096 reference, 1,024 observation, 32 clip and one trailer beat
+  localparam [COUNT_W-1:0] CAPTURE_BEATS = 13'd5153;
   localparam integer METRIC_COUNT = NUM_CHAINS;
   localparam [COUNT_W-1:0] METRIC_BEATS = METRIC_COUNT[COUNT_W-1:0];
 

@@ -33,12 +33,25 @@ module gd_dma_exp #(
 );
 
   localparam WORD_W = 4 * `GD_IQ_W;
-  localparam ADDR_W = `GD_CAP_ADDR_W + 1;
+  localparam ADDR_W = `GD_CAP_ADDR_W + 2;
   localparam FIFO_DEPTH = 4;
   localparam LEVEL_W = 3;
   localparam SLOT_W = 2;
+  localparam CLIP_SLOT_W = 7;
+  localparam CLIPS = 1 << CLIP_SLOT_W;
 
   localparam [LEVEL_W-1:0] CREDIT = FIFO_DEPTH;
+
+  // export passes, the top two bits of the read counter
+  localparam PASS_W = 2;
+  localparam [PASS_W-1:0] PASS_REF = 2'd0;
+  localparam [PASS_W-1:0] PASS_OBS = 2'd1;
+  localparam [PASS_W-1:0] PASS_CLIP = 2'd2;
+  localparam [PASS_W-1:0] PASS_TRAILER = 2'd3;
+
+  // fields of an observation read, see gd_cap
+  localparam CLIP_BIT = `GD_IQ_W;
+  localparam METADATA_LSB = 64;
 
   reg active_reg;
   reg metrics_reg;
@@ -58,23 +71,32 @@ module gd_dma_exp #(
   wire [WORD_W-1:0] fifo_data;
 
   // a beat is reserved when its first read goes out
+  wire [PASS_W-1:0] pass = addr_reg[ADDR_W-1-:PASS_W];
+  wire [CLIP_SLOT_W-1:0] slot = addr_reg[CLIP_SLOT_W-1:0];
+  wire obs_first = slot[SLOT_W-1:0] == {SLOT_W{1'b0}};
+  wire obs_last = slot[SLOT_W-1:0] == {SLOT_W{1'b1}};
+  wire clip_first = slot == {CLIP_SLOT_W{1'b0}};
+  wire clip_last = slot == {CLIP_SLOT_W{1'b1}};
+  wire beat_first = (pass == PASS_OBS) ? obs_first : (pass == PASS_CLIP) ? clip_first : 1'b1;
+  wire beat_last = (pass == PASS_OBS) ? obs_last : (pass == PASS_CLIP) ? clip_last : 1'b1;
+
   wire room = fifo_level + inflight_reg < CREDIT;
   wire beat_open = reserved_reg != total_reg && reserved_reg != s_granted;
-  wire in_obs = addr_reg[ADDR_W-1];
-  wire obs_first = addr_reg[SLOT_W-1:0] == {SLOT_W{1'b0}};
-  wire cap_read = active_reg && !metrics_reg && ((in_obs && !obs_first) || (beat_open && room));
-  wire cap_reserve = cap_read && (!in_obs || obs_first);
+  wire cap_read = active_reg && !metrics_reg && (!beat_first || (beat_open && room));
+  wire cap_reserve = cap_read && beat_first;
   wire met_issue = active_reg && metrics_reg && !met_wait_reg && beat_open && room;
   wire reserve = cap_reserve || met_issue;
 
-  // read tags follow the capture read latency
-  localparam TAG_W = 3 + SLOT_W;
+  // the clip pass reads the observation region again, and the trailer reads its first word
+  wire in_obs = pass != PASS_REF;
 
-  wire              beat_end_in = !in_obs || addr_reg[SLOT_W-1:0] == {SLOT_W{1'b1}};
+  // read tags follow the capture read latency
+  localparam TAG_W = 2 + PASS_W + SLOT_W;
+
   wire [ TAG_W-1:0] tag_out;
   wire              cap_land = tag_out[TAG_W-1];
   wire              cap_beat_end = cap_land && tag_out[TAG_W-2];
-  wire              obs_out = tag_out[SLOT_W];
+  wire [PASS_W-1:0] pass_out = tag_out[SLOT_W+:PASS_W];
   wire [SLOT_W-1:0] slot_out = tag_out[SLOT_W-1:0];
 
   gd_delay #(
@@ -84,7 +106,7 @@ module gd_dma_exp #(
   ) u_tag_delay (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({cap_read, beat_end_in, in_obs, addr_reg[SLOT_W-1:0]}),
+      .d    ({cap_read, beat_last, pass, slot[SLOT_W-1:0]}),
       .q    (tag_out)
   );
 
@@ -105,15 +127,39 @@ module gd_dma_exp #(
   reg [3*`GD_IQ_W-1:0] pack_reg;
 
   always @(posedge clk) begin
-    if (cap_land && obs_out && !cap_beat_end) begin
+    if (cap_land && pass_out == PASS_OBS && !cap_beat_end) begin
       pack_reg[slot_out*`GD_IQ_W+:`GD_IQ_W] <= cap_word[`GD_IQ_W-1:0];
     end
   end
 
+  // clip hits shift in from the top, so the first of a beat ends in bit 0
+  reg [CLIPS-2:0] clip_pack_reg;
+
+  always @(posedge clk) begin
+    if (cap_land && pass_out == PASS_CLIP && !cap_beat_end) begin
+      clip_pack_reg <= {cap_word[CLIP_BIT], clip_pack_reg[CLIPS-2:1]};
+    end
+  end
+
   wire [WORD_W-1:0] obs_word = {cap_word[`GD_IQ_W-1:0], pack_reg};
+  wire [WORD_W-1:0] clip_word = {cap_word[CLIP_BIT], clip_pack_reg};
+  wire [WORD_W-1:0] trailer_word = {
+    {(WORD_W - METADATA_LSB) {1'b0}}, cap_word[WORD_W-1:METADATA_LSB]
+  };
+
+  reg [WORD_W-1:0] beat_word;
+
+  always @(*) begin
+    case (pass_out)
+      PASS_REF: beat_word = cap_word;
+      PASS_OBS: beat_word = obs_word;
+      PASS_CLIP: beat_word = clip_word;
+      PASS_TRAILER: beat_word = trailer_word;
+    endcase
+  end
 
   assign fifo_push = cap_beat_end || (met_wait_reg && s_met_ack);
-  assign fifo_data = !cap_beat_end ? s_met_data : obs_out ? obs_word : cap_word;
+  assign fifo_data = !cap_beat_end ? s_met_data : beat_word;
 
   gd_fifo #(
       .WIDTH  (WORD_W),
@@ -188,7 +234,7 @@ module gd_dma_exp #(
   wire unused_fifo = &{1'b0, fifo_ready};
 
   assign m_exp_rd_en = cap_read;
-  assign m_exp_addr  = addr_reg;
+  assign m_exp_addr  = {in_obs, addr_reg[`GD_CAP_ADDR_W-1:0]};
   assign m_met_req   = met_req_reg;
   assign m_met_chain = met_req_chain_reg;
 

@@ -210,7 +210,12 @@ module tb_gd_cap;
     if (!free && !exp_lock) fail("buffer not free after the release");
   endtask
 
-  task automatic export_all();
+  // trailer fields of the export, in the upper half of an observation read
+  function automatic logic [63:0] metadata(input int id, input bit complete);
+    return {1'b0, 31'(id * 12345), 7'd0, complete, 6'd0, 2'(id), 8'(id * 3), 2'd0, 6'(id)};
+  endfunction
+
+  task automatic export_all(input int id);
     int index;
     for (int i = 0; i < 2 * CAP_LEN; i++) begin
       index = (i * 3001) % (2 * CAP_LEN);
@@ -223,10 +228,31 @@ module tb_gd_cap;
         if (exp_data !== model_ref[index][127:0]) begin
           fail($sformatf("export word %0d differs", index));
         end
-      end else if (exp_data !== {96'd0, model_obs[index-CAP_LEN]}) begin
+      end else if (exp_data !== {metadata(
+              id, 1'b1
+          ), 31'd0, model_ref[index-CAP_LEN][128], model_obs[index-CAP_LEN]}) begin
         fail($sformatf("export observation %0d differs", index - CAP_LEN));
       end
     end
+  endtask
+
+  // an aborted capture leaves its metadata with the complete bit low
+  task automatic export_metadata(input int id, input bit complete);
+    exp_lock = 1'b1;
+    step(2);
+    if (!exp_granted) fail("lock not granted while idle");
+    for (int i = 0; i < 8; i++) begin
+      exp_rd_en = 1'b1;
+      exp_addr  = 13'(CAP_LEN + 517 * i);
+      step();
+      exp_rd_en = 1'b0;
+      if (exp_data[127:64] !== metadata(id, complete) || exp_data[63:33] !== 31'd0) begin
+        fail($sformatf("export metadata %h, expected %h", exp_data[127:64], metadata(id, complete)
+             ));
+      end
+    end
+    exp_lock = 1'b0;
+    step(2);
   endtask
 
   // abort points after the start, from the first cycles to the last observation sample and the
@@ -288,6 +314,8 @@ module tb_gd_cap;
       if (done_count != done_before) fail($sformatf("done after an abort at +%0d", wait_cycles));
     end
 
+    export_metadata(20 + $size(abort_at) - 1, 1'b0);
+
     // the capture after aborts is whole
     begin_capture(3, 30);
     finish_capture(30);
@@ -306,7 +334,7 @@ module tb_gd_cap;
     step();
     start = 1'b0;
     step(10);
-    export_all();
+    export_all(30);
     exp_lock = 1'b0;
     step(2);
     if (exp_granted) fail("grant held after the lock dropped");
@@ -328,7 +356,7 @@ module tb_gd_cap;
     step(2);
     if (!exp_granted) fail("lock not granted after the release");
     if (free) fail("free while the export holds the lock");
-    export_all();
+    export_all(40);
     exp_lock = 1'b0;
     step(2);
 

@@ -8,7 +8,8 @@ module tb_gd_dma #(
   localparam int IMAGE_COEFS = 40;
   localparam int REF_BEATS = 4096;
   localparam int OBS_BEATS = 1024;
-  localparam int CAPTURE_BEATS = REF_BEATS + OBS_BEATS;
+  localparam int CLIP_BEATS = 32;
+  localparam int CAPTURE_BEATS = REF_BEATS + OBS_BEATS + CLIP_BEATS + 1;
 
   localparam logic [1:0] KIND_IMAGE = 2'd1;
   localparam logic [1:0] KIND_CAPTURE = 2'd2;
@@ -185,18 +186,34 @@ module tb_gd_dma #(
     return mix(input_index + 16, index, 7);
   endfunction
 
+  function automatic logic clip_hit(int input_index, int index);
+    return mix(input_index + 32, index, 5) % 23 == 0;
+  endfunction
+
+  // the upper half of an observation read carries the capture's metadata
+  function automatic logic [63:0] capture_metadata(int input_index);
+    return {mix(input_index, 48, 9), mix(input_index, 49, 9)};
+  endfunction
+
   function automatic logic [127:0] metric_word(int chain);
     return {mix(chain, 0, 11), mix(chain, 1, 11), mix(chain, 2, 11), mix(chain, 3, 11)};
   endfunction
 
+  // export layout: reference beats, observation beats, clip hit beats, trailer
   function automatic logic [127:0] capture_beat(int input_index, int beat);
+    logic [127:0] word;
     if (beat < REF_BEATS) return ref_word(input_index, beat);
-    return {
-      obs_sample(input_index, 4 * (beat - REF_BEATS) + 3),
-      obs_sample(input_index, 4 * (beat - REF_BEATS) + 2),
-      obs_sample(input_index, 4 * (beat - REF_BEATS) + 1),
-      obs_sample(input_index, 4 * (beat - REF_BEATS))
-    };
+    beat -= REF_BEATS;
+    if (beat < OBS_BEATS) begin
+      for (int k = 0; k < 4; k++) word[32*k+:32] = obs_sample(input_index, 4 * beat + k);
+      return word;
+    end
+    beat -= OBS_BEATS;
+    if (beat < CLIP_BEATS) begin
+      for (int k = 0; k < 128; k++) word[k] = clip_hit(input_index, 128 * beat + k);
+      return word;
+    end
+    return {64'd0, capture_metadata(input_index)};
   endfunction
 
   // completer memory, one word per 16-byte beat
@@ -280,6 +297,14 @@ module tb_gd_dma #(
   int     b_queue         [$];
   int     b_wait;
   logic   b_error_queue   [$];
+  int     early_beats;
+
+  typedef struct {
+    logic [127:0] data;
+    logic         last;
+  } w_beat_t;
+
+  w_beat_t w_beats[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,6 +312,7 @@ module tb_gd_dma #(
       m_axi_wready  <= 1'b0;
       m_axi_bvalid  <= 1'b0;
       write_queue.delete();
+      w_beats.delete();
       b_queue.delete();
       b_error_queue.delete();
       write_index = 0;
@@ -302,26 +328,27 @@ module tb_gd_dma #(
       end
       m_axi_awready <= $urandom_range(0, 99) < ready_pct;
 
+      // AXI lets write data come ahead of its address, so such beats wait here for it
       if (m_axi_wvalid && m_axi_wready) begin
-        if (write_queue.size() == 0) begin
-          $error("write data ahead of its address");
+        w_beats.push_back('{data: m_axi_wdata, last: m_axi_wlast});
+        if (write_queue.size() == 0) early_beats++;
+      end
+      while (write_queue.size() > 0 && w_beats.size() > 0) begin
+        automatic bit failing = write_bursts == write_error_burst;
+        automatic w_beat_t w_beat = w_beats.pop_front();
+        if (w_beat.last != (write_index == write_queue[0].len - 1)) begin
+          $error("wlast %0d at beat %0d of %0d", w_beat.last, write_index, write_queue[0].len);
           errors++;
+        end
+        if (!failing) mem[write_queue[0].beat+write_index] = w_beat.data;
+        if (w_beat.last) begin
+          void'(write_queue.pop_front());
+          b_error_queue.push_back(failing);
+          b_queue.push_back($urandom_range(0, b_delay_max));
+          write_bursts++;
+          write_index = 0;
         end else begin
-          automatic bit failing = write_bursts == write_error_burst;
-          if (m_axi_wlast != (write_index == write_queue[0].len - 1)) begin
-            $error("wlast %0d at beat %0d of %0d", m_axi_wlast, write_index, write_queue[0].len);
-            errors++;
-          end
-          if (!failing) mem[write_queue[0].beat+write_index] = m_axi_wdata;
-          if (m_axi_wlast) begin
-            void'(write_queue.pop_front());
-            b_error_queue.push_back(failing);
-            b_queue.push_back($urandom_range(0, b_delay_max));
-            write_bursts++;
-            write_index = 0;
-          end else begin
-            write_index++;
-          end
+          write_index++;
         end
       end
       m_axi_wready <= $urandom_range(0, 99) < ready_pct;
@@ -384,7 +411,13 @@ module tb_gd_dma #(
       automatic logic [12:0] addr = exp_addr_pipe[EXP_RD_LAT-1];
       if ($isunknown(addr) || !exp_held_pipe[EXP_RD_LAT-1][i]) s_exp_data[128*i+:128] = 'x;
       else if (addr < REF_BEATS) s_exp_data[128*i+:128] = ref_word(i, int'(addr));
-      else s_exp_data[128*i+:128] = {96'hx, obs_sample(i, int'(addr) - REF_BEATS)};
+      else
+        s_exp_data[128*i+:128] = {
+          capture_metadata(i),
+          31'hx,
+          clip_hit(i, int'(addr) - REF_BEATS),
+          obs_sample(i, int'(addr) - REF_BEATS)
+        };
     end
   end
 
@@ -794,7 +827,7 @@ module tb_gd_dma #(
 
     $display("%0d: capture exports", cycle);
     b_delay_max = 40;
-    test_capture(1, 32'h1000, 81920, "full capture");
+    test_capture(1, 32'h1000, CAPTURE_BEATS * 16, "full capture");
     if (writes_open_max != 4) begin
       $error("at most %0d write bursts outstanding, expected 4", writes_open_max);
       errors++;
@@ -802,6 +835,7 @@ module tb_gd_dma #(
     b_delay_max = 8;
     test_capture(0, 32'h20f4, 4099 * 16, "capture across the streams");
     test_capture(1, 32'h3001, 100 * 1024 * 16, "length past the capture");
+    test_capture(0, 32'he000, (REF_BEATS + OBS_BEATS + 5) * 16, "capture ending in the clip hits");
     test_capture(0, 32'h6000, 0, "empty capture");
     test_capture_error();
 
@@ -815,8 +849,9 @@ module tb_gd_dma #(
     $display("%0d: handshake in reset", cycle);
     test_reset_handshake();
 
-    $display("read bursts outstanding at most %0d, write bursts %0d", reads_open_max,
-             writes_open_max);
+    $display(
+        "read bursts outstanding at most %0d, write bursts %0d, %0d write beats ahead of their address",
+        reads_open_max, writes_open_max, early_beats);
     if (errors == 0) begin
       $display("PASS");
     end else begin
