@@ -33,8 +33,6 @@ module gd_bank_formal #(
     input logic [           ADDR_W-1:0] wr_addr
 );
 
-  localparam int IDX_W = ADDR_W - BANK_W;
-
   // reset in the first cycle
   logic init = 1'b1;
 
@@ -43,32 +41,14 @@ module gd_bank_formal #(
   reset_first :
   assume property (@(posedge clk) !init || !rst_n);
 
-  // bank of each access
+  // monitor registers
+  logic              boundary;
   logic [BANK_W-1:0] read_bank;
   logic              one_read_bank;
   logic [BANK_W-1:0] write_bank;
   logic              writing;
-  logic              boundary;
-
-  always_comb begin
-    read_bank = rd_addr[ADDR_W-1:IDX_W];
-    one_read_bank = 1'b1;
-    for (int branch = 1; branch < NUM_BRANCH; branch++) begin
-      if (rd_addr[branch*ADDR_W+IDX_W+:BANK_W] != read_bank) begin
-        one_read_bank = 1'b0;
-      end
-    end
-  end
-
-  assign write_bank = wr_addr[ADDR_W-1:IDX_W];
-  assign writing = |wr_en;
-  assign boundary = rd_en && rd_bnd;
-
-  // previous cycle
-  logic              rst_n_last = 1'b0;
+  logic              rst_n_last;
   logic [BANK_W-1:0] active_last;
-  logic [BANK_W-1:0] shadow_last;
-  logic [BANK_W-1:0] last_good_last;
   logic [ GEN_W-1:0] gen_last;
   logic [BANK_W-1:0] read_bank_last;
   logic              read_last;
@@ -80,29 +60,63 @@ module gd_bank_formal #(
   logic [ GEN_W-1:0] rollback_tag_last;
   logic              judged_last;
   logic              rb_pending_last;
+  logic              active_moved;
+  logic              roles_moved;
+  logic              gen_moved;
+  logic              judge_missed;
+  logic              rollback_missed;
 
-  always_ff @(posedge clk) begin
-    rst_n_last        <= rst_n;
-    active_last       <= active;
-    shadow_last       <= shadow;
-    last_good_last    <= last_good;
-    gen_last          <= gen;
-    read_bank_last    <= read_bank;
-    read_last         <= rd_en;
-    boundary_last     <= boundary;
-    invalidate_last   <= invalidate;
-    judge_last        <= judge_req;
-    judge_tag_last    <= judge_tag;
-    rollback_last     <= rollback_req;
-    rollback_tag_last <= rollback_tag;
-    judged_last       <= judged;
-    rb_pending_last   <= rb_pending;
-  end
+  assign boundary = rd_en && rd_bnd;
+
+  gd_bank_monitor #(
+      .NUM_BRANCH(NUM_BRANCH),
+      .ADDR_W    (ADDR_W),
+      .BANK_W    (BANK_W),
+      .GEN_W     (GEN_W)
+  ) u_monitor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .shadow           (shadow),
+      .last_good        (last_good),
+      .gen              (gen),
+      .invalidate       (invalidate),
+      .boundary         (boundary),
+      .judge_req        (judge_req),
+      .judge_tag        (judge_tag),
+      .rollback_req     (rollback_req),
+      .rollback_tag     (rollback_tag),
+      .judged           (judged),
+      .rb_pending       (rb_pending),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .wr_en            (wr_en),
+      .wr_addr          (wr_addr),
+      .read_bank        (read_bank),
+      .one_read_bank    (one_read_bank),
+      .write_bank       (write_bank),
+      .writing          (writing),
+      .rst_n_last       (rst_n_last),
+      .active_last      (active_last),
+      .gen_last         (gen_last),
+      .read_bank_last   (read_bank_last),
+      .read_last        (read_last),
+      .boundary_last    (boundary_last),
+      .invalidate_last  (invalidate_last),
+      .judge_last       (judge_last),
+      .judge_tag_last   (judge_tag_last),
+      .rollback_last    (rollback_last),
+      .rollback_tag_last(rollback_tag_last),
+      .judged_last      (judged_last),
+      .rb_pending_last  (rb_pending_last),
+      .active_moved     (active_moved),
+      .roles_moved      (roles_moved),
+      .gen_moved        (gen_moved),
+      .judge_missed     (judge_missed),
+      .rollback_missed  (rollback_missed)
+  );
 
   wire stepped = rst_n && rst_n_last;
-  wire active_moved = active != active_last;
-  wire roles_moved = active_moved || shadow != shadow_last || last_good != last_good_last;
-  wire gen_moved = gen != gen_last;
 
   // role triple
   roles_permutation :
@@ -135,9 +149,6 @@ module gd_bank_formal #(
   assert property (@(posedge clk) !stepped || !read_last || invalidate_last || rd_gen == gen);
 
   // requests: only the generation after the events of their cycle takes them
-  wire judge_missed = judge_last && gen != judge_tag_last;
-  wire rollback_missed = rollback_last && gen != rollback_tag_last;
-
   stale_answer :
   assert property (@(posedge clk) !stepped || stale == (judge_missed || rollback_missed));
 

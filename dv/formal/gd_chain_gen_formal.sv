@@ -163,62 +163,56 @@ module gd_chain_gen_formal (
   assign answer_valid = rst_n_last && rd_en_last;
   assign answer_gen   = bank_gen - {{(GEN_W - 1) {1'b0}}, invalidate_taken_last};
 
-  // per output sample: read kept, banks of its branches, generations returned and in force
-  logic [DEPTH-1:0] line_valid;
-  logic [DEPTH-1:0] line_used;
-  logic [DEPTH-1:0] line_one_bank;
-  logic [DEPTH-1:0][BANK_W-1:0] line_bank;
-  logic [DEPTH-1:0][BANK_W-1:0] line_active;
-  logic [DEPTH-1:0][GEN_W-1:0] line_gen;
-  logic [DEPTH-1:0][GEN_W-1:0] line_rd_gen;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_valid <= '0;
-    end else begin
-      line_valid <= {line_valid[DEPTH-2:0], answer_valid};
-    end
-    line_used[0] <= rd_valid;
-    line_one_bank[0] <= answer_one_bank;
-    line_bank[0] <= answer_bank;
-    line_active[0] <= roles[BANK_W-1:0];
-    line_gen[0] <= answer_gen;
-    line_rd_gen[0] <= rd_gen;
-    for (int k = 1; k < DEPTH; k++) begin
-      line_used[k] <= line_used[k-1];
-      line_one_bank[k] <= line_one_bank[k-1];
-      line_bank[k] <= line_bank[k-1];
-      line_active[k] <= line_active[k-1];
-      line_gen[k] <= line_gen[k-1];
-      line_rd_gen[k] <= line_rd_gen[k-1];
-    end
-  end
-
-  // the last sample that left, to compare generations across samples
+  // per output sample, from the answer of its read to the actuator output
+  logic              out_valid;
+  logic              out_used;
+  logic              out_one_bank;
+  logic [BANK_W-1:0] out_bank;
+  logic [BANK_W-1:0] out_active;
+  logic [ GEN_W-1:0] out_read_gen;
   logic              sample_valid;
   logic              sample_used;
   logic [BANK_W-1:0] sample_bank;
   logic [ GEN_W-1:0] sample_gen;
-  logic              out_valid;
-  logic              out_used;
-  logic [BANK_W-1:0] out_bank;
-  logic [ GEN_W-1:0] out_read_gen;
 
-  assign out_valid    = line_valid[DEPTH-1];
-  assign out_used     = line_used[DEPTH-1];
-  assign out_bank     = line_bank[DEPTH-1];
-  assign out_read_gen = line_gen[DEPTH-1];
+  gd_chain_gen_monitor #(
+      .BANK_W(BANK_W),
+      .GEN_W (GEN_W)
+  ) u_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .answer_valid   (answer_valid),
+      .answer_used    (rd_valid),
+      .answer_one_bank(answer_one_bank),
+      .answer_bank    (answer_bank),
+      .active         (roles[BANK_W-1:0]),
+      .answer_gen     (answer_gen),
+      .out_gen        (out_gen),
+      .out_valid      (out_valid),
+      .out_used       (out_used),
+      .out_one_bank   (out_one_bank),
+      .out_bank       (out_bank),
+      .out_active     (out_active),
+      .out_read_gen   (out_read_gen),
+      .sample_valid   (sample_valid),
+      .sample_used    (sample_used),
+      .sample_bank    (sample_bank),
+      .sample_gen     (sample_gen)
+  );
+
+  // generation the banks returned with each sample's read
+  logic [DEPTH-1:0][GEN_W-1:0] line_rd_gen;
 
   always_ff @(posedge clk) begin
-    sample_valid <= rst_n && out_valid;
-    sample_used  <= out_used;
-    sample_bank  <= out_bank;
-    sample_gen   <= out_gen;
+    line_rd_gen[0] <= rd_gen;
+    for (int k = 1; k < DEPTH; k++) begin
+      line_rd_gen[k] <= line_rd_gen[k-1];
+    end
   end
 
   // every output sample uses one bank generation
   sample_one_bank :
-  assert property (@(posedge clk) !rst_n || !out_valid || line_one_bank[DEPTH-1]);
+  assert property (@(posedge clk) !rst_n || !out_valid || out_one_bank);
 
   sample_generation :
   assert property (@(posedge clk) !rst_n || !out_valid || out_gen == out_read_gen);
@@ -227,8 +221,7 @@ module gd_chain_gen_formal (
   assert property (@(posedge clk) !rst_n || !out_valid || line_rd_gen[DEPTH-1] == out_read_gen);
 
   sample_active_bank :
-  assert property (@(posedge clk) !rst_n || !out_valid || !out_used ||
-      out_bank == line_active[DEPTH-1]);
+  assert property (@(posedge clk) !rst_n || !out_valid || !out_used || out_bank == out_active);
 
   generation_names_bank :
   assert property (@(posedge clk) !rst_n || !out_valid || !out_used || !sample_valid ||

@@ -7,8 +7,8 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D GD_NUM_CHAINS=4 -G BASE=0 -G COUNT=2 -G SHARE=1 gd_obs_tree.v gd_obs.v gd_obs_revisit_formal.sv --top gd_obs_revisit_formal
-prep -flatten -top gd_obs_revisit_formal
+read_slang -D GD_NUM_CHAINS=4 -G BASE=0 -G COUNT=2 -G REVISIT=1 -G SHARE=1 gd_obs_tree.v gd_obs.v gd_obs_monitor.sv gd_obs_formal.sv --top gd_obs_formal
+prep -flatten -top gd_obs_formal
 # settle, capture span, capture delay and overrange counts are cut to free values, so a capture
 # can end or abort at any time and a fault can come on any overrange. They only stretch the time
 # between picks.
@@ -21,4 +21,5 @@ setundef -anyseq
 rtl/gd_defs.vh
 rtl/obs/gd_obs_tree.v
 rtl/obs/gd_obs.v
-dv/formal/gd_obs_revisit_formal.sv
+dv/sva/gd_obs_monitor.sv
+dv/formal/gd_obs_formal.sv

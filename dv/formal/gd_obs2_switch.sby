@@ -7,7 +7,7 @@ timeout 1800
 smtbmc yices
 
 [script]
-read_slang -D GD_NUM_CHAINS=4 -G BASE=2 -G COUNT=2 gd_obs_tree.v gd_obs.v gd_obs_formal.sv --top gd_obs_formal
+read_slang -D GD_NUM_CHAINS=4 -G BASE=2 -G COUNT=2 gd_obs_tree.v gd_obs.v gd_obs_monitor.sv gd_obs_formal.sv --top gd_obs_formal
 prep -top gd_obs_formal
 # x bits of out-of-range part selects, which are never read, become free values
 techmap t:$shiftx
@@ -17,4 +17,5 @@ setundef -anyseq
 rtl/gd_defs.vh
 rtl/obs/gd_obs_tree.v
 rtl/obs/gd_obs.v
+dv/sva/gd_obs_monitor.sv
 dv/formal/gd_obs_formal.sv

@@ -3,7 +3,9 @@
 module gd_obs_formal #(
     parameter int NUM_CHAINS = 4,
     parameter int BASE       = 0,
-    parameter int COUNT      = 4
+    parameter int COUNT      = 4,
+    parameter int SHARE      = 1,
+    parameter int REVISIT    = 0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -23,11 +25,9 @@ module gd_obs_formal #(
     input logic                  s_cap_commit,
     input logic                  s_cap_roles_change,
     input logic                  s_cap_free,
-    input logic                  s_cap_done
+    input logic                  s_cap_done,
+    input logic [           5:0] s_watch
 );
-
-  localparam int SPAN_W = `GD_CAP_ADDR_W + 1;
-  localparam logic [SPAN_W-1:0] SPAN_LAST = `GD_CAP_LEN - 1;
 
   logic [           5:0] m_obs_sel;
   logic                  m_obs_en;
@@ -90,110 +90,7 @@ module gd_obs_formal #(
   reset_first :
   assume property (@(posedge clk) !init || !rst_n);
 
-  // previous cycle
-  logic        rst_n_last = 1'b0;
-  logic        en_last;
-  logic [ 5:0] sel_last;
-  logic        pick_last;
-  logic [15:0] settle_last;
-
-  always_ff @(posedge clk) begin
-    rst_n_last  <= rst_n;
-    en_last     <= m_obs_en;
-    sel_last    <= m_obs_sel;
-    pick_last   <= m_pick;
-    settle_last <= s_settle;
-  end
-
-  wire         stepped = rst_n && rst_n_last;
-  wire         rising = m_obs_en && !en_last;
-
-  // settle time left, loaded at the rise with the value the switch saw before it
-  logic [15:0] settle_left_reg;
-  logic        armed_reg;
-
-  wire  [15:0] settle_left = rising ? settle_last : settle_left_reg;
-  wire         armed = m_obs_en && (rising || armed_reg);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_left_reg <= 16'd0;
-      armed_reg       <= 1'b0;
-    end else begin
-      settle_left_reg <= (settle_left == 16'd0) ? 16'd0 : settle_left - 16'd1;
-      armed_reg       <= armed && !m_cap_start;
-    end
-  end
-
-  // capture span, from the start to the last observation sample at cdelay + 4095, then the wait
-  // for done
-  logic              span_reg;
-  logic [SPAN_W-1:0] span_count_reg;
-  logic [       7:0] span_delay_reg;
-  logic              tail_reg;
-  logic [       5:0] cap_sel_reg;
-
-  wire               in_span = m_cap_start || (span_reg && !m_cap_abort);
-  wire  [SPAN_W-1:0] span_count = m_cap_start ? {SPAN_W{1'b0}} : span_count_reg;
-  wire  [       7:0] span_delay = m_cap_start ? s_cdelay : span_delay_reg;
-  wire               span_end = span_count == {{(SPAN_W - 8) {1'b0}}, span_delay} + SPAN_LAST;
-  wire               tail = tail_reg && !m_cap_abort;
-  wire               busy = (span_reg || tail_reg) && !m_cap_abort;
-  wire               capturing = in_span || tail;
-  wire  [       5:0] cap_sel = m_cap_start ? m_obs_sel : cap_sel_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      span_reg       <= 1'b0;
-      span_count_reg <= {SPAN_W{1'b0}};
-      span_delay_reg <= 8'd0;
-      tail_reg       <= 1'b0;
-      cap_sel_reg    <= 6'd0;
-    end else begin
-      span_reg       <= in_span && !span_end;
-      span_count_reg <= span_count + 1'b1;
-      span_delay_reg <= span_delay;
-      tail_reg       <= (in_span && span_end) || (tail && !s_cap_done);
-      cap_sel_reg    <= cap_sel;
-    end
-  end
-
-  // the switch
-  select_moves_disabled :
-  assert property (@(posedge clk) !stepped || m_obs_sel == sel_last || (!m_obs_en && !en_last));
-
-  enable_after_pick :
-  assert property (@(posedge clk) !stepped || !rising || pick_last);
-
-  pick_while_idle :
-  assert property (@(posedge clk) !rst_n || !m_pick || (!m_obs_en && !busy));
-
-  // the capture start
-  start_settled :
-  assert property (@(posedge clk) !rst_n || !m_cap_start || (m_obs_en && settle_left == 16'd0));
-
-  start_gate_open :
-  assert property (@(posedge clk) !rst_n || !m_cap_start || (s_dl_gate && s_cap_free));
-
-  start_once :
-  assert property (@(posedge clk) !rst_n || !m_cap_start || !busy);
-
-  start_when_ready :
-  assert property (@(posedge clk) !rst_n || !armed || settle_left != 16'd0 || !s_dl_gate ||
-      !s_cap_free || m_cap_start);
-
-  // the switch never moves during a capture
-  window_holds_enable :
-  assert property (@(posedge clk) !rst_n || !capturing || m_obs_en);
-
-  window_holds_select :
-  assert property (@(posedge clk) !rst_n || !capturing || m_obs_sel == cap_sel);
-
-  abort_closes :
-  assert property (@(posedge clk) !rst_n || !m_cap_abort || !m_obs_en);
-
-  // lemmas tie the monitors to the scheduler state, so that induction closes over the long
-  // settle and capture counts
+  // scheduler state, for the lemmas
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_SWITCH = 3'd1;
   localparam logic [2:0] STATE_SETTLE = 3'd2;
@@ -202,35 +99,363 @@ module gd_obs_formal #(
 
   wire [2:0] state = u_obs.state_reg;
 
-  state_known :
-  assert property (@(posedge clk) init || state <= STATE_TAIL);
+  // the switch proof, or the revisit bound for one watched chain
+  if (REVISIT == 0) begin : g_switch
+    // previous cycle
+    logic       rst_n_last = 1'b0;
+    logic [5:0] sel_last;
+    logic       pick_last;
 
-  state_enable :
-  assert property (@(posedge clk) init || m_obs_en == (state >= STATE_SETTLE));
+    always_ff @(posedge clk) begin
+      rst_n_last <= rst_n;
+      sel_last   <= m_obs_sel;
+      pick_last  <= m_pick;
+    end
 
-  state_pick :
-  assert property (@(posedge clk) init || m_pick == (state == STATE_SWITCH));
+    // switch and capture monitor
+    logic                    en_last;
+    logic                    rising;
+    logic [            15:0] settle_left;
+    logic                    armed;
+    logic                    span_reg;
+    logic [`GD_CAP_ADDR_W:0] span_count_reg;
+    logic [             7:0] span_delay_reg;
+    logic                    tail;
+    logic                    busy;
+    logic                    capturing;
+    logic [             5:0] cap_sel;
+    logic [             5:0] cap_sel_reg;
 
-  state_abort :
-  assert property (@(posedge clk) init || !m_cap_abort || state == STATE_IDLE);
+    gd_obs_monitor u_monitor (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .s_settle      (s_settle),
+        .s_cdelay      (s_cdelay),
+        .s_cap_done    (s_cap_done),
+        .m_obs_sel     (m_obs_sel),
+        .m_obs_en      (m_obs_en),
+        .m_cap_start   (m_cap_start),
+        .m_cap_abort   (m_cap_abort),
+        .en_last       (en_last),
+        .settle_last   (),
+        .rising        (rising),
+        .settle_left   (settle_left),
+        .armed         (armed),
+        .span_reg      (span_reg),
+        .span_count_reg(span_count_reg),
+        .span_delay_reg(span_delay_reg),
+        .tail          (tail),
+        .busy          (busy),
+        .capturing     (capturing),
+        .cap_sel       (cap_sel),
+        .cap_sel_reg   (cap_sel_reg)
+    );
 
-  state_settle :
-  assert property (@(posedge clk) init || armed == (state == STATE_SETTLE));
+    wire stepped = rst_n && rst_n_last;
 
-  settle_matches :
-  assert property (@(posedge clk) init || state != STATE_SETTLE || settle_left == u_obs.settle_reg);
+    // the switch
+    select_moves_disabled :
+    assert property (@(posedge clk) !stepped || m_obs_sel == sel_last || (!m_obs_en && !en_last));
 
-  state_span :
-  assert property (@(posedge clk) init || (span_reg && !m_cap_abort) == (state == STATE_CAPTURE));
+    enable_after_pick :
+    assert property (@(posedge clk) !stepped || !rising || pick_last);
 
-  span_matches :
-  assert property (@(posedge clk) init || state != STATE_CAPTURE ||
-      (span_count_reg == u_obs.count_reg && span_delay_reg == u_obs.cdelay_reg));
+    pick_while_idle :
+    assert property (@(posedge clk) !rst_n || !m_pick || (!m_obs_en && !busy));
 
-  state_tail :
-  assert property (@(posedge clk) init || tail == (state == STATE_TAIL));
+    // the capture start
+    start_settled :
+    assert property (@(posedge clk) !rst_n || !m_cap_start || (m_obs_en && settle_left == 16'd0));
 
-  select_matches :
-  assert property (@(posedge clk) init || state < STATE_CAPTURE || cap_sel_reg == m_obs_sel);
+    start_gate_open :
+    assert property (@(posedge clk) !rst_n || !m_cap_start || (s_dl_gate && s_cap_free));
+
+    start_once :
+    assert property (@(posedge clk) !rst_n || !m_cap_start || !busy);
+
+    start_when_ready :
+    assert property (@(posedge clk) !rst_n || !armed || settle_left != 16'd0 || !s_dl_gate ||
+        !s_cap_free || m_cap_start);
+
+    // the switch never moves during a capture
+    window_holds_enable :
+    assert property (@(posedge clk) !rst_n || !capturing || m_obs_en);
+
+    window_holds_select :
+    assert property (@(posedge clk) !rst_n || !capturing || m_obs_sel == cap_sel);
+
+    abort_closes :
+    assert property (@(posedge clk) !rst_n || !m_cap_abort || !m_obs_en);
+
+    // lemmas tie the monitors to the scheduler state, so that induction closes over the long
+    // settle and capture counts
+    state_known :
+    assert property (@(posedge clk) init || state <= STATE_TAIL);
+
+    state_enable :
+    assert property (@(posedge clk) init || m_obs_en == (state >= STATE_SETTLE));
+
+    state_pick :
+    assert property (@(posedge clk) init || m_pick == (state == STATE_SWITCH));
+
+    state_abort :
+    assert property (@(posedge clk) init || !m_cap_abort || state == STATE_IDLE);
+
+    state_settle :
+    assert property (@(posedge clk) init || armed == (state == STATE_SETTLE));
+
+    settle_matches :
+    assert property (@(posedge clk) init || state != STATE_SETTLE || settle_left == u_obs.settle_reg);
+
+    state_span :
+    assert property (@(posedge clk) init || (span_reg && !m_cap_abort) == (state == STATE_CAPTURE));
+
+    span_matches :
+    assert property (@(posedge clk) init || state != STATE_CAPTURE ||
+        (span_count_reg == u_obs.count_reg && span_delay_reg == u_obs.cdelay_reg));
+
+    state_tail :
+    assert property (@(posedge clk) init || tail == (state == STATE_TAIL));
+
+    select_matches :
+    assert property (@(posedge clk) init || state < STATE_CAPTURE || cap_sel_reg == m_obs_sel);
+  end else begin : g_revisit
+    localparam int RETRY = `GD_OBS_RETRY;
+    localparam int PICK_W = $clog2((RETRY + 2) * COUNT + 1);
+    localparam logic [PICK_W-1:0] PICK_LAST = '1;
+    localparam int NUMBER_W = $clog2(COUNT + 1);
+    localparam int CEIL_W = NUMBER_W + 6;
+
+    // the bound is stated for one share setting
+    share_fixed :
+    assume property (@(posedge clk) s_share == SHARE[4:0]);
+
+    // eligible chains as the ports show them
+    wire [COUNT-1:0] eligible = s_elig[BASE+:COUNT] & {COUNT{s_enable}} &
+        ~m_in_flight[BASE+:COUNT] & ~m_faulted[BASE+:COUNT];
+    localparam int SHARE_LIMIT = (SHARE == 0) ? 1 : SHARE;
+
+    // one watched chain, any of the served ones and the same for the whole run
+    logic [5:0] watch_reg;
+
+    always_ff @(posedge clk) watch_reg <= s_watch;
+
+    watch_served :
+    assume property (@(posedge clk) int'(s_watch) < COUNT);
+
+    watch_fixed :
+    assume property (@(posedge clk) init || s_watch == watch_reg);
+
+    // the watched chain's wait, from the cycle it becomes eligible to its pick. A pick shows one
+    // cycle after its decision, so it counts against a chain that was eligible in the cycle before.
+    logic waiting_reg;
+    logic [COUNT-1:0] seen_reg;
+    logic [PICK_W-1:0] picks_reg;
+
+    wire watched = eligible[s_watch];
+    wire [COUNT-1:0] seen = (waiting_reg ? seen_reg : '0) | eligible;
+    wire other_pick = waiting_reg && m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+    wire  [PICK_W-1:0] picks = (waiting_reg ? picks_reg : '0) +
+        PICK_W'(other_pick && picks_reg != PICK_LAST);
+
+    // picks of other chains stay below P = (1 + T) N + ceil(N / SHARE)
+    wire [NUMBER_W-1:0] number = NUMBER_W'($countones(seen));
+    wire  [  PICK_W-1:0] shared = PICK_W'((CEIL_W'(number) + CEIL_W'(SHARE_LIMIT - 1)) /
+        CEIL_W'(SHARE_LIMIT));
+    wire [PICK_W-1:0] bound = PICK_W'(RETRY + 1) * PICK_W'(number) + shared - 1'b1;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_reg <= 1'b0;
+        seen_reg    <= '0;
+        picks_reg   <= '0;
+      end else begin
+        waiting_reg <= watched;
+        seen_reg    <= seen;
+        picks_reg   <= picks;
+      end
+    end
+
+    revisit_bound :
+    assert property (@(posedge clk) !rst_n || !watched || picks <= bound);
+
+    // lemmas, so that induction closes. Every pick of the wait is of an older chain, a flagged or
+    // forced pick of a younger chain, or one oldest pick decided in the first cycle of the wait.
+    localparam int LOCAL_W = (COUNT > 2) ? $clog2(COUNT) : 1;
+    localparam int RETRY_W = $clog2(RETRY + 1);
+
+    wire [LOCAL_W-1:0] sel = u_obs.sel_reg;
+    wire renewing = u_obs.age_renew_reg;
+    wire [COUNT*LOCAL_W-1:0] ranks = u_obs.rank_reg;
+    wire [COUNT*RETRY_W-1:0] retries = u_obs.retry_reg;
+
+    logic ranks_distinct;
+    logic retries_in_range;
+
+    always_comb begin
+      ranks_distinct   = 1'b1;
+      retries_in_range = 1'b1;
+      for (int first = 0; first < COUNT; first++) begin
+        if (retries[first*RETRY_W+:RETRY_W] > RETRY_W'(RETRY)) retries_in_range = 1'b0;
+        for (int second = first + 1; second < COUNT; second++) begin
+          if (ranks[first*LOCAL_W+:LOCAL_W] == ranks[second*LOCAL_W+:LOCAL_W])
+            ranks_distinct = 1'b0;
+        end
+      end
+    end
+
+    ranks_permutation :
+    assert property (@(posedge clk) init || ranks_distinct);
+
+    retry_limit :
+    assert property (@(posedge clk) init || retries_in_range);
+
+    renew_while_idle :
+    assert property (@(posedge clk) init || !renewing || (state == STATE_IDLE && u_obs.fresh_reg != '0));
+
+    pick_switches :
+    assert property (@(posedge clk) init || !m_pick || (state == STATE_SWITCH &&
+        m_event_chain == 6'(BASE + int'(sel))));
+
+    // picks of the wait by kind: an older chain, a flagged or forced pick of a younger chain, and
+    // an oldest pick of a younger chain decided on candidates that did not yet hold the watched one
+    logic               waiting_early_reg;
+    logic [COUNT*2-1:0] older_reg;
+    logic [        2:0] priority_count_reg;
+    logic [        2:0] priority_younger_reg;
+    logic [        1:0] stale_reg;
+    logic [  COUNT-1:0] credit_reg;
+
+    logic [COUNT*2-1:0] older;
+    logic [        2:0] priority_count;
+    logic [        2:0] priority_younger;
+    logic [        1:0] stale;
+    logic [  COUNT-1:0] credit;
+    logic [ PICK_W-1:0] kinds;
+    logic [        3:0] credits;
+
+    wire  [LOCAL_W-1:0] watch_rank = ranks[int'(s_watch)*LOCAL_W+:LOCAL_W];
+    wire  [LOCAL_W-1:0] sel_rank = ranks[int'(sel)*LOCAL_W+:LOCAL_W];
+    wire  [RETRY_W-1:0] sel_retry = retries[int'(sel)*RETRY_W+:RETRY_W];
+    wire                sel_older = sel_rank < watch_rank;
+    wire                earns = !u_obs.priority_reg && sel_retry == '0;
+
+    always_comb begin
+      older = waiting_reg ? older_reg : '0;
+      priority_count = waiting_reg ? priority_count_reg : '0;
+      priority_younger = waiting_reg ? priority_younger_reg : '0;
+      stale = waiting_reg ? stale_reg : '0;
+      credit = waiting_reg ? credit_reg : '0;
+      if (other_pick) begin
+        if (sel_older) older[int'(sel)*2+:2] = older[int'(sel)*2+:2] + 1'b1;
+        if (u_obs.priority_reg) priority_count = priority_count + 1'b1;
+        if (u_obs.priority_reg && !sel_older) priority_younger = priority_younger + 1'b1;
+        if (!u_obs.priority_reg && !sel_older) stale = stale + 1'b1;
+        if (earns) credit[int'(sel)] = 1'b1;
+      end
+      kinds   = PICK_W'(priority_younger) + PICK_W'(stale);
+      credits = '0;
+      for (int chain = 0; chain < COUNT; chain++) begin
+        kinds   = kinds + PICK_W'(older[chain*2+:2]);
+        credits = credits + 4'(credit[chain]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_early_reg    <= 1'b0;
+        older_reg            <= '0;
+        priority_count_reg   <= '0;
+        priority_younger_reg <= '0;
+        stale_reg            <= '0;
+        credit_reg           <= '0;
+      end else begin
+        waiting_early_reg    <= waiting_reg && watched;
+        older_reg            <= older;
+        priority_count_reg   <= priority_count;
+        priority_younger_reg <= priority_younger;
+        stale_reg            <= stale;
+        credit_reg           <= credit;
+      end
+    end
+
+    picks_by_kind :
+    assert property (@(posedge clk) !rst_n || !watched || picks == kinds);
+
+    priority_younger_counted :
+    assert property (@(posedge clk) !rst_n || !watched || priority_younger <= priority_count);
+
+    // an oldest pick of a younger chain comes only on the first decision of the wait
+    stale_first :
+    assert property (@(posedge clk) !rst_n || !other_pick || u_obs.priority_reg || sel_older ||
+        !waiting_early_reg);
+
+    stale_once :
+    assert property (@(posedge clk) !rst_n || !watched || stale <= 2'd1);
+
+    // the watched chain's own capture or renewal comes before any pick of its wait
+    own_first :
+    assert property (@(posedge clk) !rst_n || !watched || sel != LOCAL_W'(s_watch) ||
+        (state == STATE_IDLE && !renewing) ||
+        (picks == '0 && older == '0 && credit == '0 && priority_count == '0 && stale == '0));
+
+    // the watched chain has no picks and no credit of its own
+    own_none :
+    assert property (@(posedge clk) !rst_n || !watched || (older[int'(s_watch)*2+:2] == '0 &&
+        !credit[int'(s_watch)]));
+
+    // an older chain is picked at most once per abort it has had and once more while it is out,
+    // and earns share credit on its first pick only
+    logic [COUNT-1:0] older_ok;
+    logic [COUNT-1:0] credit_ok;
+
+    always_comb begin
+      for (int chain = 0; chain < COUNT; chain++) begin
+        logic current;
+        logic counts;
+        logic [RETRY_W-1:0] chain_retry;
+        chain_retry = retries[chain*RETRY_W+:RETRY_W];
+        current = int'(sel) == chain && state != STATE_IDLE;
+        counts = chain != int'(s_watch) && ranks[chain*LOCAL_W+:LOCAL_W] < watch_rank &&
+            !(renewing && int'(sel) == chain);
+        older_ok[chain] = (!counts || 3'(older[chain*2+:2]) <= 3'(chain_retry) + 3'(current)) &&
+            (older[chain*2+:2] == '0 || seen[chain]);
+        credit_ok[chain] = (!counts || !credit[chain] || chain_retry != '0 || current) &&
+            (!credit[chain] || seen[chain]);
+      end
+    end
+
+    older_bounded :
+    assert property (@(posedge clk) !rst_n || !watched || &older_ok);
+
+    credit_bounded :
+    assert property (@(posedge clk) !rst_n || !watched || &credit_ok);
+
+    credit_once :
+    assert property (@(posedge clk) !rst_n || !other_pick || !earns || !credit_reg[int'(sel)]);
+
+    // one flagged or forced pick, then one per SHARE credits
+    logic [5:0] share_after;
+
+    always_comb begin
+      share_after = 6'(u_obs.share_count_reg);
+      if (state == STATE_SWITCH) begin
+        if (u_obs.priority_reg) share_after = '0;
+        else if (sel_retry == '0 && u_obs.share_count_reg != 5'd31)
+          share_after = share_after + 1'b1;
+      end
+    end
+
+    share_counted :
+    assert property (@(posedge clk) !rst_n || !watched || priority_count == '0 ||
+        8'(priority_count - 1'b1) * 8'(SHARE_LIMIT) + 8'(share_after) <= 8'(credits));
+
+    // a renewal ends an abort, and only a renewal on an overrange is marked
+    renew_with_abort :
+    assert property (@(posedge clk) !rst_n || !m_renew || m_abort);
+
+    renew_ovr_with_renew :
+    assert property (@(posedge clk) !rst_n || !m_renew_ovr || m_renew);
+  end
 
 endmodule

@@ -12,7 +12,17 @@ module gd_ram_1r1w #(
     output [ WIDTH-1:0] m_rd_data
 );
 
-  // no storage, the proofs look only at addresses and enables
-  assign m_rd_data = {WIDTH{1'b0}};
+  localparam BANK_W = 2;
+
+  // no storage: a read returns the bank of its own address, so the word names where it came from
+  reg [BANK_W-1:0] bank_reg;
+
+  always @(posedge clk) begin
+    if (s_rd_en) begin
+      bank_reg <= s_rd_addr[ADDR_W-1-:BANK_W];
+    end
+  end
+
+  assign m_rd_data = {{(WIDTH - BANK_W) {1'b0}}, bank_reg};
 
 endmodule

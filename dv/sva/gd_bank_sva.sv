@@ -33,46 +33,77 @@ module gd_bank_sva #(
     input logic [           ADDR_W-1:0] wr_addr
 );
 
-  localparam IDX_W = ADDR_W - BANK_W;
-
+  // monitor registers
   logic [BANK_W-1:0] read_bank;
   logic              one_read_bank;
   logic [BANK_W-1:0] write_bank;
   logic              writing;
-
-  always_comb begin
-    read_bank = rd_addr[ADDR_W-1:IDX_W];
-    one_read_bank = 1'b1;
-    for (int branch = 1; branch < NUM_BRANCH; branch++) begin
-      if (rd_addr[branch*ADDR_W+IDX_W+:BANK_W] != read_bank) begin
-        one_read_bank = 1'b0;
-      end
-    end
-  end
-
-  assign write_bank = wr_addr[ADDR_W-1:IDX_W];
-  assign writing = |wr_en;
-
-  // previous cycle
-  logic [3*BANK_W-1:0] roles_last;
-  logic [BANK_W-1:0] read_bank_last;
-  logic boundary_last;
-  logic read_last;
-  logic rst_n_last;
+  logic              rst_n_last;
   logic [BANK_W-1:0] active_last;
-  logic [GEN_W-1:0] gen_last;
-  logic invalidate_last;
+  logic [ GEN_W-1:0] gen_last;
+  logic [BANK_W-1:0] read_bank_last;
+  logic              read_last;
+  logic              boundary_last;
+  logic              invalidate_last;
+  logic              judge_last;
+  logic [ GEN_W-1:0] judge_tag_last;
+  logic              rollback_last;
+  logic [ GEN_W-1:0] rollback_tag_last;
+  logic              judged_last;
+  logic              rb_pending_last;
+  logic              active_moved;
+  logic              roles_moved;
+  logic              gen_moved;
+  logic              judge_missed;
+  logic              rollback_missed;
 
-  always_ff @(posedge clk) begin
-    roles_last <= {active, shadow, last_good};
-    read_bank_last <= read_bank;
-    boundary_last <= boundary;
-    read_last <= rd_en;
-    rst_n_last <= rst_n;
-    active_last <= active;
-    gen_last <= gen;
-    invalidate_last <= invalidate;
-  end
+  gd_bank_monitor #(
+      .NUM_BRANCH(NUM_BRANCH),
+      .ADDR_W    (ADDR_W),
+      .BANK_W    (BANK_W),
+      .GEN_W     (GEN_W)
+  ) u_monitor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .active           (active),
+      .shadow           (shadow),
+      .last_good        (last_good),
+      .gen              (gen),
+      .invalidate       (invalidate),
+      .boundary         (boundary),
+      .judge_req        (judge_req),
+      .judge_tag        (judge_tag),
+      .rollback_req     (rollback_req),
+      .rollback_tag     (rollback_tag),
+      .judged           (judged),
+      .rb_pending       (rb_pending),
+      .rd_en            (rd_en),
+      .rd_addr          (rd_addr),
+      .wr_en            (wr_en),
+      .wr_addr          (wr_addr),
+      .read_bank        (read_bank),
+      .one_read_bank    (one_read_bank),
+      .write_bank       (write_bank),
+      .writing          (writing),
+      .rst_n_last       (rst_n_last),
+      .active_last      (active_last),
+      .gen_last         (gen_last),
+      .read_bank_last   (read_bank_last),
+      .read_last        (read_last),
+      .boundary_last    (boundary_last),
+      .invalidate_last  (invalidate_last),
+      .judge_last       (judge_last),
+      .judge_tag_last   (judge_tag_last),
+      .rollback_last    (rollback_last),
+      .rollback_tag_last(rollback_tag_last),
+      .judged_last      (judged_last),
+      .rb_pending_last  (rb_pending_last),
+      .active_moved     (active_moved),
+      .roles_moved      (roles_moved),
+      .gen_moved        (gen_moved),
+      .judge_missed     (judge_missed),
+      .rollback_missed  (rollback_missed)
+  );
 
   // role triple
   roles_permutation :
@@ -82,7 +113,7 @@ module gd_bank_sva #(
 
   roles_change_at_boundary :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rst_n_last && {active, shadow, last_good} != roles_last |-> boundary_last);
+      rst_n_last && roles_moved |-> boundary_last);
 
   // reads
   reads_one_bank :
@@ -98,43 +129,21 @@ module gd_bank_sva #(
   // generation
   active_moves_at_boundary :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rst_n_last && active != active_last |-> boundary_last);
+      rst_n_last && active_moved |-> boundary_last);
 
   gen_moves_at_boundary :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rst_n_last && gen != gen_last |-> boundary_last || invalidate_last);
+      rst_n_last && gen_moved |-> boundary_last || invalidate_last);
 
   gen_moves_with_active :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rst_n_last |-> (gen != gen_last) == (active != active_last || invalidate_last));
+      rst_n_last |-> gen_moved == (active_moved || invalidate_last));
 
   read_gen_in_force :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && read_last && !invalidate_last |-> rd_gen == gen);
 
   // requests of the previous cycle
-  logic             judge_last;
-  logic [GEN_W-1:0] judge_tag_last;
-  logic             rollback_last;
-  logic [GEN_W-1:0] rollback_tag_last;
-  logic             judged_last;
-  logic             rb_pending_last;
-  logic             judge_missed;
-  logic             rollback_missed;
-
-  always_ff @(posedge clk) begin
-    judge_last <= judge_req;
-    judge_tag_last <= judge_tag;
-    rollback_last <= rollback_req;
-    rollback_tag_last <= rollback_tag;
-    judged_last <= judged;
-    rb_pending_last <= rb_pending;
-  end
-
-  // only the generation after the events of the request's cycle takes it
-  assign judge_missed = judge_last && gen != judge_tag_last;
-  assign rollback_missed = rollback_last && gen != rollback_tag_last;
-
   stale_answer :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last |-> stale == (judge_missed || rollback_missed));
@@ -229,7 +238,6 @@ module gd_chain_gen_sva #(
 );
 
   localparam int IDX_W = ADDR_W - BANK_W;
-  localparam int DEPTH = `GD_LAT_ACT - 2;
 
   // banks of every branch's read, kept for the answer cycle
   logic [NUM_BRANCH*BANK_W-1:0] read_banks;
@@ -256,59 +264,56 @@ module gd_chain_gen_sva #(
     invalidate_last <= invalidate_taken;
   end
 
-  // per output sample, from the answer of its read to the actuator output
-  logic [DEPTH-1:0]             line_valid;
-  logic [DEPTH-1:0]             line_used;
-  logic [DEPTH-1:0]             line_one_bank;
-  logic [DEPTH-1:0][BANK_W-1:0] line_bank;
-  logic [DEPTH-1:0][BANK_W-1:0] line_active;
-  logic [DEPTH-1:0][ GEN_W-1:0] line_gen;
-
-  always_ff @(posedge clk) begin
-    line_valid[0] <= rst_n && rst_n_last && read_last;
-    line_used[0] <= rd_valid;
-    line_one_bank[0] <= one_bank;
-    line_bank[0] <= read_banks_last[BANK_W-1:0];
-    line_active[0] <= active;
-    line_gen[0] <= bank_gen - GEN_W'(invalidate_last);
-    for (int k = 1; k < DEPTH; k++) begin
-      line_valid[k] <= rst_n && line_valid[k-1];
-      line_used[k] <= line_used[k-1];
-      line_one_bank[k] <= line_one_bank[k-1];
-      line_bank[k] <= line_bank[k-1];
-      line_active[k] <= line_active[k-1];
-      line_gen[k] <= line_gen[k-1];
-    end
-  end
-
-  // the sample before, to compare generations across samples
+  // each output sample and the one before
+  logic              out_valid;
+  logic              out_used;
+  logic              out_one_bank;
+  logic [BANK_W-1:0] out_bank;
+  logic [BANK_W-1:0] out_active;
+  logic [ GEN_W-1:0] out_read_gen;
   logic              sample_valid;
   logic              sample_used;
   logic [BANK_W-1:0] sample_bank;
   logic [ GEN_W-1:0] sample_gen;
 
-  always_ff @(posedge clk) begin
-    sample_valid <= rst_n && line_valid[DEPTH-1];
-    sample_used  <= line_used[DEPTH-1];
-    sample_bank  <= line_bank[DEPTH-1];
-    sample_gen   <= out_gen;
-  end
+  gd_chain_gen_monitor #(
+      .BANK_W(BANK_W),
+      .GEN_W (GEN_W)
+  ) u_monitor (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .answer_valid   (rst_n_last && read_last),
+      .answer_used    (rd_valid),
+      .answer_one_bank(one_bank),
+      .answer_bank    (read_banks_last[BANK_W-1:0]),
+      .active         (active),
+      .answer_gen     (bank_gen - GEN_W'(invalidate_last)),
+      .out_gen        (out_gen),
+      .out_valid      (out_valid),
+      .out_used       (out_used),
+      .out_one_bank   (out_one_bank),
+      .out_bank       (out_bank),
+      .out_active     (out_active),
+      .out_read_gen   (out_read_gen),
+      .sample_valid   (sample_valid),
+      .sample_used    (sample_used),
+      .sample_bank    (sample_bank),
+      .sample_gen     (sample_gen)
+  );
 
   sample_one_bank :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      line_valid[DEPTH-1] |-> line_one_bank[DEPTH-1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_valid |-> out_one_bank);
 
   sample_generation :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      line_valid[DEPTH-1] |-> out_gen == line_gen[DEPTH-1]);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_valid |-> out_gen == out_read_gen);
 
   sample_active_bank :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      line_valid[DEPTH-1] && line_used[DEPTH-1] |-> line_bank[DEPTH-1] == line_active[DEPTH-1]);
+      out_valid && out_used |-> out_bank == out_active);
 
   generation_names_bank :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      line_valid[DEPTH-1] && line_used[DEPTH-1] && sample_valid && sample_used &&
-      sample_gen == out_gen |-> sample_bank == line_bank[DEPTH-1]);
+      out_valid && out_used && sample_valid && sample_used &&
+      sample_gen == out_gen |-> sample_bank == out_bank);
 
 endmodule

@@ -28,25 +28,53 @@ module gd_obs_sva #(
     input logic [           5:0] m_event_chain
 );
 
+  // switch and capture monitor
+  logic [15:0] settle_last;
+  logic        rising;
+  logic [15:0] settle_left;
+  logic        armed;
+  logic        capturing;
+  logic [ 5:0] cap_sel;
+
+  gd_obs_monitor u_monitor (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_settle      (s_settle),
+      .s_cdelay      (s_cdelay),
+      .s_cap_done    (s_cap_done),
+      .m_obs_sel     (m_obs_sel),
+      .m_obs_en      (m_obs_en),
+      .m_cap_start   (m_cap_start),
+      .m_cap_abort   (m_cap_abort),
+      .en_last       (),
+      .settle_last   (settle_last),
+      .rising        (rising),
+      .settle_left   (settle_left),
+      .armed         (armed),
+      .span_reg      (),
+      .span_count_reg(),
+      .span_delay_reg(),
+      .tail          (),
+      .busy          (),
+      .capturing     (capturing),
+      .cap_sel       (cap_sel),
+      .cap_sel_reg   ()
+  );
+
   // cycles since the enable rose, and the settle time loaded for that rise
-  logic        en_prev;
-  logic [15:0] settle_prev;
   logic [31:0] since_rise_reg;
   logic [15:0] settle_at_rise_reg;
   logic        running;
 
-  wire         rising = m_obs_en && !en_prev;
   wire  [31:0] since_rise = rising ? 32'd0 : since_rise_reg;
-  wire  [15:0] settle_due = rising ? settle_prev : settle_at_rise_reg;
+  wire  [15:0] settle_due = rising ? settle_last : settle_at_rise_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      en_prev <= 1'b0;
       since_rise_reg <= '0;
       settle_at_rise_reg <= '0;
       running <= 1'b0;
     end else begin
-      en_prev <= m_obs_en;
       since_rise_reg <= (since_rise == '1) ? since_rise : since_rise + 32'd1;
       settle_at_rise_reg <= settle_due;
       if (m_cap_start) begin
@@ -55,7 +83,6 @@ module gd_obs_sva #(
         running <= 1'b0;
       end
     end
-    settle_prev <= s_settle;
   end
 
   // the switch
@@ -97,61 +124,9 @@ module gd_obs_sva #(
   reset_closed :
   assert property (@(posedge clk) !rst_n |=> !m_obs_en && !m_cap_abort && !m_pick);
 
-  // settle time left and a switch waiting for its start
-  logic [15:0] settle_left_reg;
-  logic        armed_reg;
-
-  wire  [15:0] settle_left = rising ? settle_prev : settle_left_reg;
-  wire         armed = m_obs_en && (rising || armed_reg);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settle_left_reg <= '0;
-      armed_reg <= 1'b0;
-    end else begin
-      settle_left_reg <= (settle_left == '0) ? '0 : settle_left - 16'd1;
-      armed_reg <= armed && !m_cap_start;
-    end
-  end
-
   start_when_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       armed && settle_left == '0 && s_dl_gate && s_cap_free |-> m_cap_start);
-
-  // capture window, from the start to the last observation sample at cdelay + 4095, then the
-  // wait for done
-  localparam int SPAN_W = `GD_CAP_ADDR_W + 1;
-  localparam logic [SPAN_W-1:0] SPAN_LAST = `GD_CAP_LEN - 1;
-
-  logic              span_reg;
-  logic [SPAN_W-1:0] span_count_reg;
-  logic [       7:0] span_delay_reg;
-  logic              tail_reg;
-  logic [       5:0] cap_sel_reg;
-
-  wire               in_span = m_cap_start || (span_reg && !m_cap_abort);
-  wire  [SPAN_W-1:0] span_count = m_cap_start ? '0 : span_count_reg;
-  wire  [       7:0] span_delay = m_cap_start ? s_cdelay : span_delay_reg;
-  wire               span_end = span_count == {{(SPAN_W - 8) {1'b0}}, span_delay} + SPAN_LAST;
-  wire               tail = tail_reg && !m_cap_abort;
-  wire               capturing = in_span || tail;
-  wire  [       5:0] cap_sel = m_cap_start ? m_obs_sel : cap_sel_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      span_reg <= 1'b0;
-      span_count_reg <= '0;
-      span_delay_reg <= '0;
-      tail_reg <= 1'b0;
-      cap_sel_reg <= '0;
-    end else begin
-      span_reg <= in_span && !span_end;
-      span_count_reg <= span_count + 1'b1;
-      span_delay_reg <= span_delay;
-      tail_reg <= (in_span && span_end) || (tail && !s_cap_done);
-      cap_sel_reg <= cap_sel;
-    end
-  end
 
   window_holds_enable :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) capturing |-> m_obs_en);
@@ -206,11 +181,6 @@ module gd_obs_sva #(
   localparam int NUMBER_W = $clog2(COUNT + 1);
   localparam int CEIL_W = NUMBER_W + 6;
 
-  function automatic logic [NUMBER_W-1:0] ones(input logic [COUNT-1:0] bits);
-    ones = '0;
-    for (int index = 0; index < COUNT; index++) ones = ones + bits[index];
-  endfunction
-
   wire [COUNT-1:0] eligible = s_elig[BASE+:COUNT] & {COUNT{s_enable}} &
       ~m_in_flight[BASE+:COUNT] & ~m_faulted[BASE+:COUNT];
   wire [4:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
@@ -246,7 +216,7 @@ module gd_obs_sva #(
       if (!waiting || share_limit < share_least) share_least = share_limit;
       share_min[chain*5+:5] = share_least;
 
-      number = ones(seen[chain*COUNT+:COUNT]);
+      number = NUMBER_W'($countones(seen[chain*COUNT+:COUNT]));
       bound = PICK_W'(RETRY + 1) * PICK_W'(number) - 1'b1 +
           PICK_W'((CEIL_W'(number) + CEIL_W'(share_least) - 1'b1) / CEIL_W'(share_least));
       within_bound[chain] = !eligible[chain] || so_far <= bound;

@@ -2,8 +2,11 @@
 dv/sva/gd_regs_sva.sv
 dv/sva/gd_cfr_sva.sv
 dv/sva/gd_act_sva.sv
+dv/sva/gd_bank_monitor.sv
+dv/sva/gd_chain_gen_monitor.sv
 dv/sva/gd_bank_sva.sv
 dv/sva/gd_lutb_sva.sv
+dv/sva/gd_obs_monitor.sv
 dv/sva/gd_obs_sva.sv
 dv/sva/gd_cap_sva.sv
 dv/sva/gd_solve_sva.sv

@@ -178,6 +178,13 @@ package gd_top_tests_pkg;
       env.wait_cycles(4);
     endtask
 
+    // bring-up with the radio strobing at the period given, the first strobe after first_delay
+    task bring_up_strobes(int period, int first_delay, int reset_cycles = 4);
+      env.radio.period = period;
+      bring_up(reset_cycles);
+      env.radio.start(first_delay);
+    endtask
+
     // commits and strobes
     task commit();
       generation++;
@@ -292,52 +299,62 @@ package gd_top_tests_pkg;
                      ));
     endtask
 
-    task check_counters(int chain, string where);
+    task check_counter(int chain, string where, bit [15:0] offset, int counter, string register,
+                       bit hex = 0);
       bit [31:0] value;
-      read(chain_reg(chain, ChClip), value);
-      if (value != gd_model_counter(chain, CountClip))
-        report_error($sformatf(
-                     "%s: chain %0d CH_CLIP %0d, expected %0d",
-                     where,
-                     chain,
-                     value,
-                     gd_model_counter(
-                         chain, CountClip
-                     )
-                     ));
-      read(chain_reg(chain, ChSat), value);
-      if (value != gd_model_counter(chain, CountSat))
-        report_error($sformatf(
-                     "%s: chain %0d CH_SAT %0d, expected %0d",
-                     where,
-                     chain,
-                     value,
-                     gd_model_counter(
-                         chain, CountSat
-                     )
-                     ));
-      read(chain_reg(chain, ChOvf), value);
-      if (value != gd_model_counter(chain, CountOverflow))
-        report_error($sformatf(
-                     "%s: chain %0d CH_OVF %0d, expected %0d",
-                     where,
-                     chain,
-                     value,
-                     gd_model_counter(
-                         chain, CountOverflow
-                     )
-                     ));
-      read(chain_reg(chain, ChUpdates), value);
-      if (value != gd_model_counter(chain, CountUpdates))
-        report_error($sformatf(
-                     "%s: chain %0d CH_UPDATES 0x%08h, expected 0x%08h",
-                     where,
-                     chain,
-                     value,
-                     gd_model_counter(
-                         chain, CountUpdates
-                     )
-                     ));
+      int expected;
+      string shown;
+      read(chain_reg(chain, offset), value);
+      expected = gd_model_counter(chain, counter);
+      if (hex) shown = $sformatf("0x%08h, expected 0x%08h", value, expected);
+      else shown = $sformatf("%0d, expected %0d", value, expected);
+      if (value != expected)
+        report_error($sformatf("%s: chain %0d %s %s", where, chain, register, shown));
+    endtask
+
+    task check_counters(int chain, string where);
+      check_counter(chain, where, ChClip, CountClip, "CH_CLIP");
+      check_counter(chain, where, ChSat, CountSat, "CH_SAT");
+      check_counter(chain, where, ChOvf, CountOverflow, "CH_OVF");
+      check_counter(chain, where, ChUpdates, CountUpdates, "CH_UPDATES", 1);
+    endtask
+
+    // traffic stopped, then the counters of every chain against the model
+    task check_counters_quiet(string where = "end");
+      quiet();
+      for (int c = 0; c < Chains; c++) check_counters(c, where);
+    endtask
+
+    task check_status_all(string where);
+      for (int c = 0; c < Chains; c++) check_status(c, where);
+    endtask
+
+    // CH_CMD.INIT on every chain, then every shadow ready
+    task init_chains();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+    endtask
+
+    // one coefficient set through the DMA, into the model as well, up to a ready shadow
+    task install_image(int chain, gd_coef_set set, bit [31:0] addr);
+      load_image_dma(chain, set, addr);
+      model_image(chain, set);
+      wait_ready(chain);
+    endtask
+
+    // random CFR settings, each chain's CFR enable from the settings
+    task apply_cfr(gd_cfr_settings settings);
+      if (!settings.randomize()) report_error("randomize of CFR settings failed");
+      set_cfr(settings);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), settings.cfr_on[c] ? CtrlEnable | CtrlCfrEn : CtrlEnable);
+    endtask
+
+    // OFDM traffic with the observation path on the design's own output
+    task observed_traffic();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
     endtask
 
     // silence, then one marker per chain, far enough apart that a neighbor's marker
@@ -821,10 +838,7 @@ package gd_top_tests_pkg;
     endfunction
 
     task new_settings();
-      if (!settings.randomize()) report_error("randomize of CFR settings failed");
-      set_cfr(settings);
-      for (int c = 0; c < Chains; c++)
-        write(chain_reg(c, ChCtrl), settings.cfr_on[c] ? CtrlEnable | CtrlCfrEn : CtrlEnable);
+      apply_cfr(settings);
     endtask
 
     // COMMIT written so that it completes in the cycle given
@@ -859,11 +873,16 @@ package gd_top_tests_pkg;
       status = item.rdata;
     endtask
 
+    // new settings, and a strobe far enough ahead to place their COMMIT against
+    task settings_before_strobe(output longint s);
+      new_settings();
+      s = strobe_ahead(40);
+    endtask
+
     task commit_in_strobe_cycle();
       longint s;
       bit [31:0] status;
-      new_settings();
-      s = strobe_ahead(40);
+      settings_before_strobe(s);
       commit_at(s);
       read_status_at(s + 60, status);
       if (status[15:0] != generation - 1 || !status[16])
@@ -881,8 +900,7 @@ package gd_top_tests_pkg;
     task commit_before_strobe();
       longint s;
       bit [31:0] status;
-      new_settings();
-      s = strobe_ahead(40);
+      settings_before_strobe(s);
       commit_at(s - 1);
       read_status_at(s + 10, status);
       if (status[15:0] != generation)
@@ -939,9 +957,7 @@ package gd_top_tests_pkg;
 
     task run();
       set_budget(400000);
-      env.radio.period = 1100;
-      bring_up();
-      env.radio.start(200);
+      bring_up_strobes(1100, 200);
       env.source.make_ofdm(24, 5000.0);
       env.source.kind = gd_tx_source::SrcPeaky;
       new_settings();
@@ -954,8 +970,7 @@ package gd_top_tests_pkg;
       end
       commit_and_wait();
       env.wait_cycles(2000);
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -969,9 +984,7 @@ package gd_top_tests_pkg;
 
     task run();
       set_budget(200000);
-      env.radio.period = 2500;
-      bring_up(reset_cycles);
-      env.radio.start(100);
+      bring_up_strobes(2500, 100, reset_cycles);
       check_latency("after reset");
       env.source.kind = gd_tx_source::SrcRandom;
       env.source.amplitude = 32767;
@@ -989,8 +1002,7 @@ package gd_top_tests_pkg;
       env.source.bursts = 1;
       env.wait_cycles(2500);
       check_latency("end");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1006,25 +1018,19 @@ package gd_top_tests_pkg;
     task run();
       gd_cfr_settings settings = new;
       set_budget(600000);
-      env.radio.period = 2000;
-      bring_up();
-      env.radio.start(100);
+      bring_up_strobes(2000, 100);
       env.source.make_ofdm(24, 6000.0);
       env.source.kind = gd_tx_source::SrcPeaky;
       env.source.peak_per_mille = 8;
       repeat (rounds) begin
-        if (!settings.randomize()) report_error("randomize of CFR settings failed");
-        set_cfr(settings);
-        for (int c = 0; c < Chains; c++)
-        write(chain_reg(c, ChCtrl), settings.cfr_on[c] ? CtrlEnable | CtrlCfrEn : CtrlEnable);
+        apply_cfr(settings);
         commit_and_wait();
         env.source.noise  = $urandom_range(50, 2000);
         env.source.bursts = $urandom_range(0, 1);
         env.wait_cycles(round_cycles);
       end
       check_latency("end");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1037,9 +1043,7 @@ package gd_top_tests_pkg;
     task run();
       gd_cfr_settings settings = new;
       set_budget(1500000);
-      env.radio.period = 420;
-      bring_up();
-      env.radio.start(100);
+      bring_up_strobes(420, 100);
       env.source.kind = gd_tx_source::SrcRandom;
       env.source.amplitude = 1200;
       for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlCfrEn);
@@ -1069,8 +1073,7 @@ package gd_top_tests_pkg;
       end
       wait_pending_clear();
       env.wait_cycles(400);
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1081,12 +1084,11 @@ package gd_top_tests_pkg;
     endfunction
 
     task init_all(string where);
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
-      for (int c = 0; c < Chains; c++) check_status(c, {where, ", shadow ready"});
+      init_chains();
+      check_status_all({where, ", shadow ready"});
       single_strobe(20);
       env.wait_cycles(200);
-      for (int c = 0; c < Chains; c++) check_status(c, {where, ", after the swap"});
+      check_status_all({where, ", after the swap"});
     endtask
 
     task run();
@@ -1103,7 +1105,7 @@ package gd_top_tests_pkg;
       write(RegPulse1, 32'h3000);
       write(RegPulse2, 32'h3000);
       commit_held();
-      for (int c = 0; c < Chains; c++) check_status(c, "before init");
+      check_status_all("before init");
       check_latency("before init");
       init_all("first init");
       env.wait_cycles(3000);
@@ -1114,8 +1116,7 @@ package gd_top_tests_pkg;
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(1500);
       check_latency("after the second swap");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1148,7 +1149,7 @@ package gd_top_tests_pkg;
       end
       single_strobe(10);
       env.wait_cycles(200);
-      for (int c = 0; c < Chains; c++) check_status(c, where);
+      check_status_all(where);
     endtask
 
     task bad_image(bit [1:0] resp);
@@ -1165,7 +1166,7 @@ package gd_top_tests_pkg;
         report_error($sformatf("image with response %0d: DMA_STATUS.ERROR clear", resp));
       read_expect(RegIrqStatus, 32'h4, 32'h4, "IRQ_STATUS.DMA_ERROR");
       env.wait_cycles(3000);
-      for (int c = 0; c < Chains; c++) check_status(c, "after an image with a bus error");
+      check_status_all("after an image with a bus error");
       single_strobe(10);
       env.wait_cycles(1000);
       env.axi.read_error.delete();
@@ -1211,8 +1212,7 @@ package gd_top_tests_pkg;
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(2000);
       read_expect(RegDmaStatus, 32'h0, 32'h1_0000, "DMA_STATUS.ERROR after a clean image");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1234,72 +1234,37 @@ package gd_top_tests_pkg;
     task boundary(string where);
       single_strobe(10);
       env.wait_cycles(250);
-      for (int c = 0; c < Chains; c++) check_status(c, where);
+      check_status_all(where);
       check_latency(where);
     endtask
 
     task judge_chain0();
-      bit [31:0] status;
-      longint start;
-      gd_model_obs_running(1);
-      write(RegSolveMinDrive, 32'hffff_ffff);
-      write(RegObsSettle, 64);
-      write(RegObsCdelay, 4);
-      write(RegObsCtrl, 32'h0004_1001);
-      start = vif.cycle;
-      do begin
-        env.wait_cycles(500);
-        read(chain_reg(0, ChStatus), status);
-      end while (!status[11] && vif.cycle - start < 300000);
-      write(RegObsCtrl, 32'h0004_1000);
-      if (!status[11]) begin
-        bit [31:0] observations, error_metric;
-        read(chain_reg(0, ChObs), observations);
-        read(chain_reg(0, ChErr), error_metric);
-        report_error($sformatf(
-                     "chain 0: no judged observation in %0d cycles, CH_STATUS 0x%08h, CH_OBS 0x%08h, CH_ERR 0x%08h",
-                     vif.cycle - start,
-                     status,
-                     observations,
-                     error_metric
-                     ));
-      end
-      start = vif.cycle;
-      do begin
-        env.wait_cycles(200);
-        read(chain_reg(0, ChStatus), status);
-      end while (status[4] && vif.cycle - start < 300000);
-      if (status[4]) report_error("chain 0 still in flight after the scheduler was stopped");
-      if (status[11]) gd_model_set_judged(0);
-      gd_model_obs_running(0);
+      judge_chains(1);
     endtask
 
     task run();
       bit [31:0] status;
       set_budget(3000000);
       bring_up();
-      env.obs.mode = 1;
-      env.source.make_ofdm(24, 5000.0);
-      env.source.kind = gd_tx_source::SrcOfdm;
+      observed_traffic();
       for (int c = 0; c < Chains; c++)
         write(chain_reg(c, ChCtrl),
               c == 0 ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
       commit_held();
 
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      init_chains();
       boundary("identity swapped in");
 
       // refused rollbacks while last-good is invalid
       for (int c = 0; c < Chains; c++) command(c, CmdRollback);
       env.wait_cycles(20);
-      for (int c = 0; c < Chains; c++) check_status(c, "rollback without last-good");
+      check_status_all("rollback without last-good");
       for (int c = 0; c < Chains; c++) command(c, CmdClearFault);
       env.wait_cycles(20);
-      for (int c = 0; c < Chains; c++) check_status(c, "after CLEAR_FAULT");
+      check_status_all("after CLEAR_FAULT");
 
       judge_chain0();
-      for (int c = 0; c < Chains; c++) check_status(c, "after the observation");
+      check_status_all("after the observation");
 
       // judged active: the swap keeps it as last-good
       for (int c = 0; c < Chains; c++) begin
@@ -1351,8 +1316,7 @@ package gd_top_tests_pkg;
         wait_ready(c);
       end
       boundary("unjudged swaps");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1373,9 +1337,7 @@ package gd_top_tests_pkg;
       for (int c = 0; c < Chains; c++) begin
         if (!set.randomize() with {strong_neighbors == 1;})
           report_error("randomize of a coefficient set failed");
-        load_image_dma(c, set, 32'h0020_0000 + 32'(c) * 32'h200);
-        model_image(c, set);
-        wait_ready(c);
+        install_image(c, set, 32'h0020_0000 + 32'(c) * 32'h200);
       end
       single_strobe(10);
       env.radio.period = 1500;
@@ -1391,8 +1353,7 @@ package gd_top_tests_pkg;
       commit_and_wait();
       env.radio.hold();
       check_latency("all enabled again");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1415,7 +1376,7 @@ package gd_top_tests_pkg;
       read_expect(RegCfrThr1, 32'h2345, 32'hffff, "shadow read after reset");
       read_expect(RegCommitStatus, 0, '1, "COMMIT_STATUS after reset");
       read_expect(RegDmaStatus, 0, '1, "DMA_STATUS after reset");
-      for (int c = 0; c < Chains; c++) check_status(c, "after reset");
+      check_status_all("after reset");
     endtask
 
     task configure();
@@ -1425,8 +1386,7 @@ package gd_top_tests_pkg;
       for (int c = 0; c < Chains; c++)
         write(chain_reg(c, ChCtrl), CtrlEnable | CtrlCfrEn | CtrlDpdEn);
       commit_held();
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      init_chains();
       single_strobe(10);
       env.radio.start(500);
     endtask
@@ -1469,8 +1429,7 @@ package gd_top_tests_pkg;
         configure();
       end
       env.wait_cycles(2000);
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1510,9 +1469,7 @@ package gd_top_tests_pkg;
     task run();
       set_budget(800000);
       bring_up();
-      env.obs.mode = 1;
-      env.source.make_ofdm(24, 5000.0);
-      env.source.kind = gd_tx_source::SrcOfdm;
+      observed_traffic();
       write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
       for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
       commit_held();
@@ -1525,8 +1482,7 @@ package gd_top_tests_pkg;
       observe(64);
       observe($urandom_range(16, 400));
       gd_model_obs_running(0);
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1546,16 +1502,14 @@ package gd_top_tests_pkg;
         set.identity();
         set.coef_i[0] = gain;
       end
-      load_image_dma(chain, set, 32'h0040_0000 + 32'(chain) * 32'h400);
-      model_image(chain, set);
-      wait_ready(chain);
+      install_image(chain, set, 32'h0040_0000 + 32'(chain) * 32'h400);
     endtask
 
     task check_fault_registers(string where);
       bit [31:0] data;
       read(RegIrqStatus, data);
       read(RegFaultLo, data);
-      for (int c = 0; c < Chains; c++) check_status(c, where);
+      check_status_all(where);
     endtask
 
     // the largest slot count of the chains other than the target, from the model
@@ -1591,6 +1545,19 @@ package gd_top_tests_pkg;
       env.wait_cycles(2500);
     endtask
 
+    // a set with a gain on the target alone, the other chains in DPD bypass, under traffic
+    task solo_gain(int target, real rms, int gain);
+      env.radio.hold();
+      env.source.make_ofdm(24, rms);
+      image(target, gain);
+      single_strobe(10);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), c == target ? CtrlEnable | CtrlDpdEn : CtrlEnable);
+      commit_held();
+      env.radio.start(200);
+      env.wait_cycles(4000);
+    endtask
+
     task run();
       int target_count, other_count;
       set_budget(2000000);
@@ -1613,15 +1580,7 @@ package gd_top_tests_pkg;
       mute_and_clear(1, "clip limit", 32'hffff_ffff, 3, 32'hffff);
 
       // saturation count of a set with gain 2 on chain 3, the others in DPD bypass
-      env.radio.hold();
-      env.source.make_ofdm(24, 10000.0);
-      image(3, 32'h0200_0000);
-      single_strobe(10);
-      for (int c = 0; c < Chains; c++)
-        write(chain_reg(c, ChCtrl), c == 3 ? CtrlEnable | CtrlDpdEn : CtrlEnable);
-      commit_held();
-      env.radio.start(200);
-      env.wait_cycles(4000);
+      solo_gain(3, 10000.0, 32'h0200_0000);
       target_count = gd_model_guard_count(3, SlotSat);
       other_count  = others_max(3, SlotSat);
       if (target_count < 2 * other_count + 20)
@@ -1634,15 +1593,7 @@ package gd_top_tests_pkg;
                      (target_count + other_count) / 2);
 
       // output power of a set with gain 1.5 on chain 0, the others in DPD bypass
-      env.radio.hold();
-      env.source.make_ofdm(24, 6000.0);
-      image(0, 32'h0180_0000);
-      single_strobe(10);
-      for (int c = 0; c < Chains; c++)
-        write(chain_reg(c, ChCtrl), c == 0 ? CtrlEnable | CtrlDpdEn : CtrlEnable);
-      commit_held();
-      env.radio.start(200);
-      env.wait_cycles(4000);
+      solo_gain(0, 6000.0, 32'h0180_0000);
       target_count = gd_model_guard_count(0, SlotPower);
       other_count  = others_max(0, SlotPower);
       if (target_count < other_count + other_count / 2)
@@ -1655,8 +1606,7 @@ package gd_top_tests_pkg;
 
       env.radio.hold();
       check_latency("end");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1673,15 +1623,12 @@ package gd_top_tests_pkg;
       set_budget(3000000);
       bring_up();
       gd_model_guard_checks(GuardFaults);
-      env.obs.mode = 1;
-      env.source.make_ofdm(24, 5000.0);
-      env.source.kind = gd_tx_source::SrcOfdm;
+      observed_traffic();
       write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
       for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
       write(RegClipLevel, 32'h1800);
       commit_held();
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      init_chains();
       single_strobe(10);
       env.wait_cycles(250);
 
@@ -1689,12 +1636,10 @@ package gd_top_tests_pkg;
       judge_chains(1);
       if (!set.randomize() with {strong_neighbors == 1;})
         report_error("randomize of a coefficient set failed");
-      load_image_dma(0, set, 32'h0050_0000);
-      model_image(0, set);
-      wait_ready(0);
+      install_image(0, set, 32'h0050_0000);
       single_strobe(10);
       env.wait_cycles(250);
-      for (int c = 0; c < Chains; c++) check_status(c, "swap after a judged bank");
+      check_status_all("swap after a judged bank");
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(3000);
 
@@ -1711,7 +1656,7 @@ package gd_top_tests_pkg;
             "CLEAR_FAULT %0d cycles after the strobe, after the boundary", vif.cycle - strobe_cycle
             ));
       env.wait_cycles(400);
-      for (int c = 0; c < Chains; c++) check_status(c, "mute on probation, rolled back");
+      check_status_all("mute on probation, rolled back");
       read_expect(RegFaultLo, 32'h1, 32'h1, "FAULT_LO after CLEAR_FAULT before the rollback");
       env.wait_cycles(2000);
 
@@ -1719,12 +1664,11 @@ package gd_top_tests_pkg;
       quiet();
       clear_mutes();
       env.wait_cycles(20);
-      for (int c = 0; c < Chains; c++) check_status(c, "cleared after the rollback");
+      check_status_all("cleared after the rollback");
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(3000);
       check_latency("end");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1751,7 +1695,7 @@ package gd_top_tests_pkg;
       for (int c = 0; c < Chains; c++) if (need[c]) wait_ready(c);
       single_strobe(10);
       env.wait_cycles(250);
-      for (int c = 0; c < Chains; c++) check_status(c, "last-good made valid");
+      check_status_all("last-good made valid");
     endtask
 
     task trial(int round);
@@ -1762,8 +1706,7 @@ package gd_top_tests_pkg;
       int mask;
       bit pending_after = 0;
       prepare_last_good();
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      init_chains();
       for (int c = 0; c < Chains; c++) gd_model_defer_rollback(c, 1);
       quiet(200);
 
@@ -1823,7 +1766,7 @@ package gd_top_tests_pkg;
         single_strobe(10);
         env.wait_cycles(250);
       end
-      for (int c = 0; c < Chains; c++) check_status(c, "end of the round");
+      check_status_all("end of the round");
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(1500);
     endtask
@@ -1862,14 +1805,11 @@ package gd_top_tests_pkg;
     task run();
       set_budget(3000000);
       bring_up();
-      env.obs.mode = 1;
-      env.source.make_ofdm(24, 5000.0);
-      env.source.kind = gd_tx_source::SrcOfdm;
+      observed_traffic();
       for (int c = 0; c < Chains; c++)
         write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
       commit_held();
-      for (int c = 0; c < Chains; c++) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) wait_ready(c);
+      init_chains();
       single_strobe(10);
       env.wait_cycles(250);
       judge_chains('1);
@@ -1877,8 +1817,7 @@ package gd_top_tests_pkg;
       commit_held();
       for (int round = 0; round < Rounds; round++) trial(round);
       check_order();
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 
@@ -1923,9 +1862,7 @@ package gd_top_tests_pkg;
           set.saturating = 1;
           set.post_randomize();
         end
-        load_image_dma(c, set, 32'h0060_0000 + 32'(c) * 32'h400);
-        model_image(c, set);
-        wait_ready(c);
+        install_image(c, set, 32'h0060_0000 + 32'(c) * 32'h400);
       end
       single_strobe(10);
       env.radio.period = 2000;
@@ -1970,8 +1907,7 @@ package gd_top_tests_pkg;
       env.source.gap_before = 0;
       env.source.gap_after  = 0;
       check_latency("end");
-      quiet();
-      for (int c = 0; c < Chains; c++) check_counters(c, "end");
+      check_counters_quiet();
     endtask
   endclass
 

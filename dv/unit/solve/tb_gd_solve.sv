@@ -442,16 +442,43 @@ module tb_gd_solve;
     return (p < ENV_MAX) ? p : ENV_MAX;
   endfunction
 
+  // basis envelope of the input being modelled, by sample
+  longint basis_env[WINDOW];
+
+  function automatic void load_basis_env(int obs);
+    for (int n = 0; n < WINDOW; n++) basis_env[n] = solver_env(obs, n);
+  endfunction
+
+  // data sample and power term (Q.17) of a basis column at time n, from basis_env
+  function automatic void basis_term(input int obs, input int n, input int col, output real d_re,
+                                     output real d_im, output real pw);
+    int b;
+    int data_lag;
+    int env_lag;
+    b = col_branch[col];
+    if (b < 12) begin
+      data_lag = b / 3;
+      env_lag = b / 3 + b % 3;
+      d_re = stim_x_i[obs][n-data_lag];
+      d_im = stim_x_q[obs][n-data_lag];
+    end else begin
+      data_lag = (b % 2 == 1) ? 1 : 0;
+      env_lag = data_lag;
+      d_re = (b < 14) ? stim_a_i[obs][n-data_lag] : stim_b_i[obs][n-data_lag];
+      d_im = (b < 14) ? stim_a_q[obs][n-data_lag] : stim_b_q[obs][n-data_lag];
+    end
+    pw = interp_power(col_order[col], basis_env[n-env_lag], stim_shift[obs]);
+  endfunction
+
   real gram_re[NUM_COEF] [NUM_COEF];
   real gram_im[NUM_COEF] [NUM_COEF];
   real rhs_re [NUM_COEF];
   real rhs_im [NUM_COEF];
 
   function automatic void reference_gram(int obs);
-    longint env[WINDOW];
     real c_re[NUM_COEF];
     real c_im[NUM_COEF];
-    for (int n = 0; n < WINDOW; n++) env[n] = solver_env(obs, n);
+    load_basis_env(obs);
     for (int i = 0; i < NUM_COEF; i++) begin
       rhs_re[i] = 0.0;
       rhs_im[i] = 0.0;
@@ -464,25 +491,10 @@ module tb_gd_solve;
       real e_re;
       real e_im;
       for (int col = 0; col < NUM_COEF; col++) begin
-        int  b;
-        int  data_lag;
-        int  env_lag;
         real d_re;
         real d_im;
         real pw;
-        b = col_branch[col];
-        if (b < 12) begin
-          data_lag = b / 3;
-          env_lag = b / 3 + b % 3;
-          d_re = stim_x_i[obs][n-data_lag];
-          d_im = stim_x_q[obs][n-data_lag];
-        end else begin
-          data_lag = (b % 2 == 1) ? 1 : 0;
-          env_lag = data_lag;
-          d_re = (b < 14) ? stim_a_i[obs][n-data_lag] : stim_b_i[obs][n-data_lag];
-          d_im = (b < 14) ? stim_a_q[obs][n-data_lag] : stim_b_q[obs][n-data_lag];
-        end
-        pw = interp_power(col_order[col], env[n-env_lag], stim_shift[obs]);
+        basis_term(obs, n, col, d_re, d_im, pw);
         c_re[col] = d_re * pw / (2.0 ** 32);
         c_im[col] = d_im * pw / (2.0 ** 32);
       end
@@ -616,23 +628,21 @@ module tb_gd_solve;
     return v;
   endfunction
 
+  function automatic void random_sample(input real amp, output int sample_i, output int sample_q);
+    real r;
+    real ph;
+    r = uniform() * amp;
+    ph = uniform() * 6.283185307179586;
+    sample_i = to_sample(32767.0 * r * $cos(ph));
+    sample_q = to_sample(32767.0 * r * $sin(ph));
+  endfunction
+
   // samples of uniform magnitude up to amp (full scale 1.0) and random phase
   task automatic make_drive(int obs, real amp, real amp_a, real amp_b);
     for (int n = 0; n < WINDOW; n++) begin
-      real r;
-      real ph;
-      r = uniform() * amp;
-      ph = uniform() * 6.283185307179586;
-      stim_x_i[obs][n] = to_sample(32767.0 * r * $cos(ph));
-      stim_x_q[obs][n] = to_sample(32767.0 * r * $sin(ph));
-      r = uniform() * amp_a;
-      ph = uniform() * 6.283185307179586;
-      stim_a_i[obs][n] = to_sample(32767.0 * r * $cos(ph));
-      stim_a_q[obs][n] = to_sample(32767.0 * r * $sin(ph));
-      r = uniform() * amp_b;
-      ph = uniform() * 6.283185307179586;
-      stim_b_i[obs][n] = to_sample(32767.0 * r * $cos(ph));
-      stim_b_q[obs][n] = to_sample(32767.0 * r * $sin(ph));
+      random_sample(amp, stim_x_i[obs][n], stim_x_q[obs][n]);
+      random_sample(amp_a, stim_a_i[obs][n], stim_a_q[obs][n]);
+      random_sample(amp_b, stim_b_i[obs][n], stim_b_q[obs][n]);
     end
     clip_drive(obs, -1);
   endtask
@@ -679,12 +689,11 @@ module tb_gd_solve;
   real true_dw_im[NUM_COEF];
 
   task automatic make_error(int obs, real scale);
-    longint env[WINDOW];
     for (int j = 0; j < NUM_COEF; j++) begin
       true_dw_re[j] = (uniform() - 0.5) * 2.0 * scale;
       true_dw_im[j] = (uniform() - 0.5) * 2.0 * scale;
     end
-    for (int n = 0; n < WINDOW; n++) env[n] = solver_env(obs, n);
+    load_basis_env(obs);
     for (int n = 0; n < WINDOW; n++) begin
       real e_re;
       real e_im;
@@ -692,25 +701,11 @@ module tb_gd_solve;
       e_im = (uniform() + uniform() - 1.0) * 2.0;
       if (n >= FILL) begin
         for (int col = 0; col < NUM_COEF; col++) begin
-          int  b;
-          int  data_lag;
-          int  env_lag;
           real d_re;
           real d_im;
           real pw;
-          b = col_branch[col];
-          if (b < 12) begin
-            data_lag = b / 3;
-            env_lag = b / 3 + b % 3;
-            d_re = stim_x_i[obs][n-data_lag];
-            d_im = stim_x_q[obs][n-data_lag];
-          end else begin
-            data_lag = (b % 2 == 1) ? 1 : 0;
-            env_lag = data_lag;
-            d_re = (b < 14) ? stim_a_i[obs][n-data_lag] : stim_b_i[obs][n-data_lag];
-            d_im = (b < 14) ? stim_a_q[obs][n-data_lag] : stim_b_q[obs][n-data_lag];
-          end
-          pw = interp_power(col_order[col], env[n-env_lag], stim_shift[obs]) / 131072.0;
+          basis_term(obs, n, col, d_re, d_im, pw);
+          pw = pw / 131072.0;
           e_re += (d_re * true_dw_re[col] - d_im * true_dw_im[col]) * pw;
           e_im += (d_re * true_dw_im[col] + d_im * true_dw_re[col]) * pw;
         end
@@ -916,24 +911,57 @@ module tb_gd_solve;
 
   localparam bit [NUM_COEF-1:0] ALL = {NUM_COEF{1'b1}};
 
+  // drive of one input, clipped at level (-1 for none), and its error stream
+  task automatic drive_input(int obs, int chain, real amp, real amp_side, int level, int shift,
+                             bit zero_error = 1'b0);
+    make_drive(obs, amp, amp_side, amp_side);
+    if (level >= 0) clip_drive(obs, level);
+    stim_shift[obs] = shift;
+    ch_shift[chain*3+:3] = 3'(shift);
+    if (zero_error) begin
+      for (int n = 0; n < WINDOW; n++) begin
+        stim_e_i[obs][n] = 0;
+        stim_e_q[obs][n] = 0;
+      end
+    end else begin
+      make_error(obs, 0.01);
+    end
+  endtask
+
+  // reference update of the stimulus, which must pass the rank test exactly when full_rank is set
+  task automatic solve_reference(string name, int obs, bit [NUM_COEF-1:0] keep, int tikh_exp,
+                                 bit full_rank = 1'b1);
+    reference_gram(obs);
+    reference_solve(keep, PIVOT_RESET, tikh_exp);
+    show_pivot(name);
+    if (ref_rank_ok != full_rank) begin
+      fail($sformatf("%s: stimulus %s the reference rank test", name, full_rank ? "fails" : "passes"
+           ));
+    end
+    pivot = 5'(PIVOT_RESET);
+  endtask
+
+  task automatic expect_update(string name, int obs, int chain, real step,
+                               bit [NUM_COEF-1:0] keep = ALL);
+    start_stream(obs);
+    expect_code(name, chain, `GD_RES_UPDATED);
+    check_update(name, chain, step, keep);
+  endtask
+
+  task automatic expect_refusal(string name, int obs, int chain, int code);
+    start_stream(obs);
+    expect_code(name, chain, code);
+    expect_no_job(name, chain);
+  endtask
+
   task automatic case_full_rank();
     int chain = 1;
-    make_drive(0, 0.99, 0.5, 0.5);
-    clip_drive(0, 30500);
-    stim_shift[0] = 1;
-    ch_shift[chain*3+:3] = 3'd1;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.99, 0.5, 30500, 1);
     set_active(chain, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 16);
-    show_pivot("full rank");
-    if (!ref_rank_ok) fail("full rank: stimulus fails the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("full rank", 0, ALL, 16);
     mu = 2'd1;
     set_header(0, chain, 7, 2'b11);
-    start_stream(0);
-    expect_code("full rank", chain, `GD_RES_UPDATED);
-    check_update("full rank", chain, 0.5, ALL);
+    expect_update("full rank", 0, chain, 0.5);
     wait_idle();
   endtask
 
@@ -942,46 +970,29 @@ module tb_gd_solve;
     real largest;
     largest = max_new_coef(chain, 0.5);
     coef_bound = 32'($rtoi(largest * 0.9 * TWO24));
-    start_stream(0);
-    expect_code("bound", chain, `GD_RES_BOUND);
-    expect_no_job("bound", chain);
+    expect_refusal("bound", 0, chain, `GD_RES_BOUND);
     coef_bound = 32'h08000000;
     wait_idle();
   endtask
 
   task automatic case_rank_low_drive();
     int chain = 2;
-    make_drive(0, 0.17, 0.1, 0.1);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0] = 0;
-    ch_shift[chain*3+:3] = 3'd0;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.17, 0.1, -1, 0);
     set_active(chain, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 16);
-    show_pivot("rank");
-    if (ref_rank_ok) fail("rank: stimulus passes the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("rank", 0, ALL, 16, 1'b0);
     set_header(0, chain, 3, 2'b11);
     if (sv_drive[31:0] < min_drive) fail("rank: stimulus is below the minimum drive");
-    start_stream(0);
-    expect_code("rank", chain, `GD_RES_RANK);
-    expect_no_job("rank", chain);
+    expect_refusal("rank", 0, chain, `GD_RES_RANK);
     wait_idle();
   endtask
 
   task automatic case_low_drive();
     int chain = 3;
-    make_drive(0, 0.01, 0.01, 0.01);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0]   = 0;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.01, 0.01, -1, 0);
     set_active(chain, 0.02, 7);
     set_header(0, chain, 9, 2'b11);
     if (sv_drive[31:0] >= min_drive) fail("low drive: stimulus is not below the minimum drive");
-    start_stream(0);
-    expect_code("low drive", chain, `GD_RES_LOW_DRIVE);
-    expect_no_job("low drive", chain);
+    expect_refusal("low drive", 0, chain, `GD_RES_LOW_DRIVE);
     wait_idle();
   endtask
 
@@ -990,44 +1001,26 @@ module tb_gd_solve;
     bit [NUM_COEF-1:0] keep;
     keep = ALL;
     keep[39:37] = 3'b000;
-    make_drive(1, 0.95, 0.6, 0.6);
-    clip_drive(1, 29490);
-    stim_shift[1] = 1;
-    ch_shift[chain*3+:3] = 3'd1;
-    make_error(1, 0.01);
+    drive_input(1, chain, 0.95, 0.6, 29490, 1);
     set_active(chain, 0.02, 7);
-    reference_gram(1);
-    reference_solve(keep, PIVOT_RESET, 16);
-    show_pivot("neighbor not live");
-    if (!ref_rank_ok) fail("neighbor: stimulus fails the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("neighbor not live", 1, keep, 16);
     mu = 2'd2;
     set_header(1, chain, 11, 2'b01);
-    start_stream(1);
-    expect_code("neighbor not live", chain, `GD_RES_UPDATED);
-    check_update("neighbor not live", chain, 0.25, keep);
+    expect_update("neighbor not live", 1, chain, 0.25, keep);
     wait_idle();
   endtask
 
   task automatic case_stale_start();
     int chain = 6;
-    make_drive(0, 0.9, 0.5, 0.5);
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.9, 0.5, -1, 0);
     set_header(0, chain, 44, 2'b11);
-    start_stream(0);
-    expect_code("stale at start", chain, `GD_RES_STALE);
-    expect_no_job("stale at start", chain);
+    expect_refusal("stale at start", 0, chain, `GD_RES_STALE);
     wait_idle();
   endtask
 
   task automatic case_stale_end();
     int chain = 1;
-    int code;
-    int at_cycle;
-    make_drive(0, 0.99, 0.5, 0.5);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0]   = 1;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.99, 0.5, -1, 1);
     set_header(0, chain, 7, 2'b11);
     start_stream(0);
     while (!busy_fact) @(posedge clk);
@@ -1055,27 +1048,14 @@ module tb_gd_solve;
     real dw_a_im[NUM_COEF];
     keep_b = ALL;
     keep_b[36:34] = 3'b000;
-    make_drive(0, 0.99, 0.5, 0.5);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0]   = 1;
-    make_error(0, 0.01);
+    drive_input(0, chain_a, 0.99, 0.5, -1, 1);
     set_active(chain_a, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 16);
-    show_pivot("back to back, first input");
+    solve_reference("back to back, first input", 0, ALL, 16);
     dw_a_re = ref_dw_re;
     dw_a_im = ref_dw_im;
-    if (!ref_rank_ok) fail("back to back: first stimulus fails the reference rank test");
-    make_drive(1, 0.99, 0.4, 0.4);
-    stim_env_max[1] = 64'h7fffffff;
-    stim_shift[1] = 1;
-    ch_shift[chain_b*3+:3] = 3'd1;
-    make_error(1, 0.01);
+    drive_input(1, chain_b, 0.99, 0.4, -1, 1);
     set_active(chain_b, 0.0, 0);
-    reference_gram(1);
-    reference_solve(keep_b, PIVOT_RESET, 16);
-    show_pivot("back to back, second input");
-    if (!ref_rank_ok) fail("back to back: second stimulus fails the reference rank test");
+    solve_reference("back to back, second input", 1, keep_b, 16);
     mu = 2'd3;
     set_header(0, chain_a, 7, 2'b11);
     set_header(1, chain_b, 2, 2'b10);
@@ -1110,23 +1090,13 @@ module tb_gd_solve;
   // at TIKH = 2 the Tikhonov term is larger than most diagonal entries of the Gram matrix
   task automatic case_strong_tikhonov();
     int chain = 4;
-    make_drive(0, 0.99, 0.5, 0.5);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0] = 1;
-    ch_shift[chain*3+:3] = 3'd1;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.99, 0.5, -1, 1);
     set_active(chain, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 2);
-    show_pivot("strong Tikhonov term");
-    if (!ref_rank_ok) fail("strong Tikhonov term: stimulus fails the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("strong Tikhonov term", 0, ALL, 2);
     tikh = 5'd2;
-    mu = 2'd1;
+    mu   = 2'd1;
     set_header(0, chain, 0, 2'b11);
-    start_stream(0);
-    expect_code("strong Tikhonov term", chain, `GD_RES_UPDATED);
-    check_update("strong Tikhonov term", chain, 0.5, ALL);
+    expect_update("strong Tikhonov term", 0, chain, 0.5);
     tikh = 5'd16;
     wait_idle();
   endtask
@@ -1138,20 +1108,9 @@ module tb_gd_solve;
     int coef_i[NUM_COEF];
     int coef_q[NUM_COEF];
     int changed;
-    make_drive(0, 0.99, 0.5, 0.5);
-    stim_env_max[0] = 64'h7fffffff;
-    stim_shift[0] = 1;
-    ch_shift[chain*3+:3] = 3'd1;
-    for (int n = 0; n < WINDOW; n++) begin
-      stim_e_i[0][n] = 0;
-      stim_e_q[0][n] = 0;
-    end
+    drive_input(0, chain, 0.99, 0.5, -1, 1, 1'b1);
     set_active(chain, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 16);
-    show_pivot("zero error");
-    if (!ref_rank_ok) fail("zero error: stimulus fails the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("zero error", 0, ALL, 16);
     mu = 2'd1;
     set_header(0, chain, 0, 2'b11);
     start_stream(0);
@@ -1174,16 +1133,9 @@ module tb_gd_solve;
     int chain = 4;
     int acq_list  [8] = '{0, 1, 1, 2, 2, 2, 7, 7};
     int count_list[8] = '{0, 0, 1, 0, 1, 2, 6, 7};
-    make_drive(0, 0.99, 0.5, 0.5);
-    stim_shift[0] = 1;
-    ch_shift[chain*3+:3] = 3'd1;
-    make_error(0, 0.01);
+    drive_input(0, chain, 0.99, 0.5, -1, 1);
     set_active(chain, 0.02, 7);
-    reference_gram(0);
-    reference_solve(ALL, PIVOT_RESET, 16);
-    show_pivot("acquisition");
-    if (!ref_rank_ok) fail("acquisition: stimulus fails the reference rank test");
-    pivot = 5'(PIVOT_RESET);
+    solve_reference("acquisition", 0, ALL, 16);
     mu = 2'd2;
     set_header(0, chain, 0, 2'b11);
     foreach (acq_list[k]) begin
@@ -1193,9 +1145,7 @@ module tb_gd_solve;
       active_count[chain] = count_list[k];
       acq = 3'(acq_list[k]);
       step = (count_list[k] < acq_list[k]) ? 1.0 : 0.25;
-      start_stream(0);
-      expect_code(name, chain, `GD_RES_UPDATED);
-      check_update(name, chain, step, ALL);
+      expect_update(name, 0, chain, step);
       wait_idle();
     end
     acq = 3'(ACQ_RESET);
