@@ -39,7 +39,8 @@
 #define STATUS_SETTLE 16
 #define MUTE_DELAY 4
 #define FEED_LEAD 8
-#define SLOT_COUNT_MAX 0xffffu
+#define SLOT_COUNT_MAX 0x1ffffu
+#define UNMUTE_DELAY 2
 
 typedef struct {
   int32_t i;
@@ -115,6 +116,8 @@ typedef struct {
   int muted;
   int mute_due;
   int64_t mute_cycle;
+  int unmute_due;
+  int64_t unmute_cycle;
   int mute_rb_wait;
   uint64_t slot_power;
   uint32_t slot_clip;
@@ -122,6 +125,9 @@ typedef struct {
   uint32_t last_power;
   uint32_t last_clip;
   uint32_t last_sat;
+
+  int renewed;
+  int faulted;
 
   /* software rollback held back for a test that settles its timing afterwards */
   int defer_rollback;
@@ -430,7 +436,6 @@ static void bank_boundary(int c, int env_changed) {
   }
   if (env_changed) {
     bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
-    bank->judged = 0;
     bank->shadow = SHADOW_EMPTY;
     bank->rb_pending = 0;
     bank->has_metric = 0;
@@ -710,9 +715,11 @@ static void clear_fault(int c) {
   chain_t *ch = &chains[c];
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
+  ch->renewed = 0;
+  ch->faulted = 0;
   if (ch->muted && !ch->mute_rb_wait) {
-    ch->muted = 0;
-    model.fault_change = model.t + 1;
+    ch->unmute_due = 1;
+    ch->unmute_cycle = model.t + UNMUTE_DELAY;
   }
 }
 
@@ -1079,9 +1086,15 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     model.irq_commit = 1;
   }
 
-  /* mute raised four cycles after its strobe, gating the sample that leaves next */
+  /* mute raised four cycles after its strobe and dropped two cycles after CLEAR_FAULT,
+     each from the sample that leaves next */
   for (c = 0; c < model.n_chains; c++) {
     chain_t *ch = &chains[c];
+    if (ch->unmute_due && t >= ch->unmute_cycle) {
+      ch->unmute_due = 0;
+      ch->muted = 0;
+      model.fault_change = t + 1;
+    }
     if (ch->mute_due && t >= ch->mute_cycle) {
       ch->mute_due = 0;
       ch->muted = 1;
@@ -1162,6 +1175,18 @@ void gd_model_set_judged(int chain) {
   bank->probation = 0;
 }
 
+/* a rollback requested by the observation loop (failed verdict, or an overrange fault or
+   renewal on probation), handed over once CH_STATUS shows it with the strobe held */
+int gd_model_guard_rollback(int chain) {
+  int accepted = request_rollback(chain, chains[chain].bank.gen);
+  if (accepted) chains[chain].bank.probation = 0;
+  return accepted;
+}
+
+void gd_model_renewed(int chain) { chains[chain].renewed = 1; }
+
+void gd_model_faulted(int chain) { chains[chain].faulted = 1; }
+
 void gd_model_guard_checks(int flags) { model.guard_checks = flags; }
 
 int gd_model_guard_count(int chain, int which) {
@@ -1217,6 +1242,7 @@ int gd_model_ch_status(int chain, int *mask) {
   const bank_t *bank = &chains[chain].bank;
   uint32_t value = 0, known = 0;
   value |= (uint32_t)chains[chain].muted << 1;
+  value |= (uint32_t)chains[chain].faulted << 2;
   if (model.t >= model.fault_change + STATUS_SETTLE) known |= 0x2u;
   if (!model.obs_running) known |= 0x4u;
   value |= (uint32_t)bank->probation << 3;
@@ -1241,6 +1267,7 @@ int gd_model_ch_status(int chain, int *mask) {
   value |= (uint32_t)bank->rb_refused << 18;
   value |= (uint32_t)bank->stale << 19;
   known |= 0xc0000u;
+  value |= (uint32_t)chains[chain].renewed << 23;
   if (!model.obs_running) known |= 0x800000u;
   value |= bank->gen << 24;
   known |= 0xff000000u;

@@ -422,11 +422,15 @@ static void test_guard(void) {
   status = gd_model_ch_status(1, &mask);
   check((status & mask & 0x2) != 0, "CH_STATUS.MUTED", status, 2);
 
-  /* limits back, clear the fault: the chain returns one sample after the write */
+  /* limits back, clear the fault: dropped two cycles after the write, output back in the
+     cycle after that */
   write_reg(0x04c, 0xffff);
   write_reg(0x1048, 0x8);
-  check(!gd_model_muted(1), "unmuted by CLEAR_FAULT", gd_model_muted(1), 0);
-  for (c = 0; c < 96 && outputs[1] == 0; c++) step(0);
+  check(gd_model_muted(1), "still muted in the cycle after CLEAR_FAULT", gd_model_muted(1), 1);
+  step(0);
+  check(!gd_model_muted(1), "unmuted two cycles after CLEAR_FAULT", gd_model_muted(1), 0);
+  check(outputs[1] == 0, "output muted in the cycle of the unmute", low(outputs[1]), 0);
+  step(0);
   check(low(outputs[1]) == 4088 && outputs[0] == 0, "output back ahead of the neighbor feed",
         low(outputs[1]), 4088);
   run(7);
@@ -472,6 +476,7 @@ static void test_guard_probation(void) {
   status = gd_model_ch_status(0, &mask);
   check(((unsigned)status >> 24) == 3 && (status & 0x828) == 0x800, "rolled back, judged", status, 0);
   write_reg(0x1008, 0x8);
+  step(0);
   check(!gd_model_muted(0), "CLEAR_FAULT after the rollback unmutes", 1, 0);
 
   /* a held-back software rollback settled as stale */
@@ -485,6 +490,41 @@ static void test_guard_probation(void) {
   status = gd_model_ch_status(1, &mask);
   check((status & 0x80000) == 0, "STALE cleared by CLEAR_FAULT", status, 0);
   gd_model_defer_rollback(1, 0);
+}
+
+/* a rollback handed over from the observation loop ends probation and takes effect at the
+   next boundary; renewal and fault flags stay until CLEAR_FAULT */
+static void test_loop_rollback(void) {
+  int coef[40];
+  int c, status, mask;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x5);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  gd_model_set_judged(0);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  load_image(0, coef);
+  step(1);
+  run(200);
+  check(gd_model_guard_rollback(0) == 1, "loop rollback accepted", 0, 1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x28) == 0x20, "pending, probation ended", status & 0x28, 0x20);
+  check(gd_model_guard_rollback(0) == 0, "second loop rollback refused", 1, 0);
+  gd_model_renewed(0);
+  gd_model_faulted(0);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x840004) == 0x840004, "renewed, faulted and refused", status & 0x840004, 0x840004);
+  step(1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check(((unsigned)status >> 24) == 3 && (status & 0x920) == 0x900, "rolled back, judged", status, 0);
+  write_reg(0x1008, 0x8);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x840004) == 0, "flags cleared by CLEAR_FAULT", status & 0x840004, 0);
 }
 
 int gd_model_self_test(void) {
@@ -503,6 +543,7 @@ int gd_model_self_test(void) {
   test_env_invalidation();
   test_guard();
   test_guard_probation();
+  test_loop_rollback();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }
