@@ -14,7 +14,7 @@ FLOW_040 = re.compile(
 )
 FLOW_046 = re.compile(
     r"\[FLOW-046\] the latest path runs from (?P<start>\S+) to (?P<end>\S+?)"
-    r"(?P<whole>, by a timing of the whole[^;]*)?; "
+    r"(?: in module (?P<module>\S+?))?(?P<whole>, by a timing of the whole[^;]*)?; "
 )
 STAT_CELL = re.compile(r"^\s*(?P<count>\d+)\s+(?P<area>\d+(?:\.\d+)?)\s+(?P<name>\S+)$")
 STAT_TOTAL = re.compile(r"^\s*(?P<count>\d+)\s+(?P<area>\d+(?:\.\d+)?)\s+cells$")
@@ -52,6 +52,7 @@ def read_log(path):
         "borders": bool(timing["borders"]),
         "start": latest["start"],
         "end": latest["end"],
+        "module": latest["module"],
         "whole": bool(latest["whole"]),
     }
 
@@ -116,7 +117,8 @@ def main():
     print(f"{name}: macros {macro_text}")
     timed_by = "a timing of the whole design" if log["whole"] else "the layout estimate"
     print(f"{name}: worst setup slack {log['slack']:+.0f} ps at {log['period']} ps "
-          f"by {timed_by}, from {log['start']} to {log['end']}")
+          f"by {timed_by}, from {log['start']} to {log['end']}"
+          + (f" in {log['module']}" if log["module"] else ""))
     if log["borders"]:
         print(f"{name}: paths across the borders of kept modules are not timed")
     print(f"{name}: {run_text}")
