@@ -91,9 +91,9 @@ covers it. A row whose test does not exist yet says so.
      - A 64 by 64 bank is exactly 4,096 bits, which the RAM wrapper keeps in
        flops, giving 12.6 Mbit of flops at 64 chains.
      - medium
-     - One 192 by 64 array per branch holds the three banks, placed in
-       register-file macros.
-     - ``lib_ram_1r1w``, macro count in ``make synth``
+     - Each branch keeps its three banks in three 64 by 64 register-file
+       macros, one per bank.
+     - ``lib_ram_banked``, macro count in ``make synth``
    * - 10
      - The whole 4-chain layout is far past the quick size.
      - medium

@@ -37,13 +37,23 @@ ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_solve gd_top),)
 export CORE_UTILIZATION = 30
 endif
 
-# The register-file macros carry a signal pin every 0.144 um along one edge, many of them in
-# line with the macro's own M4 supply straps, and the router leaves violations at these pins.
-# A wide halo and a low utilization bring their number down, but not to zero.
+# gd_bank: one fakeregfile_64x64 per bank, 48 macros, which route clean from 30 to 38 %.
+# The fakeregfile_128x64 that held two banks before left router violations at its pins at
+# both halos and utilizations tried (2 and 10 um, 30 and 20 %): its M4 supply straps begin
+# 0.024 um from the pins, in the part of the macro that its obstruction leaves open.
 ifneq ($(filter $(GD_UNIT),gd_bank),)
-export CORE_UTILIZATION = 20
-export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION = 35
+export MACRO_PLACE_HALO = 2 2
 endif
 
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
+
+# Several solver units have more port bits than an edge at every second track can hold, so
+# their pins take every track, and the two smallest of them also get a lower utilization.
+ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update gd_solve_prep gd_solve_post),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update),)
+export CORE_UTILIZATION = 20
+endif

@@ -41,3 +41,15 @@ bind gd_ram_1rw gd_ram_1rw_sva #(
     .s_en  (s_en),
     .s_addr(s_addr)
 );
+
+bind gd_ram_banked gd_ram_banked_sva #(
+    .BANKS      (BANKS),
+    .BANK_W     (BANK_W),
+    .WORD_ADDR_W(WORD_ADDR_W)
+) u_gd_ram_banked_sva (
+    .clk      (clk),
+    .s_wr_en  (s_wr_en),
+    .s_wr_bank(s_wr_bank),
+    .s_rd_en  (s_rd_en),
+    .s_rd_bank(s_rd_bank)
+);

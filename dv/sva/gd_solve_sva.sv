@@ -112,8 +112,13 @@ module gd_solve_store_sva (
     input logic clk,
     input logic rst_n,
     input logic s_rd_en,
+    input logic s_wr_en,
     input logic m_rd_valid
 );
+
+  // the banks are one-port, so a read registered last cycle never meets a write
+  no_write_after_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(s_wr_en && $past(s_rd_en)));
 
   answer_after_read :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rd_valid |-> $past(s_rd_en, 3));
@@ -127,5 +132,6 @@ bind gd_solve_store gd_solve_store_sva u_gd_solve_store_sva (
     .clk       (clk),
     .rst_n     (rst_n),
     .s_rd_en   (s_rd_en),
+    .s_wr_en   (s_wr_en),
     .m_rd_valid(m_rd_valid)
 );

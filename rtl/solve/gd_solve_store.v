@@ -34,21 +34,22 @@ module gd_solve_store #(
 
   wire [NUM_BANKS*WORD_W-1:0] bank_data;
 
+  // One-port banks, because the drain writes the store only while the factorization, which
+  // reads it, is idle.
   genvar bank;
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
-      gd_ram_1r1w #(
+      gd_ram_1rw #(
           .WIDTH (WORD_W),
           .DEPTH (DEPTH),
           .ADDR_W(7)
       ) u_ram (
-          .clk      (clk),
-          .s_wr_en  (s_wr_en),
-          .s_wr_addr(s_wr_addr),
-          .s_wr_data(s_wr_data[bank*WORD_W+:WORD_W]),
-          .s_rd_en  (rd_en_reg && rd_bank_reg == bank),
-          .s_rd_addr(rd_addr_reg),
-          .m_rd_data(bank_data[bank*WORD_W+:WORD_W])
+          .clk    (clk),
+          .s_en   (s_wr_en || (rd_en_reg && rd_bank_reg == bank)),
+          .s_we   (s_wr_en),
+          .s_addr (s_wr_en ? s_wr_addr : rd_addr_reg),
+          .s_wdata(s_wr_data[bank*WORD_W+:WORD_W]),
+          .m_rdata(bank_data[bank*WORD_W+:WORD_W])
       );
     end
   endgenerate

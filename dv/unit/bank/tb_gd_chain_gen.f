@@ -1,6 +1,7 @@
 +incdir+rtl
 -f rtl/lib/gd_lib.f
 -f rtl/sim/models.f
+-f dv/sva/gd_lib_sva.f
 rtl/act/gd_act_addr.v
 rtl/act/gd_act_branch.v
 rtl/act/gd_act_tree.v
