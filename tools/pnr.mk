@@ -5,7 +5,8 @@ EQCHECK ?= eqcheck
 PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
 PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align \
-	gd_solve
+	gd_solve_arb gd_solve_store gd_solve_update gd_solve_fetch gd_solve_lane gd_solve_mac \
+	gd_solve_prep gd_solve_basis gd_solve_coef gd_solve_post
 PNR_STEPS    ?= synth layout equiv
 PNR_CORES    ?= 4
 PNR_WORK     ?= $(BUILD)/pnr
@@ -15,6 +16,12 @@ EQUIV_SECONDS ?= 1800
 
 # gd_obs serves its share of the chains in the 2-receiver build
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
+
+# The solver is far too large for one run and is laid out by its submodules. Lane 0, which has
+# the widest operand select, stands for all 128 lanes, and the factorization is laid out by its
+# fetch, multiply-accumulate and post units. The glue logic of gd_solve, gd_solve_lanes and
+# gd_solve_chol is not laid out.
+PNR_PARAMS_obs2_gd_solve_arb = NUM_OBS=2 INDEX_W=1
 
 # $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
