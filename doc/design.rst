@@ -16,7 +16,10 @@ Chain pipeline
 
 The top registers the input samples, zeroing the samples of cycles with
 ``s_tx_valid`` low, and runs one pipeline of three flags beside the samples
-for all chains: valid, boundary (every strobe) and commit boundary. Each unit
+for all chains: valid, boundary (every strobe) and commit boundary. The valid
+flag gates only the output. The zero sample of an invalid cycle passes the CFR
+and the actuator like any other, so the pulse tails it picks up in the CFR
+reach the memory, neighbor and address taps of the samples after it. Each unit
 gets the flags aligned with its own input and switches its working copy of a
 setting when the flag reaches the point where the setting is used. The active
 copies from ``gd_regs`` are registered near their use and are stable for a
@@ -105,17 +108,22 @@ gd_act and gd_bank
 ~~~~~~~~~~~~~~~~~~
 
 * ``s_env`` leads ``s_data`` of the same sample by ``GD_ACT_ENV_LEAD`` (3)
-  cycles, and ``s_env_bnd`` and ``s_env_commit`` mark B beside ``s_env_valid``.
-  ``m_data`` follows ``s_valid`` by ``GD_LAT_ACT`` (7) cycles.
+  cycles, and ``s_env_bnd`` and ``s_env_commit`` mark B at ``s_env``.
+  ``m_data`` follows ``s_commit`` by ``GD_LAT_ACT`` (7) cycles.
 * ``s_env``, ``s_data``, ``s_nbr_a`` and ``s_nbr_b`` arrive one cycle ahead
   of their flags and go straight into input registers of ``gd_act``. The
-  top feeds them from the ``gd_cfr`` outputs and the neighbor select, and
-  the valid gating acts behind those registers.
+  top feeds them from the ``gd_cfr`` outputs and the neighbor select.
 * ``m_rd_en`` with ``m_rd_idx`` reads the 16 branch words of one output sample
   in one cycle. ``m_rd_bnd`` is asserted with the read of sample B at every
   boundary. ``gd_bank`` applies the boundary event so that this read already
   uses the new roles, and returns the data, the active valid bit and the bank
   generation in the next cycle.
+* Each branch keeps its three banks in three 64 by 64 register files
+  (``fakeregfile_64x64``), one per bank, through ``gd_ram_banked``, which
+  takes the bank as a select beside the word address on both ports. A
+  chain's ``gd_bank`` holds 48 macros. The 128 by 64 register file that held
+  two banks before does not route, because its supply straps begin too close
+  to its pins.
 * ``m_gen`` is the bank generation used for the sample on ``m_data``.
 * ``m_pwr`` is ``(y_i^2 + y_q^2) >> 16`` of the output at a fixed delay.
 * ``m_roles`` is ``{last-good, shadow, active}`` and ``m_role_valid`` the valid
@@ -197,11 +205,22 @@ gd_guard
   ``s_stale`` from the bank sets ``CH_STATUS.STALE``.
 * An invalidation, and the swap that brings in the build of an init, clear
   the chain's stored metric and its probation. The ``CH_CMD.INIT`` write
-  alone clears neither.
+  alone clears neither. The shadow counts as holding an init's build from the
+  end of the init's job until a swap, a rollback acceptance or effect, an
+  invalidation or ``s_bld_replaced``.
+* ``s_bld_replaced`` pulses when a build starts in a shadow that was ready.
+  The top derives it from the bank's start pulse and shadow state, and the
+  guard sets ``CH_STATUS.RESULT`` to superseded.
+* ``CH_CMD.CLEAR_FAULT`` drops the mute at once, but clears the sticky status
+  bits only when no rollback request of the chain is waiting for its answer
+  from the banks, so a refusal of a rollback written with the clear is
+  recorded first.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
-  at the verdict, rollback refused or dropped as stale). The top adds bank
-  swaps, rollbacks taking effect, withheld or stale solver results and failed
-  builder jobs.
+  at the verdict, rollback refused or dropped as stale). The top adds withheld
+  or stale solver results, failed builder jobs, and bank swaps and rollbacks
+  taking effect once the chain's verdict has failed or its update has been
+  computed. A swap or rollback ahead of the verdict makes the capture stale,
+  and the verdict then ends the observation.
 * The slot counts are taken at the actuator output. ``m_sat_hit`` of a sample
   reaches the guard 95 cycles after the sample's input cycle, and the array
   delays the clipper's ``m_clip_hit`` by 8 cycles so that it arrives with it.
@@ -240,11 +259,11 @@ level.
 gd_act
 ~~~~~~
 
-The LUT read is issued 4 cycles after ``s_env_valid``, one cycle after
-``s_valid``. The stages after ``s_valid`` are address, read, interpolation, multiply, one
-carry-save tree, one 39-bit carry-propagate add, and rounding with
-saturation and bypass. ``m_gen`` and ``m_sat_hit`` are aligned with
-``m_data`` and ``m_pwr`` follows 2 cycles later. The raw envelope is delayed
+The LUT read is issued 4 cycles after the envelope flags, one cycle after
+the sample flags. The stages after the sample flags are address, read,
+interpolation, multiply, one carry-save tree, one 39-bit carry-propagate add,
+and rounding with saturation and bypass. ``m_gen`` and ``m_sat_hit`` are
+aligned with ``m_data`` and ``m_pwr`` follows 2 cycles later. The raw envelope is delayed
 and shifted at the read, so a new shift applies to every lagged envelope of
 sample B.
 
@@ -293,7 +312,17 @@ hit of its index in bit 32 and the trailer fields in bits 127 to 64, so the
 export port keeps its width. ``gd_dma_exp`` shifts 127 clip hits into a
 register and queues the beat with the 128th. The clip pass takes 4,096 reads
 for 32 beats, which adds about 4,100 cycles to the time the export holds the
-buffer.
+buffer. The capture memories are not cleared at reset, so a buffer that has
+held no capture exports unknown sample and clip beats in simulation. Its
+trailer comes from reset registers and is zero. A write beat that waits for
+``wready`` is held in a register that loads only when the beat is taken, so
+unknown data stays unchanged while it waits.
+
+The capture memory read and three multiplexers (observation or reference word
+in ``gd_cap``, input and pass in ``gd_dma_exp``) reach the beat queue in one
+cycle. No register is placed between them, because at 4 chains the read word
+leaves ``gd_cap`` within about 880 ps of the edge and about 320 ps of logic
+follow in ``gd_dma``, well inside the 2,713 ps cycle.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -326,6 +355,10 @@ The capture memories are one 4,096 by 129 reference array, with the clip hit
 above the four streams, and one 4,096 by 32 observation array. The aligner
 reads the hit with ``x`` and passes it through pass 3 to the solver
 (``m_sv_clip``). A capture export reads it with the observation samples.
+Each memory has one port, and a write takes it ahead of a read. The aligner
+reads only a held capture and the export only under its grant, which is given
+in the idle state, so no read ever meets a capture write. An abort stops the
+writes at once and leaves the part written over the previous capture.
 Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
 verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
 the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because

@@ -192,9 +192,12 @@ never stalls. A cycle with ``s_tx_valid`` low carries a zero sample on every
 chain, and ``m_tx_valid`` repeats ``s_tx_valid`` 96 cycles later. The output
 of such a sample is not sent: ``m_tx_data`` is zero in every cycle in which
 ``m_tx_valid`` is low, although the zero sample still enters the memory taps
-and the CFR of the samples around it. The one exception is the first cycle of
-a reset, in which ``m_tx_valid`` is already low and ``m_tx_data`` still holds
-the last sample (Clock and reset).
+and the CFR of the samples around it. The zero sample passes the CFR like any
+other, so its clipper output ``z`` and envelope ``u``, which can carry the
+pulse tails of nearby peaks, are the actuator input of that sample (Actuator
+arithmetic) and enter the taps of the samples after it. The one exception is
+the first cycle of a reset, in which ``m_tx_valid`` is already low and
+``m_tx_data`` still holds the last sample (Clock and reset).
 
 .. list-table:: Latency segments
    :header-rows: 1
@@ -460,8 +463,8 @@ made last-good valid again.
 The builder writes only the shadow bank. A write to the active bank, or to the
 shadow while it is ready, is never made. A build that starts while the shadow
 is ready replaces the waiting result, and the replaced update counts as
-superseded. A build that would start in the cycle of the chain's boundary read
-waits one cycle.
+superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
+would start in the cycle of the chain's boundary read waits one cycle.
 
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
@@ -570,7 +573,9 @@ A chain is eligible when it is enabled, its DPD and adaptation are enabled
 (``OBS_CTRL.ENABLE``), and it is not in flight. A chain is in flight from its
 pick until its observation ends without an update (abort, stale capture,
 withheld update, failed verdict after its rollback takes effect) or its update
-is swapped in. An observation input picks among the eligible chains it
+is swapped in. A swap or rollback of the chain that comes after its capture and
+before its verdict does not end it, because the capture is then discarded as
+stale at the verdict. An observation input picks among the eligible chains it
 serves:
 
 1. a flagged chain (a rollback took effect, or the guard asked for a recheck),
@@ -638,6 +643,10 @@ the capture:
 * a commit boundary B enters the actuator,
 * the chain's bank roles change.
 
+An aborted capture leaves in the buffer the samples it has written, over those
+of the capture before it, and the export trailer of the buffer then has
+``COMPLETE`` low (DMA).
+
 A chain that aborts on overrange ``OBS_CTRL.OVR_LIMIT`` times in a row is
 faulted (``CH_STATUS.FAULTED``), reported in ``IRQ_STATUS.FAULT`` and left out
 until ``CH_CMD.CLEAR_FAULT``. A completed capture or an abort of another cause
@@ -673,7 +682,9 @@ stores ``E``, judges its active bank and goes ahead. A chain has no stored
 metric after reset, after the swap that brings in the build of an init and
 after its banks are invalidated, and it is not on probation then, so the first
 observation of a new set always passes. The ``CH_CMD.INIT`` write alone
-changes neither, because the set on air stays until that swap.
+changes neither, because the set on air stays until that swap. An init's build
+that is aborted, dropped by a rollback or replaced by a later build is never
+brought in, so the chain keeps its stored metric.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
@@ -753,6 +764,11 @@ Outcome where requests meet
      - the init is queued and replaces the result when it runs
    * - two chain commands in one ``CH_CMD`` write
      - served in the order init, rollback, force, clear fault
+   * - ``CH_CMD.CLEAR_FAULT`` while a rollback request of the chain waits for
+       its answer
+     - the sticky bits of ``CH_STATUS`` are cleared once the request is
+       accepted, refused or dropped, so its refusal or stale drop is cleared
+       with them
 
 Guard
 -----
@@ -1072,8 +1088,9 @@ chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. Write responses other than
 OKAY abort the command in the same way.
 
 A capture export writes the capture buffer of the chosen input as its last
-capture left it. Beat ``n`` goes to ``DMA_ADDR + 16 n`` in the order of the
-table, and the export stops after ``DMA_LEN`` bytes or after the trailer,
+capture left it. It reads no other buffer, and the other input goes on
+capturing meanwhile. Beat ``n`` goes to ``DMA_ADDR + 16 n`` in the order of
+the table, and the export stops after ``DMA_LEN`` bytes or after the trailer,
 whichever comes first, so a full export is 5,153 beats (82,448 bytes). Word
 ``k`` of a beat is bits ``[32k+31:32k]``, and a sample word has I in the low
 half. Sample index ``n`` counts from the capture start (Capture).
@@ -1124,6 +1141,7 @@ half. Sample index ``n`` counts from the capture start (Capture).
        at the capture start
 
 Every other trailer bit is zero, and every field is zero for a buffer that
-has held no capture since reset. The clip hits, the neighbor liveness and
-``ENV_LIMIT`` are what the solver takes for the basis (Solver), so software
-can rebuild its columns from the export and the chain's ``ENV_SHIFT``.
+has held no capture since reset. The sample and clip hit beats of such a
+buffer are not defined. The clip hits, the neighbor liveness and ``ENV_LIMIT``
+are what the solver takes for the basis (Solver), so software can rebuild its
+columns from the export and the chain's ``ENV_SHIFT``.

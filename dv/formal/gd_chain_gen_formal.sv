@@ -6,10 +6,8 @@ module gd_chain_gen_formal (
 
     // actuator inputs
     input logic [  `GD_ENV_W-1:0] env,
-    input logic                   env_valid,
     input logic                   env_bnd,
     input logic                   env_commit,
-    input logic                   valid,
     input logic [   `GD_IQ_W-1:0] data,
     input logic [   `GD_IQ_W-1:0] nbr_a,
     input logic [   `GD_IQ_W-1:0] nbr_b,
@@ -55,10 +53,8 @@ module gd_chain_gen_formal (
       .clk         (clk),
       .rst_n       (rst_n),
       .s_env       (env),
-      .s_env_valid (env_valid),
       .s_env_bnd   (env_bnd),
       .s_env_commit(env_commit),
-      .s_valid     (valid),
       .s_data      (data),
       .s_nbr_a     (nbr_a),
       .s_nbr_b     (nbr_b),

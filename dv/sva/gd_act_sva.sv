@@ -4,7 +4,6 @@ module gd_act_sva (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      s_env_bnd,
-    input logic                      s_valid,
     input logic [      `GD_IQ_W-1:0] s_data,
     input logic                      m_rd_en,
     input logic                      m_rd_bnd,
@@ -19,7 +18,7 @@ module gd_act_sva (
   localparam int RD_LEAD = `GD_ACT_ENV_LEAD + 1;
   localparam int GEN_DELAY = LAT - 2;
 
-  // what the ports carried some cycles ago, index k for k + 1 cycles after s_valid
+  // what the ports carried some cycles ago, index k for k + 1 cycles after the sample flags
   logic [      `GD_IQ_W-1:0] data_seen;
   logic [      `GD_IQ_W-1:0] sample_line [      LAT];
   logic [`GD_BANK_GEN_W-1:0] gen_line    [GEN_DELAY];
@@ -30,7 +29,7 @@ module gd_act_sva (
 
   always_ff @(posedge clk) begin
     data_seen <= s_data;
-    sample_line[0] <= s_valid ? data_seen : '0;
+    sample_line[0] <= data_seen;
     for (int k = 1; k < LAT; k++) begin
       sample_line[k] <= sample_line[k-1];
     end
@@ -79,7 +78,6 @@ bind gd_act gd_act_sva u_gd_act_sva (
     .clk      (clk),
     .rst_n    (rst_n),
     .s_env_bnd(s_env_bnd),
-    .s_valid  (s_valid),
     .s_data   (s_data),
     .m_rd_en  (m_rd_en),
     .m_rd_bnd (m_rd_bnd),

@@ -13,6 +13,7 @@ module gd_cap_sva (
     input logic        s_exp_rd_en,
     input logic        ref_we,
     input logic        obs_we,
+    input logic        read,
     input logic [63:0] metadata
 );
 
@@ -53,6 +54,10 @@ module gd_cap_sva (
       capturing
   ));
 
+  // a read in a write cycle would displace the write, since the write takes the port
+  read_apart_from_write :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) read |-> !ref_we && !obs_we);
+
   aligner_reads_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_rd_en |-> state == STATE_HELD);
 
@@ -66,6 +71,17 @@ module gd_cap_sva (
   ) |-> $stable(
       metadata
   ));
+
+  // every trailer field is zero until the first capture after reset
+  logic started;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) started <= 1'b0;
+    else if (s_start && m_free) started <= 1'b1;
+  end
+
+  blank_metadata_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !started |-> metadata == 64'd0);
 
   release_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_release |-> state == STATE_HELD);
@@ -91,5 +107,6 @@ bind gd_cap gd_cap_sva u_gd_cap_sva (
     .s_exp_rd_en  (s_exp_rd_en),
     .ref_we       (ref_we_reg),
     .obs_we       (obs_we_reg),
+    .read         (read),
     .metadata     (exp_metadata)
 );

@@ -15,6 +15,9 @@ module gd_guard_sva #(
     input logic [8*NUM_CHAINS-1:0] ch_gen,
     input logic [3*NUM_CHAINS-1:0] role_valid,
     input logic [  NUM_CHAINS-1:0] swap,
+    input logic [  NUM_CHAINS-1:0] rollback_done,
+    input logic [  NUM_CHAINS-1:0] rb_ack,
+    input logic [  NUM_CHAINS-1:0] bld_replaced,
     input logic                    stat_req,
     input logic                    stat_clear,
     input logic                    stat_ack,
@@ -38,7 +41,6 @@ module gd_guard_sva #(
     input logic [   `GD_IRQ_W-1:0] irq_event
 );
 
-  localparam int CMD_INIT = 0;
   localparam int CMD_CLEAR_FAULT = 3;
 
   // verdict handshake
@@ -66,16 +68,15 @@ module gd_guard_sva #(
   logic [  NUM_CHAINS-1:0] metric_reg;
   logic [  NUM_CHAINS-1:0] has_metric;
   logic [8*NUM_CHAINS-1:0] gen_prev_reg;
-  logic [  NUM_CHAINS-1:0] init_open_reg;
   logic [  NUM_CHAINS-1:0] init_built_reg;
-  logic [  NUM_CHAINS-1:0] init_cmd;
   logic [  NUM_CHAINS-1:0] init_job;
+  logic [  NUM_CHAINS-1:0] invalidated;
+  logic [  NUM_CHAINS-1:0] new_set;
   logic [8*NUM_CHAINS-1:0] go_gen;
   logic [8*NUM_CHAINS-1:0] done_gen;
   logic [  NUM_CHAINS-1:0] done_chain;
 
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_chain
-    assign init_cmd[chain] = cmd_valid && cmd_bits[CMD_INIT] && cmd_chain == 6'(chain);
     assign init_job[chain] = job_valid && job_kind == `GD_JOB_INIT && job_chain == 6'(chain);
 
     // answered verdicts of this chain and the generation of their capture
@@ -96,35 +97,33 @@ module gd_guard_sva #(
       end
     end
 
-    assign has_metric[chain] = (metric_reg[chain] || judge[chain]) && !init_open_reg[chain];
+    // the swap of an init's build and an invalidation start a new set with no metric
+    assign invalidated[chain] = ch_gen[8*chain+:8] != gen_prev_reg[8*chain+:8] &&
+        role_valid[3*chain+:3] == 3'b000;
+    assign new_set[chain] = (swap[chain] && init_built_reg[chain]) || invalidated[chain];
+    assign has_metric[chain] = (metric_reg[chain] || judge[chain]) && !new_set[chain];
 
-    // stored metric, set by every pass and dropped by an init or an invalidation
+    // stored metric, set by every pass; the init command alone leaves it
     always_ff @(posedge clk) begin
       gen_prev_reg[8*chain+:8] <= ch_gen[8*chain+:8];
       if (!rst_n) begin
         metric_reg[chain] <= 1'b0;
-      end else if ((ch_gen[8*chain+:8] != gen_prev_reg[8*chain+:8] &&
-                    role_valid[3*chain+:3] == 3'b000) || init_cmd[chain] ||
-                   (swap[chain] && init_open_reg[chain])) begin
+      end else if (new_set[chain]) begin
         metric_reg[chain] <= 1'b0;
       end else if (judge[chain]) begin
         metric_reg[chain] <= 1'b1;
       end
     end
 
-    // an init is open from its command to the swap of its build
+    // an init's build waits in the shadow from its job's end until it is swapped in, dropped
+    // or replaced
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        init_open_reg[chain]  <= 1'b0;
-        init_built_reg[chain] <= 1'b0;
-      end else if (init_cmd[chain]) begin
-        init_open_reg[chain]  <= 1'b1;
         init_built_reg[chain] <= 1'b0;
       end else if (init_job[chain]) begin
-        init_open_reg[chain]  <= job_ok;
         init_built_reg[chain] <= job_ok;
-      end else if (swap[chain] && init_built_reg[chain]) begin
-        init_open_reg[chain]  <= 1'b0;
+      end else if (swap[chain] || rb_ack[chain] || rollback_done[chain] || invalidated[chain] ||
+                   bld_replaced[chain]) begin
         init_built_reg[chain] <= 1'b0;
       end
     end
@@ -169,7 +168,7 @@ module gd_guard_sva #(
     // probation starts at a swap, and only with a stored metric
     a_swap_with_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        swap[chain] && has_metric[chain] && !init_cmd[chain] |=> probation[chain]);
+        swap[chain] && has_metric[chain] |=> probation[chain]);
 
     a_swap_without_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -194,36 +193,83 @@ bind gd_guard gd_guard_sva #(
     .NUM_CHAINS(NUM_CHAINS),
     .NUM_OBS   (NUM_OBS)
 ) u_gd_guard_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bnd          (s_bnd),
+    .vrd_valid    (s_vrd_valid),
+    .vrd_chain    (s_vrd_chain),
+    .vrd_gen      (s_vrd_gen),
+    .vrd_ack      (m_vrd_ack),
+    .vrd_go       (m_vrd_go),
+    .ch_gen       (s_ch_gen),
+    .role_valid   (s_role_valid),
+    .swap         (s_swap),
+    .rollback_done(s_rollback_done),
+    .rb_ack       (s_rb_ack),
+    .bld_replaced (s_bld_replaced),
+    .stat_req     (s_stat_req),
+    .stat_clear   (s_stat_clear),
+    .stat_ack     (m_stat_ack),
+    .met_req      (s_met_req),
+    .met_ack      (m_met_ack),
+    .cmd_valid    (s_cmd_valid),
+    .cmd_chain    (s_cmd_chain),
+    .cmd_bits     (s_cmd_bits),
+    .mute         (m_mute),
+    .probation    (m_probation),
+    .judge        (m_judge),
+    .judge_gen    (m_judge_gen),
+    .rollback_req (m_rollback_req),
+    .rollback_gen (m_rollback_gen),
+    .job_valid    (s_job_valid),
+    .job_chain    (s_job_chain),
+    .job_kind     (s_job_kind),
+    .job_ok       (s_job_ok),
+    .faulted      (s_faulted),
+    .fault_vec    (m_fault_vec),
+    .irq_event    (m_irq_event)
+);
+
+module gd_guard_chain_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       replaced,
+    input logic       cmd_rollback,
+    input logic       cmd_clear,
+    input logic       rollback_req,
+    input logic       vrd_done,
+    input logic       ovr_fault,
+    input logic       renew,
+    input logic       res_valid,
+    input logic       rb_refused,
+    input logic [2:0] result
+);
+
+  // a build replacing a ready shadow counts the waiting result as superseded
+  a_replaced_superseded :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      replaced && !vrd_done && !ovr_fault && !renew && !res_valid |=> result == `GD_RES_SUPERSEDED);
+
+  // A clear written with a rollback is served after it, so the refusal of that rollback does
+  // not outlast the clear when no other request follows.
+  a_clear_after_rollback :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cmd_clear && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
+      !rb_refused);
+
+endmodule
+
+bind gd_guard_chain gd_guard_chain_sva u_gd_guard_chain_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .bnd         (s_bnd),
-    .vrd_valid   (s_vrd_valid),
-    .vrd_chain   (s_vrd_chain),
-    .vrd_gen     (s_vrd_gen),
-    .vrd_ack     (m_vrd_ack),
-    .vrd_go      (m_vrd_go),
-    .ch_gen      (s_ch_gen),
-    .role_valid  (s_role_valid),
-    .swap        (s_swap),
-    .stat_req    (s_stat_req),
-    .stat_clear  (s_stat_clear),
-    .stat_ack    (m_stat_ack),
-    .met_req     (s_met_req),
-    .met_ack     (m_met_ack),
-    .cmd_valid   (s_cmd_valid),
-    .cmd_chain   (s_cmd_chain),
-    .cmd_bits    (s_cmd_bits),
-    .mute        (m_mute),
-    .probation   (m_probation),
-    .judge       (m_judge),
-    .judge_gen   (m_judge_gen),
+    .replaced    (s_replaced),
+    .cmd_rollback(s_cmd_rollback),
+    .cmd_clear   (s_cmd_clear),
     .rollback_req(m_rollback_req),
-    .rollback_gen(m_rollback_gen),
-    .job_valid   (s_job_valid),
-    .job_chain   (s_job_chain),
-    .job_kind    (s_job_kind),
-    .job_ok      (s_job_ok),
-    .faulted     (s_faulted),
-    .fault_vec   (m_fault_vec),
-    .irq_event   (m_irq_event)
+    .vrd_done    (s_vrd_done),
+    .ovr_fault   (s_ovr_fault),
+    .renew       (s_renew),
+    .res_valid   (s_res_valid),
+    .rb_refused  (m_rb_refused),
+    .result      (m_result)
 );

@@ -6,12 +6,10 @@ module gd_act (
 
     // envelope, GD_ACT_ENV_LEAD cycles ahead of its sample, one cycle before its flags
     input wire [`GD_ENV_W-1:0] s_env,
-    input wire                 s_env_valid,
     input wire                 s_env_bnd,
     input wire                 s_env_commit,
 
-    // own and neighbor actuator inputs at one sample index, one cycle before s_valid
-    input wire                s_valid,
+    // own and neighbor actuator inputs at one sample index, one cycle before s_commit
     input wire [`GD_IQ_W-1:0] s_data,
     input wire [`GD_IQ_W-1:0] s_nbr_a,
     input wire [`GD_IQ_W-1:0] s_nbr_b,
@@ -29,7 +27,7 @@ module gd_act (
     input  wire                                     s_rd_valid,
     input  wire [               `GD_BANK_GEN_W-1:0] s_rd_gen,
 
-    // predistorted sample, GD_LAT_ACT after s_valid
+    // predistorted sample, GD_LAT_ACT after the flags of its sample
     output wire [      `GD_IQ_W-1:0] m_data,
     output wire [`GD_BANK_GEN_W-1:0] m_gen,
 
@@ -52,7 +50,7 @@ module gd_act (
   localparam BRANCH_A = NUM_GMP;
   localparam BRANCH_B = NUM_GMP + 2;
 
-  // stages after s_valid: 0 address, 1 read, 2 interpolate, 3 multiply, 4 tree, 5 add, 6 round
+  // stages after the flags: 0 address, 1 read, 2 interpolate, 3 multiply, 4 tree, 5 add, 6 round
   localparam ENV_TAP0 = `GD_ACT_ENV_LEAD - 1;
   localparam ENV_TAPS = ENV_TAP0 + NUM_ENV_LAGS;
   localparam DATA_TAP0 = 2;
@@ -97,15 +95,14 @@ module gd_act (
 
   integer             tap;
 
-  // The envelope, the samples and both valids are registered as they enter, with no logic and
-  // no reset in front, because the ports are timed as flop to flop. The valid gating is applied
-  // at tap 1, which is the same as gating at tap 0 since tap 0 keeps its reset.
+  // The envelope and the samples are registered as they enter, with no logic and no reset in
+  // front, because the ports are timed as flop to flop. A sample of a cycle without valid is
+  // used as the clipper left it, since the clipper output of the zero sample carries the pulse
+  // tails of the peaks around it.
   reg     [ENV_W-1:0] env_in_reg;
-  reg                 env_valid_reg;
 
   always @(posedge clk) begin
-    env_in_reg    <= s_env;
-    env_valid_reg <= s_env_valid;
+    env_in_reg <= s_env;
   end
 
   // envelope line
@@ -121,8 +118,7 @@ module gd_act (
       end
     end else begin
       env_line_reg[0] <= env_in_reg;
-      env_line_reg[1] <= env_valid_reg ? env_line_reg[0] : {ENV_W{1'b0}};
-      for (tap = 2; tap < ENV_TAPS; tap = tap + 1) begin
+      for (tap = 1; tap < ENV_TAPS; tap = tap + 1) begin
         env_line_reg[tap] <= env_line_reg[tap-1];
       end
     end
@@ -192,7 +188,7 @@ module gd_act (
     interp_frac_reg <= lag_frac_reg;
   end
 
-  // a read every cycle, because a sample with s_valid low still has live taps
+  // a read every cycle, because a sample of a cycle without valid still has live taps
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_en_reg  <= 1'b0;
@@ -217,16 +213,14 @@ module gd_act (
   reg [IQ_W-1:0] data_in_reg;
   reg [IQ_W-1:0] nbr_a_in_reg;
   reg [IQ_W-1:0] nbr_b_in_reg;
-  reg            valid_reg;
 
   always @(posedge clk) begin
     data_in_reg  <= s_data;
     nbr_a_in_reg <= s_nbr_a;
     nbr_b_in_reg <= s_nbr_b;
-    valid_reg    <= s_valid;
   end
 
-  // sample tap lines, zero from tap 1 for samples with s_valid low
+  // sample tap lines
   reg [IQ_W-1:0] data_line_reg [0:DATA_TAPS-1];
   reg [IQ_W-1:0] nbr_a_line_reg[ 0:NBR_TAPS-1];
   reg [IQ_W-1:0] nbr_b_line_reg[ 0:NBR_TAPS-1];
@@ -244,13 +238,10 @@ module gd_act (
       data_line_reg[0]  <= data_in_reg;
       nbr_a_line_reg[0] <= nbr_a_in_reg;
       nbr_b_line_reg[0] <= nbr_b_in_reg;
-      data_line_reg[1]  <= valid_reg ? data_line_reg[0] : {IQ_W{1'b0}};
-      nbr_a_line_reg[1] <= valid_reg ? nbr_a_line_reg[0] : {IQ_W{1'b0}};
-      nbr_b_line_reg[1] <= valid_reg ? nbr_b_line_reg[0] : {IQ_W{1'b0}};
-      for (tap = 2; tap < DATA_TAPS; tap = tap + 1) begin
+      for (tap = 1; tap < DATA_TAPS; tap = tap + 1) begin
         data_line_reg[tap] <= data_line_reg[tap-1];
       end
-      for (tap = 2; tap < NBR_TAPS; tap = tap + 1) begin
+      for (tap = 1; tap < NBR_TAPS; tap = tap + 1) begin
         nbr_a_line_reg[tap] <= nbr_a_line_reg[tap-1];
         nbr_b_line_reg[tap] <= nbr_b_line_reg[tap-1];
       end

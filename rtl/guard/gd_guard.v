@@ -34,6 +34,7 @@ module gd_guard #(
     input wire [             3*NUM_CHAINS-1:0] s_role_valid,
     input wire [               NUM_CHAINS-1:0] s_judged,
     input wire [             2*NUM_CHAINS-1:0] s_shadow_state,
+    input wire [               NUM_CHAINS-1:0] s_bld_replaced,
     input wire [               NUM_CHAINS-1:0] s_rb_pending,
     input wire [               NUM_CHAINS-1:0] s_swap,
     input wire [               NUM_CHAINS-1:0] s_rollback_done,
@@ -100,7 +101,6 @@ module gd_guard #(
   localparam IRQ_W = `GD_IRQ_W;
 
   // chain command bits
-  localparam CMD_INIT = 0;
   localparam CMD_ROLLBACK = 1;
   localparam CMD_CLEAR_FAULT = 3;
 
@@ -259,6 +259,7 @@ module gd_guard #(
           .s_role_valid   (s_role_valid[3*chain+:3]),
           .s_gen          (s_ch_gen[`GD_BANK_GEN_W*chain+:`GD_BANK_GEN_W]),
           .s_gen_step     (gen_step[chain]),
+          .s_replaced     (s_bld_replaced[chain]),
           .s_rb_pending   (s_rb_pending[chain]),
           .s_swap         (s_swap[chain]),
           .s_rollback_done(s_rollback_done[chain]),
@@ -279,7 +280,6 @@ module gd_guard #(
           .s_res_code     (s_res_code),
           .s_job_fail     (s_job_valid && !s_job_ok && s_job_chain == chain),
           .s_job_init     (s_job_valid && s_job_kind == `GD_JOB_INIT && s_job_chain == chain),
-          .s_cmd_init     (s_cmd_valid && s_cmd_bits[CMD_INIT] && s_cmd_chain == chain),
           .s_cmd_rollback (s_cmd_valid && s_cmd_bits[CMD_ROLLBACK] && s_cmd_chain == chain),
           .s_cmd_clear    (s_cmd_valid && s_cmd_bits[CMD_CLEAR_FAULT] && s_cmd_chain == chain),
           .s_clear        (stat_valid_reg && stat_clear_reg && stat_chain_reg == chain),

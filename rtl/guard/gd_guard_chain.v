@@ -20,6 +20,7 @@ module gd_guard_chain (
     input wire [               2:0] s_role_valid,
     input wire [`GD_BANK_GEN_W-1:0] s_gen,
     input wire                      s_gen_step,
+    input wire                      s_replaced,
     input wire                      s_rb_pending,
     input wire                      s_swap,
     input wire                      s_rollback_done,
@@ -48,7 +49,6 @@ module gd_guard_chain (
     input wire       s_job_init,
 
     // software commands and counter clears
-    input wire       s_cmd_init,
     input wire       s_cmd_rollback,
     input wire       s_cmd_clear,
     input wire       s_clear,
@@ -118,6 +118,7 @@ module gd_guard_chain (
   reg                       rb_wait_reg;
   reg                       rb_refused_reg;
   reg                       rb_out_reg;
+  reg                       clear_wait_reg;
   reg                       stale_reg;
   reg                       renewed_reg;
   reg                       init_built_reg;
@@ -158,6 +159,7 @@ module gd_guard_chain (
   wire                      vrd_fail;
   wire                      vrd_stale;
   wire                      invalidated;
+  wire                      sticky_clear;
   wire [               1:0] ovf_sum;
 
   function [31:0] add32;
@@ -281,6 +283,12 @@ module gd_guard_chain (
   assign vrd_pass = s_vrd_done && !s_vrd_stale && !s_vrd_fail;
   assign invalidated = s_gen_step && (s_role_valid == 3'b000);
 
+  // The sticky bits are cleared only once every rollback request made up to the clear has
+  // been accepted, refused or dropped, so a refusal of a rollback written with the clear is
+  // recorded first and then cleared.
+  assign sticky_clear = (s_cmd_clear || clear_wait_reg) && !rollback_any && !rollback_req_reg &&
+      !rb_out_reg;
+
   // The swap of an init's build starts a new set with no probation and no stored metric.
   // The command alone clears nothing, because the set on air stays until that swap and
   // must still be judged against its metric if the init is aborted or replaced.
@@ -325,47 +333,56 @@ module gd_guard_chain (
 
       if (s_rb_refused) begin
         rb_refused_reg <= 1'b1;
-      end else if (s_cmd_clear) begin
+      end else if (sticky_clear) begin
         rb_refused_reg <= 1'b0;
       end
 
       if (s_stale) begin
         stale_reg <= 1'b1;
-      end else if (s_cmd_clear) begin
+      end else if (sticky_clear) begin
         stale_reg <= 1'b0;
       end
 
       if (s_renew) begin
         renewed_reg <= 1'b1;
-      end else if (s_cmd_clear) begin
+      end else if (sticky_clear) begin
         renewed_reg <= 1'b0;
       end
     end
   end
 
-  // a rollback request is out until the banks accept, refuse or drop it
+  // A rollback request is out until the banks accept, refuse or drop it. An answer in the
+  // cycle of a request with none out belongs to that request.
   always @(posedge clk) begin
     if (!rst_n) begin
       rb_out_reg <= 1'b0;
     end else if (rollback_req_reg) begin
-      rb_out_reg <= 1'b1;
+      rb_out_reg <= rb_out_reg || !(s_rb_ack || s_rb_refused || s_stale);
     end else if (s_rb_ack || s_rb_refused || s_stale) begin
       rb_out_reg <= 1'b0;
     end
   end
 
-  // init built and waiting for its swap
+  // clear of the sticky bits waiting for the answer to a rollback request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_wait_reg <= 1'b0;
+    end else if (sticky_clear) begin
+      clear_wait_reg <= 1'b0;
+    end else if (s_cmd_clear) begin
+      clear_wait_reg <= 1'b1;
+    end
+  end
+
+  // The shadow holds an init's build from the end of its job until the build is swapped in,
+  // dropped by a rollback or an invalidation, or replaced by a later build.
   always @(posedge clk) begin
     if (!rst_n) begin
       init_built_reg <= 1'b0;
-    end else begin
-      if (s_cmd_init) begin
-        init_built_reg <= 1'b0;
-      end else if (s_job_init) begin
-        init_built_reg <= !s_job_fail;
-      end else if (s_swap && init_built_reg) begin
-        init_built_reg <= 1'b0;
-      end
+    end else if (s_job_init) begin
+      init_built_reg <= !s_job_fail;
+    end else if (s_swap || s_rb_ack || s_rollback_done || invalidated || s_replaced) begin
+      init_built_reg <= 1'b0;
     end
   end
 
@@ -417,7 +434,7 @@ module gd_guard_chain (
         result_reg <= `GD_RES_STALE;
       end else if (s_res_valid) begin
         result_reg <= s_res_code;
-      end else if (s_job_fail) begin
+      end else if (s_job_fail || s_replaced) begin
         result_reg <= `GD_RES_SUPERSEDED;
       end
     end

@@ -154,6 +154,7 @@ module gd_top #(
   wire [3*N-1:0] role_valid;
   wire [N-1:0] judged;
   wire [2*N-1:0] shadow_state;
+  wire [N-1:0] bld_replaced;
   wire [N-1:0] rb_pending;
   wire [GEN_W*N-1:0] bank_gen;
 
@@ -206,6 +207,7 @@ module gd_top #(
       .m_role_valid    (role_valid),
       .m_judged        (judged),
       .m_shadow_state  (shadow_state),
+      .m_bld_replaced  (bld_replaced),
       .m_rb_pending    (rb_pending),
       .m_bank_gen      (bank_gen),
       .m_commit_env    (commit_env),
@@ -527,6 +529,7 @@ module gd_top #(
       .s_role_valid      (role_valid),
       .s_judged          (judged),
       .s_shadow_state    (shadow_state),
+      .s_bld_replaced    (bld_replaced),
       .s_rb_pending      (rb_pending),
       .s_swap            (swap),
       .s_rollback_done   (rollback_done),

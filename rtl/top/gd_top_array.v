@@ -61,6 +61,7 @@ module gd_top_array #(
     output wire [             3*NUM_CHAINS-1:0] m_role_valid,
     output wire [               NUM_CHAINS-1:0] m_judged,
     output wire [             2*NUM_CHAINS-1:0] m_shadow_state,
+    output wire [               NUM_CHAINS-1:0] m_bld_replaced,
     output wire [               NUM_CHAINS-1:0] m_rb_pending,
     output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_bank_gen,
 
@@ -103,10 +104,8 @@ module gd_top_array #(
   localparam FLAG_VALID_IN = 2;
   localparam FLAG_BND_ENV = 3;
   localparam FLAG_COMMIT_ENV = 4;
-  localparam FLAG_VALID_ENV = 5;
-  localparam FLAG_VALID_ACT = 6;
-  localparam FLAG_COMMIT_ACT = 7;
-  localparam NUM_FLAGS = 8;
+  localparam FLAG_COMMIT_ACT = 5;
+  localparam NUM_FLAGS = 6;
 
   // input register, invalid cycles carry zero samples
   reg in_valid_reg;
@@ -134,11 +133,8 @@ module gd_top_array #(
   wire commit_nbr;
   wire commit_act_early;
   wire commit_out;
-  wire valid_env_early;
-  wire valid_act_early;
   wire valid_out;
   wire commit_env;
-  wire valid_act;
   wire commit_act;
 
   gd_delay #(
@@ -200,34 +196,12 @@ module gd_top_array #(
 
   gd_delay #(
       .WIDTH(1),
-      .DELAY(`GD_LAT_CFR_ENV + `GD_LAT_NBR - 1),
-      .RESET(1)
-  ) u_dly_valid_env (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (in_valid_reg),
-      .q    (valid_env_early)
-  );
-
-  gd_delay #(
-      .WIDTH(1),
-      .DELAY(`GD_LAT_CFR_DATA - `GD_LAT_CFR_ENV),
-      .RESET(1)
-  ) u_dly_valid_act (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (valid_env_early),
-      .q    (valid_act_early)
-  );
-
-  gd_delay #(
-      .WIDTH(1),
-      .DELAY(`GD_LAT_ACT),
+      .DELAY(`GD_LAT_CFR_DATA + `GD_LAT_NBR + `GD_LAT_ACT),
       .RESET(1)
   ) u_dly_valid_out (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    (valid_act),
+      .d    (in_valid_reg),
       .q    (valid_out)
   );
 
@@ -238,8 +212,6 @@ module gd_top_array #(
   assign flags_early[FLAG_VALID_IN]   = s_tx_valid;
   assign flags_early[FLAG_BND_ENV]    = bnd_env_early;
   assign flags_early[FLAG_COMMIT_ENV] = commit_env_early;
-  assign flags_early[FLAG_VALID_ENV]  = valid_env_early;
-  assign flags_early[FLAG_VALID_ACT]  = valid_act_early;
   assign flags_early[FLAG_COMMIT_ACT] = commit_act_early;
 
   // per group copies of the flags, the cfr settings and the builder writes
@@ -266,7 +238,6 @@ module gd_top_array #(
 
   // group zero's copy stands for the flags used outside the chains
   assign commit_env = flags_reg[0][FLAG_COMMIT_ENV];
-  assign valid_act  = flags_reg[0][FLAG_VALID_ACT];
   assign commit_act = flags_reg[0][FLAG_COMMIT_ACT];
 
   // working pulse tables, one copy per group
@@ -331,6 +302,7 @@ module gd_top_array #(
   wire [IQ*N-1:0] act_data;
   wire [N-1:0] bank_started;
   wire [N-1:0] bank_refused;
+  reg [N-1:0] shadow_ready_reg;
 
   genvar chain;
   generate
@@ -412,10 +384,8 @@ module gd_top_array #(
           .clk         (clk),
           .rst_n       (rst_n),
           .s_env       (cfr_env[`GD_ENV_W*chain+:`GD_ENV_W]),
-          .s_env_valid (flags[FLAG_VALID_ENV]),
           .s_env_bnd   (flags[FLAG_BND_ENV]),
           .s_env_commit(flags[FLAG_COMMIT_ENV]),
-          .s_valid     (flags[FLAG_VALID_ACT]),
           .s_data      (cfr_data[IQ*chain+:IQ]),
           .s_nbr_a     (pick_a),
           .s_nbr_b     (pick_b),
@@ -471,6 +441,17 @@ module gd_top_array #(
           .m_rb_pending      (m_rb_pending[chain]),
           .m_gen             (m_bank_gen[GEN_W*chain+:GEN_W])
       );
+
+      // a build that starts over a ready shadow replaces its result
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          shadow_ready_reg[chain] <= 1'b0;
+        end else begin
+          shadow_ready_reg[chain] <= m_shadow_state[2*chain+:2] == `GD_SHADOW_READY;
+        end
+      end
+
+      assign m_bld_replaced[chain] = bank_started[chain] && shadow_ready_reg[chain];
     end
   endgenerate
 

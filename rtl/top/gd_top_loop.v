@@ -165,16 +165,43 @@ module gd_top_loop #(
     end
   end
 
-  // solver and builder outcomes that end in-flight
+  // A swap or rollback ends an observation only once its verdict has failed or its update is
+  // computed. One that comes earlier leaves the capture stale, and the guard ends it then.
+  reg [N-1:0] decided_reg;
+  reg [N-1:0] decided_hit;
   reg [N-1:0] loop_release_reg;
+  integer dec_index;
+  integer dec_obs;
   integer rel_index;
+
+  always @(*) begin
+    for (dec_index = 0; dec_index < N; dec_index = dec_index + 1) begin
+      decided_hit[dec_index] = s_res_valid && s_res_chain == dec_index[CHAIN_W-1:0] &&
+          s_res_code == `GD_RES_UPDATED;
+      for (dec_obs = 0; dec_obs < NUM_OBS; dec_obs = dec_obs + 1) begin
+        if (s_vrd_ack[dec_obs] && !s_vrd_go[dec_obs] &&
+            m_vrd_chain[CHAIN_W*dec_obs+:CHAIN_W] == dec_index[CHAIN_W-1:0]) begin
+          decided_hit[dec_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      decided_reg <= {N{1'b0}};
+    end else begin
+      decided_reg <= (decided_reg | decided_hit) & ~loop_release_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       loop_release_reg <= {N{1'b0}};
     end else begin
       for (rel_index = 0; rel_index < N; rel_index = rel_index + 1) begin
-        loop_release_reg[rel_index] <= s_swap[rel_index] | s_rollback_done[rel_index] |
+        loop_release_reg[rel_index] <=
+            ((s_swap[rel_index] | s_rollback_done[rel_index]) & decided_reg[rel_index]) |
             s_guard_release[rel_index] |
             (s_res_valid && s_res_chain == rel_index[CHAIN_W-1:0] &&
              s_res_code != `GD_RES_UPDATED) |

@@ -28,10 +28,8 @@ module tb_gd_act;
 
   // dut
   logic [`GD_ENV_W-1:0] s_env;
-  logic s_env_valid;
   logic s_env_bnd;
   logic s_env_commit;
-  logic s_valid;
   logic [`GD_IQ_W-1:0] s_data;
   logic [`GD_IQ_W-1:0] s_nbr_a;
   logic [`GD_IQ_W-1:0] s_nbr_b;
@@ -53,10 +51,8 @@ module tb_gd_act;
       .clk         (clk),
       .rst_n       (rst_n),
       .s_env       (s_env),
-      .s_env_valid (s_env_valid),
       .s_env_bnd   (s_env_bnd),
       .s_env_commit(s_env_commit),
-      .s_valid     (s_valid),
       .s_data      (s_data),
       .s_nbr_a     (s_nbr_a),
       .s_nbr_b     (s_nbr_b),
@@ -76,7 +72,6 @@ module tb_gd_act;
   );
 
   // samples, by index; the envelope of sample k is driven in cycle k
-  bit smp_valid[NUM_SAMPLES];
   logic [31:0] smp_x[NUM_SAMPLES];
   logic [31:0] smp_a[NUM_SAMPLES];
   logic [31:0] smp_b[NUM_SAMPLES];
@@ -237,7 +232,6 @@ module tb_gd_act;
     int bank;
 
     for (int k = 0; k < NUM_SAMPLES; k++) begin
-      smp_valid[k] = ($urandom_range(0, 9) != 0);
       smp_x[k] = random_sample();
       smp_a[k] = random_sample();
       smp_b[k] = random_sample();
@@ -259,7 +253,6 @@ module tb_gd_act;
     bank_version[2] = new_version(FILL_SMALL);
 
     // bypass after reset, with a marker for the latency
-    smp_valid[50] = 1'b1;
     smp_x[50] = 32'h1234_5678;
 
     // segment edges and fraction extremes at shift 0
@@ -391,21 +384,17 @@ module tb_gd_act;
 
     k = c;
     if (k < NUM_SAMPLES) begin
-      s_env_valid <= smp_valid[k];
       s_env_bnd <= smp_bnd[k];
       s_env_commit <= smp_commit[k];
     end else begin
-      s_env_valid <= 1'b0;
       s_env_bnd <= 1'b0;
       s_env_commit <= 1'b0;
     end
 
     k = c - LEAD;
     if (k >= 0 && k < NUM_SAMPLES) begin
-      s_valid  <= smp_valid[k];
       s_commit <= smp_commit[k];
     end else begin
-      s_valid  <= 1'b0;
       s_commit <= 1'b0;
     end
   endtask
@@ -464,7 +453,7 @@ module tb_gd_act;
 
   // reference model
   function automatic logic [31:0] sample_x(int k, int reset_cycle, int which);
-    if (k < 0 || k + LEAD <= reset_cycle || !smp_valid[k]) begin
+    if (k < 0 || k + LEAD <= reset_cycle) begin
       return 32'd0;
     end
     case (which)
@@ -475,7 +464,7 @@ module tb_gd_act;
   endfunction
 
   function automatic int unsigned sample_u(int k, int reset_cycle);
-    if (k < 0 || k <= reset_cycle || !smp_valid[k]) begin
+    if (k < 0 || k <= reset_cycle) begin
       return 0;
     end
     return smp_u[k];

@@ -282,6 +282,9 @@ module tb_gd_cap;
     step(3);
     if (!free) fail("buffer not free after reset");
 
+    // a buffer that has held no capture exports a zero trailer
+    export_metadata(0, 1'b0);
+
     // delays 0 and 255, contents through the aligner port
     begin_capture(0, 5);
     finish_capture(5);

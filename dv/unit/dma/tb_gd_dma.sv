@@ -288,6 +288,25 @@ module tb_gd_dma #(
     end
   end
 
+  // a waiting write beat holds every bit, unknown ones included
+  logic         w_waiting;
+  logic [144:0] w_held;
+  int           w_changes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_waiting <= 1'b0;
+    end else begin
+      if (w_waiting && {m_axi_wvalid, m_axi_wdata, m_axi_wstrb, m_axi_wlast} !== {1'b1, w_held}) begin
+        if (w_changes < 4) $error("waiting write beat changed in cycle %0d", cycle);
+        w_changes++;
+        errors++;
+      end
+      w_waiting <= m_axi_wvalid && !m_axi_wready;
+      w_held    <= {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+    end
+  end
+
   // write channels
   burst_t write_queue     [$];
   int     write_index;
@@ -404,12 +423,17 @@ module tb_gd_dma #(
     end
   end
 
+  // a buffer that has held no capture since reset returns unknown samples and zero metadata
+  bit blank_buffer[NUM_OBS];
+
   // a buffer that the export does not hold can take the next capture at any time, so its
   // data is unknown to the export
   always_comb begin
     for (int i = 0; i < NUM_OBS; i++) begin
       automatic logic [12:0] addr = exp_addr_pipe[EXP_RD_LAT-1];
       if ($isunknown(addr) || !exp_held_pipe[EXP_RD_LAT-1][i]) s_exp_data[128*i+:128] = 'x;
+      else if (blank_buffer[i] && addr < REF_BEATS) s_exp_data[128*i+:128] = 'x;
+      else if (blank_buffer[i]) s_exp_data[128*i+:128] = {64'd0, 64'hx};
       else if (addr < REF_BEATS) s_exp_data[128*i+:128] = ref_word(i, int'(addr));
       else
         s_exp_data[128*i+:128] = {
@@ -646,6 +670,34 @@ module tb_gd_dma #(
     expect_status(1'b0, commands_done, label);
   endtask
 
+  // Export of a buffer that has held no capture since reset. The sample beats are RAM
+  // contents and may be unknown, the trailer is zero, and unknown data still holds while
+  // the completer stalls.
+  task automatic test_blank_capture(int input_index, int beat);
+    int source = (input_index < NUM_OBS) ? input_index : 0;
+    int written = 0;
+    int ready_before = ready_pct;
+    blank_buffer[source] = 1'b1;
+    ready_pct = 30;
+    send_command(KIND_CAPTURE, input_index, beat * 16, CAPTURE_BEATS * 16);
+    wait_idle();
+    commands_done++;
+    ready_pct = ready_before;
+    blank_buffer[source] = 1'b0;
+    for (int b = 0; b < CAPTURE_BEATS; b++) if (mem.exists(beat + b)) written++;
+    if (written != CAPTURE_BEATS) begin
+      $error("blank capture: %0d beats written, expected %0d", written, CAPTURE_BEATS);
+      errors++;
+    end
+    if (!mem.exists(beat + CAPTURE_BEATS - 1) || mem[beat+CAPTURE_BEATS-1] !== 128'd0) begin
+      $error("blank capture: trailer %h, expected zero", mem.exists(beat + CAPTURE_BEATS - 1
+             ) ? mem[beat+CAPTURE_BEATS-1] : 128'hx);
+      errors++;
+    end
+    check_split(aw_log, beat, CAPTURE_BEATS, "blank capture");
+    expect_status(1'b0, commands_done, "blank capture");
+  endtask
+
   task automatic test_capture_error();
     int irq_before = irq_error_count;
     write_error_burst = write_bursts + 40;
@@ -824,6 +876,9 @@ module tb_gd_dma #(
     test_image_error(32'h500, 32'h50a, RESP_SLVERR, "slave error mid-image");
     test_image_error(32'h6f8, 32'h700, RESP_DECERR, "decode error after 4 KiB");
     test_image(32'h800, 6, "image after errors");
+
+    $display("%0d: capture export of a blank buffer", cycle);
+    test_blank_capture(1, 32'h1_8000);
 
     $display("%0d: capture exports", cycle);
     b_delay_max = 40;

@@ -67,6 +67,7 @@ module tb_gd_guard;
   logic [ 3*NUM_CHAINS-1:0] s_role_valid;
   logic [   NUM_CHAINS-1:0] s_judged;
   logic [ 2*NUM_CHAINS-1:0] s_shadow_state;
+  logic [   NUM_CHAINS-1:0] s_bld_replaced;
   logic [   NUM_CHAINS-1:0] s_rb_pending;
   logic [   NUM_CHAINS-1:0] s_swap;
   logic [   NUM_CHAINS-1:0] s_rollback_done;
@@ -141,6 +142,7 @@ module tb_gd_guard;
       .s_role_valid   (s_role_valid),
       .s_judged       (s_judged),
       .s_shadow_state (s_shadow_state),
+      .s_bld_replaced (s_bld_replaced),
       .s_rb_pending   (s_rb_pending),
       .s_swap         (s_swap),
       .s_rollback_done(s_rollback_done),
@@ -1165,6 +1167,27 @@ module tb_gd_guard;
     if (!go || rollback_reqs[chain] != 0) fail("worse verdict after the init's swap");
     expect_word(chain, CH_ERR, 32'hf000_f000);
 
+    // init whose build is replaced by a later one: superseded, and the swap keeps the metric
+    store_metric(chain, 16'h0100);
+    command(chain, CMD_INIT);
+    s_job_valid = 1'b1;
+    s_job_chain = 6'(chain);
+    s_job_kind  = `GD_JOB_INIT;
+    s_job_ok    = 1'b1;
+    tick();
+    s_job_valid = 1'b0;
+    s_job_kind  = '0;
+    tick(2);
+    s_bld_replaced[chain] = 1'b1;
+    tick();
+    s_bld_replaced[chain] = 1'b0;
+    tick(2);
+    expect_result(chain, RES_SUPERSEDED);
+    swap_in(chain);
+    if (!m_probation[chain]) fail("the swap of a replaced init's build dropped the metric");
+    verdict(chain, gen[chain], 16'h0080, go);
+    if (!go || rollback_reqs[chain] != 0) fail("verdict after the swap of a replaced init");
+
     // invalidation by a shift change
     store_metric(chain, 16'h0100);
     swap_in(chain);
@@ -1204,6 +1227,7 @@ module tb_gd_guard;
     s_role_valid = '1;
     s_judged = '0;
     s_shadow_state = '0;
+    s_bld_replaced = '0;
     s_rb_pending = '0;
     s_swap = '0;
     s_rollback_done = '0;
