@@ -110,7 +110,7 @@ module gd_tb_dut (
 
   property held_until_ready(waiting, valid, payload, payload_q);
     @(posedge tb_if.clk) disable iff (!tb_if.rst_n)
-    checking && waiting |-> valid && payload == payload_q;
+    checking && waiting |-> valid && payload === payload_q;
   endproperty
 
   property fixed_fields(valid, fields_ok);
@@ -212,6 +212,12 @@ module gd_tb_dut (
 
   localparam int ResultLowDrive = 2;
   localparam int ResultRank = 3;
+  localparam bit [31:0] MinDriveReset = 32'h0010_0000;
+
+  // an event counts as mid-capture only when the switch opens soon after it, as an abort does
+  localparam longint UplinkWindow = 256;
+  localparam longint DisableWindow = 32 + 96 + 256;
+  localparam longint BuildingRecent = 64;
 
   function automatic int access_kind(bit [15:0] addr);
     bit [15:0] word = addr & 16'hfffc;
@@ -262,6 +268,10 @@ module gd_tb_dut (
   logic [`GD_NUM_CHAINS-1:0] enable_shadow;
   logic [`GD_NUM_CHAINS-1:0] enable_active;
   logic [1:0] shadow_state[`GD_NUM_CHAINS];
+  longint building_seen[`GD_NUM_CHAINS];
+  logic [31:0] min_drive;
+  longint uplink_event[`GD_NUM_OBS];
+  longint disable_event[`GD_NUM_OBS];
   longint enabled_cycles[`GD_NUM_OBS];
   longint since_commit;
   logic dl_gate_q;
@@ -397,14 +407,6 @@ module gd_tb_dut (
   irq_cg irq_cov = new;
   corner_cg corner_cov = new;
 
-  function automatic bit capture_running(int chain);
-    for (int input_index = 0; input_index < `GD_NUM_OBS; input_index++)
-    if (tb_if.m_obs_en[input_index] && int'(tb_if.m_obs_sel[6*input_index+:6]) == chain
-        && enabled_cycles[input_index] > longint'(settle))
-      return 1;
-    return 0;
-  endfunction
-
   task automatic hit_corner(int which);
     corner = which;
     corner_cov.sample();
@@ -419,7 +421,9 @@ module gd_tb_dut (
       enable_shadow <= '1;
       enable_active <= '1;
       since_commit <= 1000;
+      min_drive <= MinDriveReset;
       foreach (shadow_state[c]) shadow_state[c] <= 2'd0;
+      foreach (building_seen[c]) building_seen[c] <= -1;
     end else begin
       since_commit <= since_commit + 1;
       if (apb_accepted_write && apb_word == 16'h024)
@@ -430,16 +434,17 @@ module gd_tb_dut (
       end
       if (apb_accepted_write && apb_chain_reg && apb_offset == 6'h00 && tb_if.pstrb[0])
         enable_shadow[apb_chain] <= tb_if.pwdata[0];
-      if (apb_done && !tb_if.pwrite && apb_chain_reg && apb_offset == 6'h0c)
-        shadow_state[apb_chain] <= tb_if.prdata[7:6];
+      if (apb_accepted_write && apb_word == 16'h034)
+        min_drive <= merge_lanes(min_drive, tb_if.pwdata, tb_if.pstrb);
+      if (apb_done && !tb_if.pwrite && apb_chain_reg && apb_offset == 6'h0c) begin
+        shadow_state[apb_chain]  <= tb_if.prdata[7:6];
+        building_seen[apb_chain] <= tb_if.prdata[7:6] == 2'd1 ? tb_if.cycle : -1;
+      end
 
       // a commit completing in the strobe cycle waits for the next strobe
       if (tb_if.slot_strobe && commit_waiting) begin
         commit_waiting <= 1'b0;
         enable_active  <= enable_shadow;
-        for (int c = 0; c < `GD_NUM_CHAINS; c++)
-        if (enable_active[c] && !enable_shadow[c] && capture_running(c))
-          hit_corner(CornerDisableMidCapture);
       end
     end
   end
@@ -448,6 +453,28 @@ module gd_tb_dut (
     always @(posedge tb_if.clk)
       if (!tb_if.rst_n || !tb_if.m_obs_en[input_index]) enabled_cycles[input_index] <= 0;
       else enabled_cycles[input_index] <= enabled_cycles[input_index] + 1;
+
+    wire [5:0] observed = tb_if.m_obs_sel[6*input_index+:6];
+    wire running = tb_if.m_obs_en[input_index] && enabled_cycles[input_index] > longint'(settle);
+
+    // gate fall or disabling commit inside a capture, then the switch opening
+    always @(posedge tb_if.clk) begin
+      if (!tb_if.rst_n || !tb_if.m_obs_en[input_index]) begin
+        if (tb_if.rst_n && uplink_event[input_index] >= 0
+            && tb_if.cycle - uplink_event[input_index] <= UplinkWindow)
+          hit_corner(CornerUplinkMidCapture);
+        if (tb_if.rst_n && disable_event[input_index] >= 0
+            && tb_if.cycle - disable_event[input_index] <= DisableWindow)
+          hit_corner(CornerDisableMidCapture);
+        uplink_event[input_index]  <= -1;
+        disable_event[input_index] <= -1;
+      end else begin
+        if (dl_gate_q && !tb_if.dl_gate && running) uplink_event[input_index] <= tb_if.cycle;
+        if (tb_if.slot_strobe && commit_waiting && running && enable_active[observed]
+            && !enable_shadow[observed])
+          disable_event[input_index] <= tb_if.cycle;
+      end
+    end
   end
 
   // bus transfers
@@ -475,11 +502,14 @@ module gd_tb_dut (
         result = status_read[22:20];
         renewed = status_read[23];
         status_cov.sample();
-        if (result == 3'(ResultRank)) hit_corner(CornerRankNoUpdate);
+        // rank counts only at a drive that the reset minimum would have called low
+        if (result == 3'(ResultRank) && min_drive < MinDriveReset) hit_corner(CornerRankNoUpdate);
         if (result == 3'(ResultLowDrive)) hit_corner(CornerLowDriveNoUpdate);
       end
       if (apb_accepted_write && apb_chain_reg && apb_offset == 6'h08 && tb_if.pstrb[0]
-          && tb_if.pwdata[1] && shadow_state[apb_chain] == 2'd1)
+          && tb_if.pwdata[1] && shadow_state[apb_chain] == 2'd1
+          && building_seen[apb_chain] >= 0
+          && tb_if.cycle - building_seen[apb_chain] <= BuildingRecent)
         hit_corner(CornerRollbackWhileBuilding);
       if (apb_accepted_write && apb_word == 16'h008 && tb_if.slot_strobe)
         hit_corner(CornerCommitInStrobe);
@@ -502,9 +532,6 @@ module gd_tb_dut (
       write_resp = tb_if.bresp;
       axi_write_cov.sample();
     end
-    if (tb_if.rst_n && dl_gate_q && !tb_if.dl_gate)
-      for (int c = 0; c < `GD_NUM_CHAINS; c++)
-      if (capture_running(c)) hit_corner(CornerUplinkMidCapture);
   end
 
   for (genvar input_index = 0; input_index < `GD_NUM_OBS; input_index++) begin : g_pick

@@ -1041,7 +1041,7 @@ package gd_safety_tests_pkg;
       addr = 32'h0400_0000 + 32'($urandom_range(0, 63)) * 32'h0002_0000;
       read(RegDmaStatus, previous);
       write(RegDmaAddr, addr);
-      write(RegDmaLen, (CaptureLength + CaptureLength / 4) * 16);
+      write(RegDmaLen, (CaptureLength + CaptureLength / 4 + CaptureLength / 128 + 1) * 16);
       write_expect(RegDmaCmd, {23'd0, 1'(window.input_index), 6'd0, 2'd2}, 0, "capture export");
       start = vif.cycle;
       do begin
@@ -1060,6 +1060,18 @@ package gd_safety_tests_pkg;
       longint first, expected_start;
       int errors = 0;
       int input_seen;
+      longint trailer_line = longint'(addr >> 4) + CaptureLength + CaptureLength / 4 +
+          CaptureLength / 128;
+      bit [127:0] trailer = env.axi.mem.exists(trailer_line) ? env.axi.mem[trailer_line] : 128'h0;
+
+      // A later capture of the input that aborted leaves its part over this one, and the
+      // trailer then names that capture, so the samples are not this window's.
+      if (trailer[24] !== 1'b1 || trailer[5:0] !== 6'(window.chain)) begin
+        $display("export of input %0d: buffer holds a later capture (trailer 0x%016h), not checked",
+                 window.input_index, trailer[63:0]);
+        skipped++;
+        return;
+      end
       for (int s = 0; s < CaptureLength; s++) begin
         longint line = longint'(addr >> 4) + CaptureLength + s / 4;
         bit [31:0] word = env.axi.mem.exists(line) ? env.axi.mem[line][32*(s%4)+:32] : 32'h0;

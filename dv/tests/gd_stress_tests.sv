@@ -1004,6 +1004,8 @@ package gd_stress_tests_pkg;
     task run();
       longint end_of_run;
       int overlap = 0;
+      // the second input by a variable, because a build with one input has no index 1
+      int second = Obs - 1;
       set_budget(1500000);
       bring_up();
       start_watch();
@@ -1029,29 +1031,29 @@ package gd_stress_tests_pkg;
 
       // captures of both inputs overlap in time
       for (int a = 0; a < obs_fall[0].size(); a++)
-        for (int b = 0; b < obs_fall[1].size(); b++)
-          if (obs_rise[0][a] + Settle < obs_fall[1][b] && obs_rise[1][b] + Settle < obs_fall[0][a])
+        for (int b = 0; b < obs_fall[second].size(); b++)
+          if (obs_rise[0][a] + Settle < obs_fall[second][b] && obs_rise[second][b] + Settle < obs_fall[0][a])
             overlap++;
       if (overlap == 0) report_error("the two inputs never captured at the same time");
 
       // whole captures served oldest first: a capture that ended earlier leaves flight earlier
       for (int a = 0; a < obs_fall[0].size(); a++)
-        for (int b = 0; b < obs_fall[1].size(); b++) begin
+        for (int b = 0; b < obs_fall[second].size(); b++) begin
           longint done_a = -1, done_b = -1;
-          int chain_a = obs_chain[0][a], chain_b = obs_chain[1][b];
+          int chain_a = obs_chain[0][a], chain_b = obs_chain[second][b];
           for (int k = 0; k < idle_at[chain_a].size(); k++)
           if (done_a < 0 && idle_at[chain_a][k] > obs_fall[0][a]) done_a = idle_at[chain_a][k];
           for (int k = 0; k < idle_at[chain_b].size(); k++)
-          if (done_b < 0 && idle_at[chain_b][k] > obs_fall[1][b]) done_b = idle_at[chain_b][k];
-          if (done_a < 0 || done_b < 0 || obs_fall[0][a] == obs_fall[1][b]) continue;
-          if ((obs_fall[0][a] < obs_fall[1][b]) != (done_a < done_b))
+          if (done_b < 0 && idle_at[chain_b][k] > obs_fall[second][b]) done_b = idle_at[chain_b][k];
+          if (done_a < 0 || done_b < 0 || obs_fall[0][a] == obs_fall[second][b]) continue;
+          if ((obs_fall[0][a] < obs_fall[second][b]) != (done_a < done_b))
             report_error($sformatf(
                          "capture of chain %0d ended in cycle %0d and was done in %0d, capture of chain %0d ended in %0d and was done in %0d",
                          chain_a,
                          obs_fall[0][a],
                          done_a,
                          chain_b,
-                         obs_fall[1][b],
+                         obs_fall[second][b],
                          done_b
                          ));
         end
@@ -1061,8 +1063,8 @@ package gd_stress_tests_pkg;
         gd_test_meet_export exporter = new(env);
         longint last_response, t0;
         int chain;
-        int falls = obs_fall[1].size();
-        while (obs_fall[1].size() == falls && vif.cycle < vif.budget - 100000) env.wait_cycles(1);
+        int falls = obs_fall[second].size();
+        while (obs_fall[second].size() == falls && vif.cycle < vif.budget - 100000) env.wait_cycles(1);
         exporter.obs_fall  = obs_fall;
         exporter.obs_chain = obs_chain;
         exporter.b_cycles  = b_cycles;
