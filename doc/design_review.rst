@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed against the customer's requirements before design
 work, by working concrete cases through it. A second set of cases came from a
-later reading of the plan. Each row gives the failing case, its severity, the
+later reading of the plan. Rows from 33 on came from top-level tests written
+from the specification. Each row gives the failing case, its severity, the
 change made to the plan or the reason for none, and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -308,3 +309,99 @@ case.
        chain on probation with overrange aborts counts as a failed verdict.
      - ``obs_sched`` overrange limits 2 to 4, ``guard_n4_obs2`` limits 2, 3
        and 5, ``loop_case_overrange``
+
+Faults found by the top-level tests
+-----------------------------------
+
+Tests of requests that meet, of the guard's corners and of the loop's
+guarantees under random settings, aborts and input gaps were written from the
+specification and run on the committed sources. Each fault they reported is
+listed here with its fix, including one that turned out to lie in the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 33
+     - The slot counts of the guard closed at different samples. The clip hit
+       came from the clipper, eight cycles ahead of the actuator output, so a
+       clip of the sample leaving ``m_tx_data`` in the cycle after a strobe
+       was counted in the slot that the strobe closed, and with a clip limit
+       of 0 the chain was muted one slot early.
+     - medium
+     - The array delays the clip hit by 8 cycles so that it reaches the guard
+       with the saturation flag of the same sample, and the power slot closes
+       one cycle after the flag slots. The specification states the slot as
+       the samples leaving from the cycle after the previous strobe to the
+       strobe cycle, and the cycle in which a clear ends the mute.
+     - ``guard_n4_obs2`` slot edges, ``corner_guard_edges``,
+       ``corner_guard_count``
+   * - 34
+     - One ``CH_CMD`` write of ``ROLLBACK`` and ``CLEAR_FAULT`` on a chain
+       whose rollback is refused (last-good invalid, or a rollback already
+       accepted) left ``CH_STATUS.RB_REFUSED`` set. The clear was applied
+       before the refusal was recorded, where the commands of one write are
+       served in the order init, rollback, force, clear fault.
+     - low
+     - The guard clears the sticky bits of a ``CLEAR_FAULT`` only once every
+       rollback request made up to it has been accepted, refused or dropped.
+       The mute still ends at once.
+     - ``top_meet_commands``, assertion ``a_clear_after_rollback``
+   * - 35
+     - An image load that replaced an adaptive update ready in the shadow
+       was swapped in correctly, but ``CH_STATUS.RESULT`` stayed at updated
+       instead of superseded. A rollback that cancels an init's build does
+       report superseded.
+     - low
+     - The array pulses ``bld_replaced`` when a build starts over a ready
+       shadow, and the guard sets ``CH_STATUS.RESULT`` to superseded.
+     - ``top_meet_update_image``, assertion ``a_replaced_superseded``
+   * - 36
+     - A swap of a ready init's set between the end of a capture and its
+       verdict (the strobe 4,700 to 7,900 cycles ahead of the judge) made the
+       capture stale, and it was dropped without a trace. The chain's
+       observation count rose, the new set stayed unjudged and
+       ``CH_STATUS.RESULT`` kept the value of the previous capture instead
+       of stale capture. Strobes 700 to 3,900 cycles ahead of the judge gave
+       stale capture.
+     - low
+     - The capture was discarded at its verdict, but the swap had already
+       ended the chain's in-flight state, so the status showed the old
+       result. A swap or rollback now ends in-flight only once the verdict
+       has failed or the update has been computed, and the stale verdict
+       ends the observation with stale capture.
+     - ``top_meet_judge_boundary``
+   * - 37
+     - After a gap of ``s_tx_valid`` the first one to three valid samples of
+       a chain with the CFR on and memory or neighbor terms in its set
+       differed from the specification. The actuator input of an invalid
+       cycle was forced to zero after the CFR, where the zero sample is to
+       pass through the CFR like any other, so that the tails of nearby
+       cancellation pulses reach the memory and neighbor taps of the samples
+       after the gap.
+     - medium
+     - The valid gating of the actuator's taps is removed, so the clipper
+       output of the zero sample feeds the taps. The valid flag gates only
+       the output.
+     - ``safety_valid_gaps``, ``safety_settings_storm``,
+       ``safety_settings_storm_obs2``, ``act_unit``
+   * - 38
+     - In the two-input build a capture of input 1 that completed with its
+       switch on and the gate open held only its first 1,446 observation
+       samples. The rest of the buffer still held the previous capture,
+       because input 1 stopped storing samples at about the time an export
+       of input 0 reached its observation part. An update computed from
+       that buffer mixes two captures.
+     - none
+     - No design fault. Input 1 had started a new capture that the gate
+       aborted after 1,446 samples, and the export, asked for later, wrote
+       the buffer as that aborted capture left it, as the Capture and DMA
+       sections state (trailer ``COMPLETE`` low). The test now reads the
+       trailer and skips a buffer that holds a later capture. The capture
+       checker asserts that an export read never meets a capture write.
+     - ``safety_switch_obs2``, assertion ``read_apart_from_write``

@@ -195,48 +195,53 @@ cycle to the cycle in which it completes. When that state changes inside the
 access (for example pending ends between setup and completion), the model
 accepts either answer and follows the one the design gave.
 
-The model does not see four events at the ports, so the tests report them to
+The model does not see some events at the ports, so the tests report them to
 it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), a
 coefficient image delivered by the DMA without error, the judged bit set by a
 passing observation (which also stores a metric), and whether the observation
-loop is running. To keep these reports exact, the tests hold the slot strobe
-while a build runs and issue rollbacks well away from any boundary. The model
-makes the actuator read of sample ``n`` in cycle ``n + 95``, and the
-specification places the boundary read of a swap a few cycles earlier without
-fixing the cycle at the ports. ``top_rollback_boundary`` therefore holds its
-software rollbacks back in the model, reads the outcome from ``CH_STATUS``
-once the boundary has passed with the input at zero, checks that it is one
-that the generation rule allows, and settles the model on it. Faults,
-verdicts and rollbacks raised by the observation loop and the solver are not
-modeled, and the tests withhold the adaptation.
+loop is running. The other outcomes of the loop are read from ``CH_STATUS``
+once the scheduler is stopped and every chain is out of flight, with the strobe
+held. A rollback requested by the loop (a failed verdict, or an overrange fault
+or renewal on probation) is handed over with ``gd_model_guard_rollback``, which
+also ends probation, and the renewal and fault bits with ``gd_model_renewed``
+and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. While the
+loop runs, the model does not compare them. To keep these reports exact, the
+tests hold the slot strobe while a build runs and issue rollbacks well away
+from any boundary. The model makes the actuator read of sample ``n`` in cycle
+``n + 95``, and the specification places the boundary read of a swap a few
+cycles earlier without fixing the cycle at the ports. ``top_rollback_boundary``
+therefore holds its software rollbacks back in the model, reads the outcome
+from ``CH_STATUS`` once the boundary has passed with the input at zero, checks
+that it is one that the generation rule allows, and settles the model on it.
+The solver's updates are not modeled, so the tests withhold them
+(``SOLVE_MIN_DRIVE`` at 0xffffffff) or stop comparing the output once an update
+can be swapped in.
 
 The guard is modeled by sample index. The slot counts take the power
 ``(y_i^2 + y_q^2) >> 16`` of the actuator output ahead of the output gating,
-the clip hits and the saturations of every sample that leaves up to the
-strobe cycle. The clip and saturation counts saturate at 0xffff, so the reset
-limits never mute. A count above its limit at the strobe in cycle ``t``
-raises the mute in cycle ``t + 4``, and the chain's output is zero from the
-sample that leaves in cycle ``t + 5``. Its samples as a neighbor are gated
+the clip hits and the saturations of the samples that leave from the cycle
+after the previous strobe up to the strobe cycle. The clip and saturation
+counts saturate at ``2^17 - 1``. A count above its limit at the strobe in cycle
+``t`` raises the mute in cycle ``t + 4``, and the chain's output is zero from
+the sample that leaves in cycle ``t + 5``. Its samples as a neighbor are gated
 eight samples later, from the sample whose own output would leave in cycle
-``t + 13``. ``CLEAR_FAULT`` clears the sticky bits and ends the mute in the
-same order, output first and neighbor samples eight samples later, unless the
-rollback that the mute requested on probation has yet to take effect. The
-specification does not fix the cycle in which the mute ends, so the tests
-clear it while the output carries zero samples. Probation starts at a swap of
-a chain with a stored metric and ends at a rollback or an invalidation. The
-swap of an init's set clears the stored metric, and between the init and
-that swap the probation bit is not compared. The specification does not fix
-the first and last sample of a slot, so the fault bits, ``FAULT_LO`` and
-``CH_POWER`` are compared only in tests that either keep the input at zero
-from 160 cycles before to 80 cycles after every strobe or set the limits far
-from the counts.
+``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT`` write
+completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
+returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
+eight samples later, unless the rollback that the mute requested on probation
+has yet to take effect. Probation starts at a swap of a chain with a stored
+metric and ends at a rollback or an invalidation. The swap of an init's set
+clears the stored metric, and between the init and that swap the probation bit
+is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
+only in the tests that ask the model for them with
+``gd_model_guard_checks``.
 
 ``dv/model/gd_model_test.c`` is the model's own check: table entries worked
 by hand, a single cancelled peak, the clipper, the blackout edges, the ninth
 peak in a window, commit timing, the refusals, interpolation, a memory tap, a
 neighbor tap, the bank role sequence, a mute by the clip limit with its
-neighbor term, a mute on probation and a stale rollback. It runs in the
-simulator as the test
+neighbor term, a mute on probation, a stale rollback and a rollback handed
+over from the observation loop. It runs in the simulator as the test
 ``model_self_test`` and builds alone with ``-DGD_MODEL_TEST_MAIN``.
 
 Plant models and target checks
@@ -273,16 +278,29 @@ reports a figure. The solution in double precision serves as the
 floating-point model of alignment and solver. The Gram matrix of the OFDM
 signal is badly conditioned, so a plain least-squares solution differs from
 the regularized one in its weak directions and can miss the hardware's ACLR by
-more than 1 dB. The check fails on a capture whose actuator input differs from
-the plain input or whose neighbor input is zero throughout, because the export
-carries neither the clip hits nor the neighbor liveness.
+more than 1 dB.
+
+The basis takes the clip hits, the envelope limit and the neighbor liveness
+from the export trailer. The check fails when the exported actuator inputs
+and clip hits differ from a bit-exact clipper model applied to the plain
+inputs, or when the trailer names another chain, an aborted capture, another
+liveness or another envelope limit. The loop tests leave the CFR thresholds
+at their reset values, so the pulse stages leave every sample unchanged and
+the clipper model is exact. The alignment follows the specification's aligner
+(the lag of the largest ``|R|^2``, a parabola through it and its two
+neighbors, and 8-tap Lagrange interpolation), because with the clipper on the
+figure moves by about 1 dB per 0.01 sample of delay. With the clipper on, the
+figure is the ACLR of the PA output less its least-squares fit by a 7-tap
+linear filter of the clipped actuator input, because no DPD removes the
+clipper's own regrowth.
+
 The reference applies the steps that the specification prescribes for the
 update count, a full step while the count of the active set is below
-``SOLVE_CTRL.ACQ`` and ``mu`` after that, so with the reset value the first two
-updates after the init are full. ``loop_obs1`` and ``loop_obs2`` compare after
-two sweeps with that solution applied with these steps, ``loop_obs1_undamped``
-and ``loop_obs2_undamped`` with the last update applied in full, and
-``loop_obs1_tracking`` after a third sweep at ``mu = 1/2``.
+``SOLVE_CTRL.ACQ`` and ``mu`` after that, so with the reset value the first
+two updates after the init are full. A loop test passes when the ACLR of
+every chain is 15 dB or more below its bypass figure, lies within 1 dB of the
+NumPy figure, and no capture of the run was aborted. The loop tests are listed
+in section Tests.
 
 The loop cases (``+TEST=loop_case +CASE=name``) run on the same plant and
 check the outcome at the ports and in the registers. Only ``mute`` exports a
@@ -357,12 +375,15 @@ Tests
 -----
 
 All top-level tests build with 4 chains and one observation input unless the
-table says otherwise. Every test compares every output sample and checks
-every APB response. The datapath tests end by comparing ``CH_CLIP``,
-``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the model after
-the traffic has drained, and measure the latency of every chain with one
-marker per chain after a silence, spaced so that a neighbor's marker cannot
-be taken for the chain's own.
+table says otherwise, and a test whose name ends in ``_obs2`` builds with two
+observation inputs. Every test compares every output sample and checks every
+APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
+stop comparing the output where the model cannot tell which of two requests
+came first or cannot follow an update. The datapath tests end by comparing
+``CH_CLIP``, ``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the
+model after the traffic has drained, and measure the latency of every chain
+with one marker per chain after a silence, spaced so that a neighbor's marker
+cannot be taken for the chain's own.
 
 .. list-table::
    :header-rows: 1
@@ -474,6 +495,144 @@ be taken for the chain's own.
    * - ``top_full_array``
      - two rounds of ``top_cfr_random`` with 64 chains
      - every chain of the shipped size bit-exact
+   * - ``top_meet_commands``
+     - two to four commands in one ``CH_CMD`` write on every chain (init,
+       rollback, force and clear fault), first with last-good invalid, then
+       with a judged last-good, with a rollback already accepted and with a
+       ready shadow
+     - service order init, rollback, force, clear fault, a refusal of the same
+       write cleared by its clear, the init's build cancelled by the
+       rollback, a second rollback refused
+   * - ``top_meet_image_init``
+     - an image load and ``CH_CMD.INIT`` for one chain, each arriving while
+       the other builds or is ready, then an init completing from 12 cycles
+       before to 40 cycles after the last image beat
+     - the later request's set swapped in, told apart by the output gain of
+       a marker (identity or one half)
+   * - ``top_meet_update_image``
+     - an adaptive update of chain 0 ready in the shadow and then an image
+       load, and the image ready and then the update
+     - the later build swapped in, ``RESULT`` superseded for the replaced
+       update
+   * - ``top_meet_guard_rollback``
+     - every chain on probation and clipping with a clip limit of 3, so one
+       strobe mutes them all and requests their rollbacks, with
+       ``CH_CMD.ROLLBACK`` completing from 4 cycles before to 27 cycles after
+       that strobe, one offset per chain and round
+     - one rollback either way, a software request in another cycle than the
+       guard's refused as a second one, mute held until the rollback
+   * - ``top_meet_judge_boundary``
+     - captures of chain 0 with its updates withheld and an init's build
+       ready, and a strobe placed so that the boundary read of the swap falls
+       from 7,900 cycles before to 24 cycles after the judge of the capture's
+       verdict
+     - judged before the swap, judge dropped with ``CH_STATUS.STALE``, or
+       capture discarded with ``RESULT`` stale capture, and the new active
+       bank never judged by the old verdict
+   * - ``top_meet_export``
+     - capture exports of input 0, one with the bus stalled for 12,000 cycles
+       while the next capture waits for the buffer, and an export naming
+       input 1 in the one-input build
+     - exported samples equal to the output history of the captured chain,
+       the waiting capture started only after the export ended, input 1
+       exported as input 0
+   * - ``top_dma_errors``
+     - three rounds of image loads crossing a 4 KiB boundary with SLVERR or
+       DECERR on a random beat (alone and followed by a clean image), capture
+       and metrics exports with an error response on a random beat, and clean
+       exports, with random ready, latency and stalls on every channel
+     - every burst completed and nothing left in flight,
+       ``DMA_STATUS.ERROR``, ``IRQ_STATUS.DMA_ERROR``, a bad image changes
+       nothing and the next one builds, metrics export equal to the registers
+   * - ``top_dma_reset``
+     - six resets of 1 to 6 cycles with read bursts of an image load or write
+       bursts of a capture export outstanding, and an APB write offered in
+       the reset
+     - no AXI transfer after reset, ``DMA_STATUS`` and ``IRQ_STATUS`` zero,
+       first access without wait state, a clean image and metrics export
+       after each reset
+   * - ``top_obs2_capture``
+     - two observation inputs, both scheduling with a settle time of 64
+       cycles for 200,000 cycles, then an export of each input just after
+       one of its captures ends
+     - each input picks only its own half of the chains, captures of both
+       inputs overlap, a capture that ended earlier leaves flight earlier,
+       each export holds the capture of its own chain
+   * - ``safety_settings_storm``, ``safety_settings_storm_obs2``
+     - 36 rounds on judged chains with images on probation: builds and a
+       rollback on random chains, random CFR settings, pulse entries and
+       ``CH_CTRL`` bits, a ``COMMIT`` completing from 140 cycles before to 140
+       after the strobe (the strobe cycle included), an init whose build
+       starts around the boundary read, ``CH_ENV`` changes with DPD off, a
+       clip mute held over several rounds, and ``s_tx_valid`` gaps in a
+       quarter of the rounds
+     - every output sample and ``CH_STATUS`` of every chain after each
+       boundary, commits at every offset near the strobe
+   * - ``safety_storm_gapless``, ``safety_storm_gapless_obs2``
+     - ``safety_settings_storm`` with ``s_tx_valid`` held high and the silent
+       stretches sent as valid zero samples
+     - the settings checks without samples of invalid cycles
+   * - ``safety_valid_gaps``
+     - ``s_tx_valid`` low for 1 to 40 cycles with random data, CFR on the odd
+       chains with thresholds from 0x1800 to 0x2800 and random pulses, images
+       with memory, lagged-address and lagged-neighbor terms
+     - zero samples of invalid cycles, with the pulse tails of nearby peaks,
+       in the memory and neighbor taps of the samples after a gap
+   * - ``safety_guard_rollback``, ``safety_guard_rollback_obs2``
+     - a chain on probation after a swap, then in turn a noisy observation,
+       overranged captures up to the renewal, and overranged captures up to
+       the fault with an overrange limit of 2
+     - rollback requested at that observation, renewal or fault, the shadow
+       empty until the boundary, the rollback counted in ``CH_UPDATES``, and
+       after the failed verdict the chain not picked before the boundary and
+       picked first or second when the loop restarts
+   * - ``safety_switch``, ``safety_switch_obs2``
+     - every observation sample stamped with the cycle in which it is taken,
+       ``dl_gate`` toggled at random (uplinks of 1 to 2,500 cycles), settle
+       times of 12,000 to 16,000 cycles, capture delays up to 60, every
+       completed capture exported
+     - every exported sample taken in consecutive cycles with the switch on,
+       on one chain, settled and with the gate high, and the capture started
+       at the first such cycle unless the buffer was busy
+   * - ``safety_revisit``, ``safety_revisit_obs2``
+     - random gate toggles, a full-scale sample in a quarter of the captures,
+       random share and overrange limits, enable masks committed, forced
+       picks and random ``CLEAR_FAULT`` of faulted chains
+     - the revisit bound in every wait of a chain eligible by its
+       ``CH_STATUS`` polls, with at least twice as many waits checked as
+       there are chains
+
+The loop tests run the loop on the plant models (Plant models and target
+checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR
+bypassed unless the table says otherwise, and every chain adapting from the
+identity set. They do not compare the output samples with the model.
+
+.. list-table:: Loop tests
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Cover points
+   * - ``loop_obs1``, ``loop_obs2``
+     - two sweeps of updates
+     - ACLR after the second update against the NumPy solution applied with
+       the same steps
+   * - ``loop_obs1_undamped``, ``loop_obs2_undamped``
+     - two sweeps of updates
+     - ACLR against the NumPy solution with the last update applied in full
+   * - ``loop_obs1_tracking``
+     - three sweeps, the third at ``mu = 1/2``
+     - tracking with a damped step against the NumPy solution with the same
+       steps
+   * - ``loop_obs1_cfr_clip``
+     - ``loop_obs1`` with the CFR on and the clipper at a level of 11,500
+       (about 6 dB above the rms of the signal)
+     - clip hits and envelope limit in the basis, clipper regrowth taken out
+       of the figure
+   * - ``loop_obs1_silent_neighbor``
+     - ``loop_obs1`` with chain 1 disabled for the whole run
+     - chains 0 and 2 solved without the columns of their silent neighbor,
+       liveness in the export trailer
 
 Running
 -------
@@ -491,13 +650,21 @@ first ``$error`` unless the run is given ``+verilator+error+limit+n``.
 Formal proofs
 -------------
 
-Five invariants of the LUT banks and the observation loop are proved in
-SymbiYosys at 4 chains. Each harness in ``dv/formal`` states its properties as
-single-expression assertions over monitor registers. The same properties run
-in simulation, under the same names, as concurrent assertions in
-``dv/sva/gd_bank_sva.sv`` and ``dv/sva/gd_obs_sva.sv``. ``make formal`` runs
-every ``.sby`` file of ``dv/formal`` and fails on any result other than the one
-the file expects, an undecided proof or a timeout of 30 minutes included.
+Five invariants of the LUT banks, the actuator and the observation loop are
+proved in SymbiYosys at 4 chains. Each harness in ``dv/formal`` states its
+properties as single-expression assertions over monitor registers. The same
+properties run in simulation, under the same names, as concurrent assertions
+in ``dv/sva/gd_bank_sva.sv`` (``gd_bank_sva`` and ``gd_chain_gen_sva``) and
+``dv/sva/gd_obs_sva.sv``. The monitor registers behind a proof and its
+assertion twin are written once, in ``gd_bank_monitor.sv``,
+``gd_chain_gen_monitor.sv`` and ``gd_obs_monitor.sv`` of ``dv/sva``, and both
+instantiate the same module. Two properties differ: ``abort_closes`` runs in
+simulation as the stronger ``abort_while_running``, and
+``sample_returned_generation``, which follows the generation that the banks
+return with each read, is only proved. ``make formal`` runs every ``.sby``
+file of ``dv/formal`` and fails on any result other than the one the file
+expects, an undecided proof or a timeout included (30 minutes, and 60 for
+``gd_chain_gen``).
 
 .. list-table:: Properties
    :header-rows: 1
@@ -509,11 +676,17 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
      - ``reads_one_bank``, ``reads_active``, ``boundary_read_new_active``,
        ``roles_permutation``, ``roles_change_at_boundary``,
        ``active_moves_at_boundary``, ``gen_moves_at_boundary``,
-       ``gen_moves_with_active``, ``read_gen_in_force``
+       ``gen_moves_with_active``, ``read_gen_in_force``,
+       ``sample_one_bank``, ``sample_generation``,
+       ``sample_returned_generation``, ``sample_active_bank``,
+       ``generation_names_bank``
      - The 16 reads of a cycle address one bank, the active bank or, at a
        boundary read, the bank that becomes active. Roles change only at a
        boundary read. The generation changes exactly when the active bank
-       changes or an invalidation arrives.
+       changes or an invalidation arrives. Every actuator output sample was
+       computed from one bank, the bank active at its read, and carries the
+       generation of that read, and one generation always names the same
+       bank.
    * - a bank being read is never written
      - ``write_while_building``, ``write_to_shadow``, ``write_not_active``,
        ``write_not_read``
@@ -553,7 +726,12 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
      - ``gd_bank``, one chain
      - ``abc pdr``
      - proved, unbounded
-     - 2 s
+     - 8 s
+   * - ``gd_chain_gen``
+     - ``gd_act`` and ``gd_bank``, one chain
+     - ``abc pdr``
+     - proved, unbounded
+     - 3 s
    * - ``gd_obs_switch``
      - ``gd_obs``, one input serving 4 chains
      - ``smtbmc yices``, k-induction, depth 12
@@ -568,12 +746,12 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
      - ``gd_obs``, one input serving 4 chains, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 5 s
+     - 4 s
    * - ``gd_obs_revisit_share2``
      - ``gd_obs``, one input serving 4 chains, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 6 s
+     - 5 s
    * - ``gd_obs2_revisit_in0_share1``
      - ``gd_obs``, input 0 of the two-input build, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
@@ -583,21 +761,22 @@ the file expects, an undecided proof or a timeout of 30 minutes included.
      - ``gd_obs``, input 0 of the two-input build, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 2 s
+     - 3 s
    * - ``gd_obs2_revisit_in1_share1``
      - ``gd_obs``, input 1 of the two-input build, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 2 s
+     - 3 s
    * - ``gd_obs2_revisit_in1_share2``
      - ``gd_obs``, input 1 of the two-input build, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 3 s
+     - 2 s
 
 Every proof starts from reset and leaves all other inputs free. In
-``gd_bank`` the RAM wrapper ``gd_ram_1r1w`` is replaced by a model without
-storage, because the properties concern addresses and enables only. The
+``gd_bank`` and ``gd_chain_gen`` the RAM wrapper ``gd_ram_banked`` is replaced
+by a model without storage whose read returns the bank it was read from, because
+the properties concern addresses, enables and the bank a word came from. The
 revisit proofs hold ``OBS_CTRL.SHARE`` constant and cut the settle, capture
 length, capture delay and overrange counters of ``gd_obs`` to free values, so
 a capture may complete or abort at any time and an overrange may fault the
