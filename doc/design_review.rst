@@ -100,9 +100,10 @@ covers it. A row whose test does not exist yet says so.
      - medium
      - Layout tries the 4-chain build and falls back to units from one
        configuration.
-     - ``make pnr``, unit by unit at 4 chains: 13 unit layouts clean at both
-       corners and proved equal to their RTL; ``gd_bank`` does not route and
-       ``gd_solve`` was not laid out (README, Known issues)
+     - ``make pnr``, unit by unit at 4 chains, the solver by its
+       submodules: 35 unit layouts clean at both corners and proved equal to
+       their RTL; the glue of the top level and of three solver modules is
+       not laid out (README, Known issues)
    * - 11
      - The init command wrote the bank the actuator was reading.
      - medium
