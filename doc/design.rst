@@ -324,6 +324,82 @@ cycle. No register is placed between them, because at 4 chains the read word
 leaves ``gd_cap`` within about 880 ps of the edge and about 320 ps of logic
 follow in ``gd_dma``, well inside the 2,713 ps cycle.
 
+gd_temp
+~~~~~~~
+
+``gd_temp`` sits in ``gd_top_update`` beside ``gd_lutb`` and holds the
+temperature readings, the per-chain step state, the table and the step
+datapath. Its connection to ``gd_lutb`` (step jobs, active-set reads, result
+writes, set temperatures) stays inside ``gd_top_update``. The signals below
+cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``s_temp_valid``, ``s_temp_chain``, ``s_temp_value``
+     - 1, 6, 12
+     - the temperature port, registered once in ``gd_top`` with the valid
+       gated by ``rst_n``
+   * - ``s_temp_base``, ``s_temp_step``, ``s_temp_hyst``
+     - 12, 4, 12
+     - active copies of ``TEMP_GRID`` and ``TEMP_HYST``; ``gd_temp`` clears
+       the table when base or step differ from its own registered copy
+   * - ``s_ch_temp_en``, ``s_ch_adapt_en``
+     - N each
+     - active ``CH_CTRL.TEMP_EN`` and ``ADAPT_EN``
+   * - ``s_ch_env_changed``
+     - N
+     - the invalidation pulse of ``gd_regs``, which also clears the chain's
+       points
+   * - ``s_ch_gen``, ``s_ch_active_valid``, ``s_ch_judged``,
+       ``s_ch_rb_pending``, ``s_ch_blocked``
+     - 8N, N, N, N, N
+     - bank generation, active valid, judged, rollback pending, and muted or
+       faulted, of every chain
+   * - ``s_ch_rollback``
+     - N
+     - one-cycle pulse when a rollback of the chain takes effect
+   * - ``s_cap_start``, ``s_cap_chain``
+     - NUM_OBS, 6*NUM_OBS
+     - one-cycle pulse when a capture starts, with its chain, so an update
+       carries the temperature of its capture start
+   * - ``s_save_valid``, ``s_save_chain``, ``s_save_point``, ``m_save_busy``
+     - 1, 6, 3, 1
+     - an accepted ``CH_CMD.SAVE``; ``gd_regs`` refuses a ``SAVE`` while
+       ``m_save_busy`` is high or the chain's active bank is not valid and
+       judged
+   * - ``s_clear_valid``, ``s_clear_chain``
+     - 1, 6
+     - an accepted ``CH_CMD.TEMP_CLEAR``
+   * - ``s_xfer_valid``, ``s_xfer_chain``
+     - 1, 6
+     - an image or table load for the chain is in transfer in ``gd_dma``
+   * - ``s_tld_valid``, ``s_tld_ready``, ``s_tld_chain``, ``s_tld_point``,
+       ``s_tld_coef``, ``s_tld_last``
+     - 1, 1, 6, 3, 64, 1
+     - the 40 words of a table load, handed over only after every beat of
+       it arrived with OKAY
+   * - ``s_tex_valid``, ``s_tex_ready``, ``s_tex_chain``, ``s_tex_point``
+     - 1, 1, 6, 3
+     - request to read one point for an export
+   * - ``m_tex_valid``, ``m_tex_coef``, ``m_tex_last``, ``m_tex_point_valid``
+     - 1, 64, 1, 1
+     - the 40 words of that point, one per cycle without backpressure, and
+       with the last word whether the point was valid throughout
+   * - ``m_ch_temp``, ``m_ch_tstat``
+     - 32N each
+     - ``CH_TEMP`` and ``CH_TSTAT`` of every chain, from flops
+   * - ``m_hold_event``
+     - 1
+     - one-cycle pulse when a hold starts, for ``IRQ_STATUS.TEMP_HOLD``
+   * - ``m_step_block``
+     - N
+     - a started step of the chain is building or ready; ``gd_obs`` does not
+       pick the chain while it is high
+
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -177,6 +177,18 @@ half, both signed two's complement with full scale at 1.0 (Q1.15).
      - out
      - 1
      - level interrupt, OR of enabled status bits
+   * - ``s_temp_valid``
+     - in
+     - 1
+     - a temperature reading is offered
+   * - ``s_temp_chain``
+     - in
+     - 6
+     - chain of the reading
+   * - ``s_temp_value``
+     - in
+     - 12
+     - temperature, signed, 1/8 degree C per LSB
 
 Every output except the handshake outputs named under Clock and reset is
 driven from a flop. The AXI identifiers are always zero,
@@ -254,8 +266,9 @@ output. While a commit is pending:
 When pending clears, ``IRQ_STATUS.COMMIT`` is set.
 
 Shadow registers are the CFR settings (``CFR_THR1``, ``CFR_THR2``,
-``CFR_WIN``, ``CLIP_LEVEL``), both pulse tables, and ``CH_CTRL`` and
-``CH_ENV`` of every chain.
+``CFR_WIN``, ``CLIP_LEVEL``), the temperature settings (``TEMP_GRID``,
+``TEMP_HYST``), both pulse tables, and ``CH_CTRL`` and ``CH_ENV`` of every
+chain.
 
 CFR arithmetic
 --------------
@@ -465,6 +478,14 @@ shadow while it is ready, is never made. A build that starts while the shadow
 is ready replaces the waiting result, and the replaced update counts as
 superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
 would start in the cycle of the chain's boundary read waits one cycle.
+
+Every update job carries the bank generation of the capture it was solved
+from, and every step job the generation of the cycle it was handed to the
+builder. When the builder starts such a job and the chain's generation is no
+longer that generation, the job is dropped without a build, with
+``CH_STATUS.RESULT`` 5 (stale capture) for an update and
+``CH_TSTAT.STEP_RESULT`` 3 for a step. A generation change while the job
+builds aborts it like a rollback.
 
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
@@ -727,6 +748,210 @@ The update is withheld, with the reason in ``CH_STATUS.RESULT``, when:
 The solver's ``dw`` agrees with a double-precision solution of the same
 regularized system to within ``2^-8`` of ``max |dw|``.
 
+Temperature interpolation
+-------------------------
+
+A chain that does not adapt can follow the temperature of its PA from a table
+of coefficient sets learned or loaded at fixed temperatures. For every chain
+the block keeps its last temperature reading and a table of 8 points, each a
+coefficient set of the format of the coefficient store with a valid bit.
+Whenever such a chain's temperature has moved far enough from the temperature
+of its active set, the block computes the set for the new temperature from the
+table, builds it into the shadow bank and swaps it in at a boundary, without
+software.
+
+Temperature readings
+~~~~~~~~~~~~~~~~~~~~
+
+A reading arrives on ``s_temp_valid``, ``s_temp_chain`` and ``s_temp_value``
+(signed, 1/8 degree C per LSB). A reading in cycle ``t`` replaces the chain's
+temperature ``T`` and is used by every rule below from cycle ``t + 2``. A
+reading is ignored when ``rst_n`` is low in cycle ``t``, when its chain is at
+or above ``NUM_CHAINS``, or when its value is ``0x800``, which the block
+uses to mean "no temperature". A chain has no temperature after reset and
+until its first reading, and such a chain never steps.
+
+Grid and table
+~~~~~~~~~~~~~~
+
+The 8 points of every chain lie on one grid::
+
+   T_k = TEMP_BASE + (k << TEMP_STEP)        k = 0..7
+
+with ``TEMP_BASE`` and ``TEMP_STEP`` from ``TEMP_GRID``. The grid values are
+computed in 13-bit signed arithmetic and do not wrap. A point holds 40
+complex coefficients in Q8.24 and a valid bit. Its temperature is always the
+grid's, whatever set was written into it. After reset every valid bit is
+clear.
+
+Valid bits are cleared as follows:
+
+* the strobe that applies a commit changing ``TEMP_BASE`` or ``TEMP_STEP``
+  clears every point of every chain, in the cycle the active copy changes,
+* the invalidation of a chain's banks by a commit that changes its
+  ``ENV_SHIFT`` or neighbor offsets (LUT banks) clears every point of that
+  chain in the same cycle,
+* a point's valid bit is clear from the first word of a point write or
+  ``SAVE`` copy into it until its last word, and is then set, unless a clear
+  above fell within the write, in which case the point stays invalid.
+
+A commit that writes the grid values already active clears nothing.
+
+Set for a temperature
+~~~~~~~~~~~~~~~~~~~~~
+
+For a temperature ``T`` and the valid points of a chain, ``lo`` is the
+largest valid ``k`` with ``T_k <= T`` and ``hi`` the smallest valid ``k``
+with ``T_k >= T``. The table set ``c(T)`` is, for every coefficient and
+separately for I and Q, with ``p_k`` the value in point ``k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Valid points around T
+     - c(T)
+   * - ``lo`` and ``hi`` exist, ``lo = hi``
+     - ``p_lo``
+   * - ``lo`` and ``hi`` exist, ``lo < hi``
+     - interpolated, below
+   * - only ``lo`` exists
+     - ``p_lo``
+   * - only ``hi`` exists
+     - ``p_hi``
+   * - no valid point
+     - none
+
+There is no extrapolation. The interpolation uses ``n = hi - lo`` (1 to 7)
+and the distance ``d = T - T_lo``, which lies in ``1 .. n * 2^TEMP_STEP - 1``::
+
+   f = min((d * R[n]) >> TEMP_STEP, 65536)
+   c = sat32(p_lo + ((f * (p_hi - p_lo) + 2^15) >> 16))
+
+with ``R[1..7] = 65536, 32768, 21845, 16384, 13107, 10923, 9362``
+(``R[n] = round(65536 / n)``). ``f`` is unsigned Q1.16, ``p_hi - p_lo`` is
+33-bit signed, the product is exact and the shift is arithmetic.
+``sat32`` limits to the signed 32-bit range.
+
+Steps
+~~~~~
+
+A step computes a new set ``w`` for the chain's temperature ``T``. With
+``w_a`` the active set and ``T_set`` the temperature it carries, every
+coefficient is, separately for I and Q:
+
+* absolute, when the active bank is invalid or the active set carries no
+  temperature: ``w = c(T)``,
+* delta, otherwise: ``w = sat32(w_a + c(T) - c(T_set))``, with the sum
+  computed exactly before the saturation.
+
+Both table sets use the valid points and values at the start of the step's
+table reads, which no point write overlaps. The step
+fails the bound check when a coefficient of ``w`` has ``|I|`` or ``|Q|``
+above ``SOLVE_COEF_BOUND``. A failed step builds nothing and leaves the
+shadow empty. Otherwise ``w`` is written into the coefficient set of the
+shadow bank and built like an image. The set carries ``T`` and keeps the
+update count of the active set, or 0 when the active bank is invalid, so a
+chain whose adaptation is turned on later still acquires with full steps.
+
+Every coefficient set carries a temperature or none:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - Temperature carried
+   * - identity set of ``CH_CMD.INIT``
+     - none
+   * - image load
+     - ``T`` when the builder takes the image's last coefficient, none if
+       the chain has no temperature then
+   * - adaptive update
+     - ``T`` in the cycle the capture it was solved from started, none if
+       the chain had no temperature then
+   * - step
+     - the ``T`` it was computed for
+   * - set brought back by a rollback
+     - its own
+
+``CH_TEMP.T_SET`` shows the temperature of the active set, and ``0x800``
+when it carries none or the active bank is invalid.
+
+When a step runs
+~~~~~~~~~~~~~~~~
+
+A chain is eligible for a step when, in the active copies, ``CH_CTRL.TEMP_EN``
+is high and ``CH_CTRL.ADAPT_EN`` is low, and the chain
+
+* has a temperature,
+* has at least one valid point,
+* is not held (below), muted or faulted,
+* and its active bank is invalid, its active set carries no temperature, or
+  ``|T - T_set| >= TEMP_HYST``.
+
+An eligible chain with no step job in the builder is due (``CH_TSTAT.DUE``).
+The block hands one step at a time to the builder. It picks among the due
+chains in round-robin order from the chain after the last one picked, and
+hands the pick over when no job of that chain is queued, building or ready
+in the builder, no image or table load for that chain is in transfer (from
+the ``DMA_CMD`` write to the end of its point or set write), and no rollback
+of that chain is pending. The next step is handed over only after the
+previous one has been dropped, failed or written its set.
+
+A step job waits in the builder's order with image loads, inits and updates
+and carries the chain's bank generation of the cycle it was handed over.
+When the builder starts it, the step is
+
+* dropped as stale when the chain's bank generation is no longer that
+  generation,
+* dropped when the chain is no longer eligible, or a rollback of it is
+  pending,
+* otherwise started: it takes ``T`` held in that cycle, reads the active
+  set, ``T_set`` and the table points, computes ``w`` and writes it into the
+  shadow's set (about 250 cycles), and the build follows.
+
+``CH_CMD.INIT`` and an image load that the builder accepts for a chain drop
+a step of it that has not started. A commit that sets ``ADAPT_EN`` or clears
+``TEMP_EN`` drops a step of the chain that has not started. A step that has
+started goes on, and the scheduler does not pick the chain while its step is
+building or ready, so an adapting chain waits at most one build and one slot
+for its first pick. A started step is aborted like any build by a rollback,
+and a bank generation change while it builds drops it as stale.
+
+A step swaps in at a boundary like an image load, with the rules of LUT
+banks. A chain that does not adapt is never observed, so a step's set is not
+judged. The guard still mutes on power, clip and saturation limits, and a
+mute on probation requests the rollback.
+
+Hold
+~~~~
+
+A chain's steps are held when a step fails its bound check, or when a
+rollback, of any cause, removes an active set that a step built. The hold
+keeps the temperature of that step (``CH_TSTAT.HOLD_T``), sets
+``CH_TSTAT.HOLD`` and the sticky ``CH_TSTAT.HELD``, and raises
+``IRQ_STATUS.TEMP_HOLD``. The hold ends when ``|T - HOLD_T| >= TEMP_HYST``
+or on ``CH_CMD.TEMP_CLEAR``, which also clears ``HELD``.
+
+Writing and reading the table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A table load (``DMA_CMD`` kind 4) reads one point in the image format and
+writes it into the named point only after every beat has arrived with OKAY.
+An error response leaves the point and its valid bit unchanged. A table
+export (kind 5) writes the 8 points of one chain and their valid bits (DMA).
+
+``CH_CMD.SAVE`` copies the chain's active set into point ``CH_CMD.POINT``.
+The write is refused with ``PSLVERR`` when the active bank is not valid or
+not judged, or when another ``SAVE`` has not finished. The copy reads the
+set that is active when it starts. It ends within 4,000 cycles of the write.
+
+The table has one port. Point writes of table loads, ``SAVE`` copies, export
+reads of one point and the reads of one step are operations that run to
+their end once started. When the port is free, the waiting operation that
+comes first in the cyclic order table load, ``SAVE``, export, step, counted
+from the kind after the last one served, starts. A request therefore waits
+for at most one operation of each other kind, and no longer than 300 cycles.
+
 Outcome where requests meet
 ---------------------------
 
@@ -763,12 +988,56 @@ Outcome where requests meet
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued and replaces the result when it runs
    * - two chain commands in one ``CH_CMD`` write
-     - served in the order init, rollback, force, clear fault
+     - served in the order init, rollback, force, clear fault, save, temp
+       clear
    * - ``CH_CMD.CLEAR_FAULT`` while a rollback request of the chain waits for
        its answer
      - the sticky bits of ``CH_STATUS`` are cleared once the request is
        accepted, refused or dropped, so its refusal or stale drop is cleared
        with them
+   * - rollback of a chain while a step of it waits in the builder
+     - the step is dropped at its start (result 3 or 4); no hold
+   * - rollback accepted while a step of the chain is started
+     - the build is aborted in that cycle, result 5; no hold
+   * - rollback that removes an active set built by a step, any cause
+     - the chain is held with the temperature of that step
+   * - ``CH_CMD.INIT`` or an image load accepted by the builder while a step
+       of the chain waits
+     - the step is dropped (result 4) and the init or image is served
+   * - ``CH_CMD.INIT`` or an image load while a step of the chain is started
+     - the init or image is queued, and its build replaces the step's result
+       if that is still ready (the step counts as superseded)
+   * - image or table load for a chain in transfer when a step of it is due
+     - the step is not handed over until the load has written its set or
+       point, or ended with an error
+   * - table load or ``SAVE`` of a point that a step reads
+     - the port serves them one after the other, so the step reads the
+       whole old or the whole new point; a step uses the valid bits and
+       values at the start of its own reads
+   * - ``SAVE`` of a chain while a step of it builds
+     - the copy takes the set that is active when the copy starts
+   * - mute of a chain with a step waiting or started
+     - a waiting step is dropped at its start (result 4); a started step
+       goes on unless the mute requests a rollback, which aborts it
+   * - invalidation of a chain's banks while a step of it waits or builds
+     - the step is dropped as stale (result 3), and the chain's points are
+       cleared
+   * - commit changing ``TEMP_BASE`` or ``TEMP_STEP`` while a step waits or
+       builds
+     - every point is cleared; a waiting step is dropped at its start
+       (result 4), and a step whose reads have begun completes with the
+       values it read
+   * - commit setting ``ADAPT_EN`` while a step of the chain is started
+     - the step goes on, and the chain is not picked until the step's set is
+       swapped in or the step ends without a swap
+   * - temperature reading in the cycle the builder starts a step, or in the
+       cycle before
+     - the step uses the temperature held before the reading; if the reading
+       moves ``T`` by ``TEMP_HYST`` or more from the step's temperature, the
+       chain is due again after the swap
+   * - point write or ``SAVE`` copy when a clear of that point falls within
+       it
+     - the point stays invalid
 
 Guard
 -----
@@ -923,6 +1192,17 @@ Global registers
      - RW
      - 0xffff
      - [15:0] per-slot clip limit
+   * - 0x050
+     - ``TEMP_GRID``
+     - SH
+     - 0x00070ec0
+     - [11:0] TEMP_BASE, signed, 1/8 degree C; [19:16] TEMP_STEP, the grid
+       step is ``2^TEMP_STEP`` LSB; a write of TEMP_STEP above 8 is refused
+   * - 0x054
+     - ``TEMP_HYST``
+     - SH
+     - 0x10
+     - [11:0] TEMP_HYST, unsigned, 1/8 degree C; 0 is taken as 1
    * - 0x060
      - ``DMA_ADDR``
      - RW
@@ -937,10 +1217,11 @@ Global registers
      - ``DMA_CMD``
      - WO
      - 
-     - [1:0] KIND (1 image load, 2 capture export, 3 metrics export),
-       [13:8] CHAIN for an image, [8] input for a capture; a write queues the
-       command with ``DMA_ADDR`` and ``DMA_LEN``, refused when the 4-entry
-       queue is full or KIND is 0
+     - [2:0] KIND (1 image load, 2 capture export, 3 metrics export, 4
+       table load, 5 table export), [13:8] CHAIN for an image or a table
+       command, [8] input for a capture, [18:16] POINT for a table load; a
+       write queues the command with ``DMA_ADDR`` and ``DMA_LEN``, refused
+       when the 4-entry queue is full or KIND is 0, 6 or 7
    * - 0x06C
      - ``DMA_STATUS``
      - RO
@@ -952,7 +1233,7 @@ Global registers
      - W1C
      - 0
      - [0] FAULT, [1] DMA_DONE, [2] DMA_ERROR, [3] ROLLBACK, [4] COMMIT,
-       [5] SWAP, [6] WITHHELD, [7] RENEWED
+       [5] SWAP, [6] WITHHELD, [7] RENEWED, [8] TEMP_HOLD
    * - 0x074
      - ``IRQ_ENABLE``
      - RW
@@ -1001,7 +1282,7 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - ``CH_CTRL``
      - SH
      - 0x1
-     - [0] ENABLE, [1] CFR_EN, [2] DPD_EN, [3] ADAPT_EN
+     - [0] ENABLE, [1] CFR_EN, [2] DPD_EN, [3] ADAPT_EN, [4] TEMP_EN
    * - 0x04
      - ``CH_ENV``
      - SH
@@ -1011,7 +1292,8 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - ``CH_CMD``
      - WO
      - 
-     - [0] INIT, [1] ROLLBACK, [2] FORCE, [3] CLEAR_FAULT
+     - [0] INIT, [1] ROLLBACK, [2] FORCE, [3] CLEAR_FAULT, [4] SAVE,
+       [5] TEMP_CLEAR, [10:8] POINT for SAVE
    * - 0x0C
      - ``CH_STATUS``
      - RO
@@ -1058,6 +1340,19 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - RO/clear
      - 0
      - [15:0] completed observations, [31:16] aborts
+   * - 0x2C
+     - ``CH_TEMP``
+     - RO
+     - 0x00800800
+     - [11:0] T, [23:12] T_SET, [31:24] POINT_VALID (bit k for point k);
+       T and T_SET read ``0x800`` for none
+   * - 0x30
+     - ``CH_TSTAT``
+     - RO
+     - 0
+     - [0] DUE, [1] STEP_QUEUED, [2] STEP_STARTED (building or ready),
+       [3] HOLD, [4] HELD, [7:5] STEP_RESULT, [19:8] HOLD_T; HELD is sticky
+       and cleared by ``CH_CMD.TEMP_CLEAR``
 
 ``CH_ENV`` writes are refused unless the chain's ``DPD_EN`` is low in both the
 shadow and the active copy, every offset is in -8..+8 and not 0, and the two
@@ -1069,6 +1364,16 @@ refused with ``PSLVERR`` when the builder's command queue is full.
 
 Result codes (``CH_STATUS.RESULT``): 0 none, 1 updated, 2 low drive, 3 rank,
 4 bound, 5 stale capture, 6 skipped by the guard, 7 superseded.
+
+Step results (``CH_TSTAT.STEP_RESULT``), for the last step of the chain: 0
+none, 1 written and built, 2 failed the bound check, 3 dropped as stale, 4
+dropped (INIT, image load, no longer eligible, or a commit of ``ADAPT_EN``
+or ``TEMP_EN``), 5 aborted by a rollback. ``CH_STATUS.RESULT`` shows only
+results of the loop, and a step's swap counts in ``CH_UPDATES`` like any
+swap.
+
+Commands in one ``CH_CMD`` write are served in the order INIT, ROLLBACK,
+FORCE, CLEAR_FAULT, SAVE, TEMP_CLEAR.
 
 DMA
 ---
@@ -1086,6 +1391,17 @@ commands ignore ``DMA_LEN``, and a capture command naming an input that the
 build does not have exports input 0. A metrics export writes one beat per
 chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. Write responses other than
 OKAY abort the command in the same way.
+
+A table load reads 320 bytes in the image format into a staging buffer and,
+when every beat has arrived with OKAY, writes them into point POINT of chain
+CHAIN (Temperature interpolation). It ignores ``DMA_LEN``. A table export
+ignores ``DMA_LEN`` and writes 161 beats from ``DMA_ADDR``: beat ``20k + m``
+holds coefficient ``2m`` of point ``k`` in bits [63:0] and coefficient
+``2m + 1`` in bits [127:64], for k = 0..7 and m = 0..19, and beat 160 holds
+POINT_VALID in bits [7:0] and the chain in bits [13:8], every other bit
+zero. Bit ``k`` of POINT_VALID is set when point ``k`` was valid from the
+first to the last read of its words. The words of a point that is not valid
+are exported as the table holds them and are not defined.
 
 A capture export writes the capture buffer of the chosen input as its last
 capture left it. It reads no other buffer, and the other input goes on

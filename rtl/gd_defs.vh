@@ -82,6 +82,7 @@
 `define GD_JOB_UPDATE 2'd0
 `define GD_JOB_INIT 2'd1
 `define GD_JOB_IMAGE 2'd2
+`define GD_JOB_STEP 2'd3
 
 // observation and capture
 `define GD_CAP_LEN 4096
@@ -119,11 +120,33 @@
 `define GD_IRQ_SWAP 5
 `define GD_IRQ_WITHHELD 6
 `define GD_IRQ_RENEWED 7
+`define GD_IRQ_TEMP_HOLD 8
 
 // dma command kinds
 `define GD_DMA_IMAGE 2'd1
 `define GD_DMA_CAPTURE 2'd2
 `define GD_DMA_METRICS 2'd3
+
+// temperature table and steps
+`define GD_TEMP_W 12
+`define GD_TEMP_NONE 12'h800
+`define GD_TEMP_POINTS 8
+`define GD_TEMP_POINT_W 3
+`define GD_TEMP_STEP_W 4
+`define GD_TEMP_STEP_MAX 4'd8
+`define GD_TEMP_FRAC_W 17
+`define GD_TEMP_BASE_RESET 12'hec0
+`define GD_TEMP_STEP_RESET 4'd7
+`define GD_TEMP_HYST_RESET 12'h010
+`define GD_TEMP_EXPORT_BEATS 161
+
+// step results
+`define GD_STEP_NONE 3'd0
+`define GD_STEP_BUILT 3'd1
+`define GD_STEP_BOUND 3'd2
+`define GD_STEP_STALE 3'd3
+`define GD_STEP_DROPPED 3'd4
+`define GD_STEP_ABORTED 3'd5
 
 // apb and axi
 `define GD_APB_ADDR_W 16
