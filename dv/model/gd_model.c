@@ -713,6 +713,8 @@ static void guard_strobe(void) {
 
 static void clear_fault(int c) {
   chain_t *ch = &chains[c];
+  /* ignored once it would act no earlier than a mute whose rollback has yet to take effect */
+  if (ch->mute_rb_wait && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
   ch->renewed = 0;

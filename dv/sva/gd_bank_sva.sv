@@ -189,6 +189,11 @@ module gd_bank_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       writing && rd_en |-> write_bank != read_bank);
 
+  // the guard's clear of the sticky bits counts on this answer time
+  rollback_answer_time :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rollback_ack || rollback_refused |-> $past(rollback_req));
+
 endmodule
 
 bind gd_bank gd_bank_sva u_gd_bank_sva (

@@ -236,6 +236,7 @@ module gd_guard_chain_sva (
     input logic       replaced,
     input logic       cmd_rollback,
     input logic       cmd_clear,
+    input logic       clear_take,
     input logic       rollback_req,
     input logic       vrd_done,
     input logic       ovr_fault,
@@ -254,7 +255,7 @@ module gd_guard_chain_sva (
   // not outlast the clear when no other request follows.
   a_clear_after_rollback :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      cmd_clear && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
+      clear_take && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
       !rb_refused);
 
 endmodule
@@ -265,6 +266,7 @@ bind gd_guard_chain gd_guard_chain_sva u_gd_guard_chain_sva (
     .replaced    (s_replaced),
     .cmd_rollback(s_cmd_rollback),
     .cmd_clear   (s_cmd_clear),
+    .clear_take  (clear_take),
     .rollback_req(m_rollback_req),
     .vrd_done    (s_vrd_done),
     .ovr_fault   (s_ovr_fault),

@@ -1476,6 +1476,89 @@ package gd_stress_tests_pkg;
     endtask
   endclass
 
+  // a clear that waits for the answer to its own rollback, and a second rollback written
+  // before or after it
+  class gd_test_meet_clear_rollback extends gd_stress_test;
+    localparam int MaxOffset = 5;
+    localparam int Gap = 60;
+
+    function new(gd_env env);
+      super.new(env, "meet_clear_rollback");
+    endfunction
+
+    task command_at(int chain, bit [31:0] cmd, longint done_cycle, output longint done);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr = chain_reg(chain, ChCmd);
+      item.data = cmd;
+      item.strb = 4'hf;
+      item.start_cycle = done_cycle - 1;
+      env.apb.transfer(item);
+      done = item.done_cycle;
+      if (item.slverr) report_error($sformatf("chain %0d: CH_CMD 0x%0h refused", chain, cmd));
+    endtask
+
+    task expect_refused(int chain, bit refused, string where);
+      bit [31:0] status;
+      status_of(chain, status);
+      if (status[18] != refused)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, RB_REFUSED %0b expected",
+                     where,
+                     chain,
+                     status,
+                     refused
+                     ));
+    endtask
+
+    // Last-good is invalid, so every rollback is refused. The clear acts once the refusal of
+    // the rollback in its own write has come back. A second rollback written after the clear
+    // leaves RB_REFUSED set, one written before it is cleared with the first.
+    task trial(int chain, bit clear_first, int offset);
+      longint base = vif.cycle + 20;
+      longint clear_done, second_done;
+      string where;
+      if (offset == 0) begin
+        command_at(chain, CmdRollback | CmdClearFault, base, clear_done);
+        second_done = clear_done;
+      end else if (clear_first) begin
+        command_at(chain, CmdRollback | CmdClearFault, base, clear_done);
+        command_at(chain, CmdRollback, base + offset, second_done);
+      end else begin
+        command_at(chain, CmdRollback, base, second_done);
+        command_at(chain, CmdRollback | CmdClearFault, base + offset, clear_done);
+      end
+      where = $sformatf("%s %0d cycles %s the clear", offset == 0 ? "rollback" : "second rollback",
+                        offset, clear_first ? "after" : "before");
+      if ((clear_first ? second_done - clear_done : clear_done - second_done) != offset)
+        report_error($sformatf("%s: writes completed in cycles %0d and %0d", where, clear_done,
+                               second_done));
+      env.wait_cycles(Gap);
+      expect_refused(chain, clear_first && offset > 0, where);
+      check_status(chain, where);
+      command(chain, CmdClearFault);
+      env.wait_cycles(20);
+      check_status(chain, {where, ", cleared"});
+    endtask
+
+    task run();
+      int trials = 0;
+      set_budget(400000);
+      bring_up();
+      env.source.kind = gd_tx_source::SrcRandom;
+      env.wait_cycles(200);
+      for (int order = 0; order < 2; order++)
+      for (int offset = 0; offset <= MaxOffset; offset++) begin
+        // two writes of one port complete at least two cycles apart
+        if (offset == 1 || (offset == 0 && order == 1)) continue;
+        for (int c = 0; c < Chains; c++) trial(c, order == 1, offset);
+        trials++;
+      end
+      $display("%0d orders and offsets on %0d chains", trials, Chains);
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_stress_test(string name, gd_env env);
     case (name)
       "meet_commands": begin
@@ -1512,6 +1595,10 @@ package gd_stress_tests_pkg;
       end
       "obs2_capture": begin
         gd_test_obs2_capture test = new(env);
+        return test;
+      end
+      "meet_clear_rollback": begin
+        gd_test_meet_clear_rollback test = new(env);
         return test;
       end
       default: return null;

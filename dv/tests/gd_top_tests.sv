@@ -1650,6 +1650,14 @@ package gd_top_tests_pkg;
       guard_limits();
       command(0, CmdClearFault);
       if (!gd_model_muted(0)) report_error("chain 0 not muted in the model after the strobe");
+
+      // a second rollback is refused, and a clear before the boundary leaves its bit set
+      while (vif.cycle < strobe_cycle + 20) env.wait_cycles(1);
+      command(0, CmdRollback);
+      command(0, CmdClearFault);
+      env.wait_cycles(20);
+      read_expect(chain_reg(0, ChStatus), 32'h04_0022, 32'h8c_0022,
+                  "sticky bits, MUTED and RB_PENDING kept by the ignored clear");
       if (vif.cycle > strobe_cycle + 100)
         report_error(
             $sformatf(

@@ -86,6 +86,7 @@ module gd_guard_chain (
   localparam [3:0] WORD_CH_UPDATES = 4'd9;
   localparam [3:0] WORD_CH_OBS = 4'd10;
   localparam SLOT_W = 17;
+  localparam CLEAR_WAIT = 4;
 
   // input registers
   reg                       clip_in_reg;
@@ -118,7 +119,7 @@ module gd_guard_chain (
   reg                       rb_wait_reg;
   reg                       rb_refused_reg;
   reg                       rb_out_reg;
-  reg                       clear_wait_reg;
+  reg  [    CLEAR_WAIT-1:0] clear_wait_reg;
   reg                       stale_reg;
   reg                       renewed_reg;
   reg                       init_built_reg;
@@ -159,6 +160,8 @@ module gd_guard_chain (
   wire                      vrd_fail;
   wire                      vrd_stale;
   wire                      invalidated;
+  wire                      clear_take;
+  wire                      rollback_busy;
   wire                      sticky_clear;
   wire [               1:0] ovf_sum;
 
@@ -283,11 +286,15 @@ module gd_guard_chain (
   assign vrd_pass = s_vrd_done && !s_vrd_stale && !s_vrd_fail;
   assign invalidated = s_gen_step && (s_role_valid == 3'b000);
 
-  // The sticky bits are cleared only once every rollback request made up to the clear has
-  // been accepted, refused or dropped, so a refusal of a rollback written with the clear is
-  // recorded first and then cleared.
-  assign sticky_clear = (s_cmd_clear || clear_wait_reg) && !rollback_any && !rollback_req_reg &&
-      !rb_out_reg;
+  // A clear written while the rollback of a mute on probation waits is ignored.
+  assign clear_take = s_cmd_clear && !rb_wait_reg && !mute_rollback;
+  assign rollback_busy = rollback_any || rollback_req_reg || rb_out_reg;
+
+  // The banks answer a rollback request in the third cycle after it is raised, so a clear
+  // written with a request in flight acts in the fourth cycle after the write. It then clears
+  // every answer to a request made up to the clear, and the answer to a later request that
+  // arrives in that cycle still sets its bit.
+  assign sticky_clear = (clear_take && !rollback_busy) || clear_wait_reg[CLEAR_WAIT-1];
 
   // The swap of an init's build starts a new set with no probation and no stored metric.
   // The command alone clears nothing, because the set on air stays until that swap and
@@ -366,11 +373,9 @@ module gd_guard_chain (
   // clear of the sticky bits waiting for the answer to a rollback request
   always @(posedge clk) begin
     if (!rst_n) begin
-      clear_wait_reg <= 1'b0;
-    end else if (sticky_clear) begin
-      clear_wait_reg <= 1'b0;
-    end else if (s_cmd_clear) begin
-      clear_wait_reg <= 1'b1;
+      clear_wait_reg <= {CLEAR_WAIT{1'b0}};
+    end else begin
+      clear_wait_reg <= {clear_wait_reg[CLEAR_WAIT-2:0], clear_take && rollback_busy};
     end
   end
 
