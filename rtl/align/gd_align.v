@@ -56,6 +56,7 @@ module gd_align (
   localparam DELAY_W = 24;
   localparam PEAK_W = 32;
   localparam INV_W = 24;
+  localparam [6:0] INV_FRAC = 7'd17;
 
   // pass 1 streams y 64 samples ahead of the observation and fills the 128 taps before the
   // window starts, and the later passes fill the 8 interpolator taps the same way
@@ -123,29 +124,30 @@ module gd_align (
   endfunction
 
   // the error peak is not known before the gain is, so its shift rests on the bound
-  // |e| <= |x| + |y~| |1/G| with |1/G| < 2^(b - 16), b being the length of the larger inverse part
+  // |e| <= |x| + |y~| |1/G| with |1/G| <= |I| + |Q| < 2^(b - 17), b being the length of the sum
+  // of the Q6.17 parts
   function [EXP_W-1:0] error_exponent;
     input [EXP_W-1:0] x_exp;
     input [EXP_W-1:0] y_exp;
     input [2*INV_W-1:0] inverse;
     reg [INV_W-1:0] inv_i;
     reg [INV_W-1:0] inv_q;
-    reg [INV_W-1:0] largest;
+    reg [INV_W:0] sum;
     reg [5:0] length;
     reg [6:0] scaled;
     reg [6:0] smaller;
     integer bit_index;
     begin
-      inv_i   = inverse[INV_W-1] ? -inverse[INV_W-1:0] : inverse[INV_W-1:0];
-      inv_q   = inverse[2*INV_W-1] ? -inverse[2*INV_W-1:INV_W] : inverse[2*INV_W-1:INV_W];
-      largest = (inv_i > inv_q) ? inv_i : inv_q;
-      length  = 6'd0;
-      for (bit_index = 0; bit_index < INV_W; bit_index = bit_index + 1) begin
-        if (largest[bit_index]) begin
+      inv_i  = inverse[INV_W-1] ? -inverse[INV_W-1:0] : inverse[INV_W-1:0];
+      inv_q  = inverse[2*INV_W-1] ? -inverse[2*INV_W-1:INV_W] : inverse[2*INV_W-1:INV_W];
+      sum    = {1'b0, inv_i} + {1'b0, inv_q};
+      length = 6'd0;
+      for (bit_index = 0; bit_index <= INV_W; bit_index = bit_index + 1) begin
+        if (sum[bit_index]) begin
           length = bit_index[5:0] + 6'd1;
         end
       end
-      scaled = {2'b00, y_exp} + 7'd16 - {1'b0, length};
+      scaled = {2'b00, y_exp} + INV_FRAC - {1'b0, length};
       if (scaled[6]) begin
         scaled = 7'd0;
       end

@@ -775,7 +775,27 @@ module tb_gd_align;
     };
     run_case(c);
 
-    if (releases != 7) fail($sformatf("%0d releases for 7 captures", releases));
+    // At 45 degrees |I| and |Q| of 1/G are both |1/G| / sqrt(2), the furthest that the larger
+    // part falls below |1/G| and the furthest |I| + |Q| lies above it. The gain puts |1/G| just
+    // above one, and quiet expanded streams leave the shift of e to the bound on y~ / G.
+    c = '{
+        name: "45 degrees",
+        delay: -23.45,
+        gain_i: 0.61,
+        gain_q: 0.61,
+        compress: 0.0,
+        expand: 300.0,
+        go: 1'b1,
+        ready_pct: 100,
+        chain: 12,
+        gen: 45,
+        x_dbfs: -36.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+
+    if (releases != 8) fail($sformatf("%0d releases for 8 captures", releases));
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin
