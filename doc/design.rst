@@ -211,10 +211,15 @@ gd_guard
 * ``s_bld_replaced`` pulses when a build starts in a shadow that was ready.
   The top derives it from the bank's start pulse and shadow state, and the
   guard sets ``CH_STATUS.RESULT`` to superseded.
-* ``CH_CMD.CLEAR_FAULT`` drops the mute at once, but clears the sticky status
-  bits only when no rollback request of the chain is waiting for its answer
-  from the banks, so a refusal of a rollback written with the clear is
-  recorded first.
+* ``CH_CMD.CLEAR_FAULT`` drops the mute at once and clears the sticky status
+  bits at once when no rollback request of the chain is in flight. With one in
+  flight it clears them four cycles after the write, because the banks answer
+  a request in the third cycle after the guard raises it. The answers to every
+  request made up to the clear are then recorded and cleared, and the answer
+  to a later request, which can arrive in that cycle at the earliest, still
+  sets its bit. The bank checker asserts that answer time
+  (``rollback_answer_time``). A clear written from the cycle of a mute on
+  probation until its rollback takes effect or is refused changes nothing.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
   at the verdict, rollback refused or dropped as stale). The top adds withheld
   or stale solver results, failed builder jobs, and bank swaps and rollbacks
@@ -362,7 +367,9 @@ writes at once and leaves the part written over the previous capture.
 Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
 verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
 the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
-the gain is only known at the end of pass 2.
+the gain is only known at the end of pass 2. ``|1/G|`` is bounded by
+``|I| + |Q|`` of the Q6.17 inverse, which never falls below it and lies at
+most a factor of the square root of two above it (at 45 degrees).
 
 Solver
 ------
