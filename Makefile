@@ -10,8 +10,8 @@ TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 include tools/flow.mk
 include tools/pnr.mk
 
-.PHONY: help lint elab test coverage synth formal mutants loop64 pnr pnr-unit pnr-report \
-	gate-sim versions
+.PHONY: help lint elab test coverage synth formal mutants loop64 loop-seeds pnr pnr-unit \
+	pnr-report gate-sim versions
 
 help:
 	@echo "make lint      Verilator -Wall and slang on each shipped build ($(TOP_FILELISTS))"
@@ -25,6 +25,8 @@ help:
 	@echo "make mutants   every row of dv/mutants.tsv against its unit test, then the proofs of the"
 	@echo "               survivors in dv/mutants/equivalent.list; fails on a survivor neither proved"
 	@echo "               nor waived in dv/mutants_waived.list, work folders in $(BUILD)/mutants"
+	@echo "make loop-seeds  the loop tests on eight seeds and the worst chain of each, outside CI,"
+	@echo "               logs in $(BUILD)/loop_seeds"
 	@echo "make pnr       layout of each unit at 4 chains, both builds, equivalence of each routed"
 	@echo "               netlist with its RTL, then the figures; outside CI, work in $(PNR_WORK)"
 	@echo "make pnr-unit  one unit: PNR_UNIT=gd_regs PNR_VARIANT=obs1 [PNR_STEPS=synth layout equiv]"
@@ -94,6 +96,12 @@ mutants:
 loop64:
 	$(PYTHON) dv/run_tests.py --list dv/tests/loop_n64.list --out $(BUILD)/loop64 \
 	  --jobs $(JOBS) --timeout 86400 --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
+
+# every seed runs to the end, the summary follows, and the target fails if any seed did
+loop-seeds:
+	@status=0; $(PYTHON) dv/run_tests.py --list dv/tests/loop_seeds.list --out $(BUILD)/loop_seeds \
+	  --jobs $(JOBS) --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS)) || status=$$?; \
+	$(PYTHON) dv/py/loop_seeds.py $(BUILD)/loop_seeds; exit $$status
 
 pnr:
 	@mkdir -p $(PNR_WORK)

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shlex
 import subprocess
 import sys
@@ -40,53 +41,54 @@ def read_tests(path):
     return tests
 
 
-def run_test(test, sim, out_dir, timeout):
-    log_path = out_dir / f"{test['name']}.log"
+def run_seed(test, seed, sim, out_dir, timeout):
+    run_dir = (out_dir / test["name"] / f"seed{seed}").resolve()
+    run_dir.mkdir(parents=True, exist_ok=True)
+    log_path = out_dir / test["name"] / f"seed{seed}.log"
+    post = [arg[5:] for arg in test["args"] if arg.startswith("post=")]
+    sim_args = [arg for arg in test["args"] if not arg.startswith("post=")]
+    command = [sim, test["filelist"], test["top"], seed] + sim_args + [f"+outdir={run_dir}"]
     started = time.monotonic()
     failure = None
     with log_path.open("w") as log:
-        if not pathlib.Path(test["filelist"]).exists():
-            failure = f"no file list {test['filelist']}"
-        if not test["seeds"]:
-            failure = "no seed"
-        for seed in test["seeds"] if failure is None else []:
-            run_dir = (out_dir / test["name"] / f"seed{seed}").resolve()
-            run_dir.mkdir(parents=True, exist_ok=True)
-            post = [arg[5:] for arg in test["args"] if arg.startswith("post=")]
-            sim_args = [arg for arg in test["args"] if not arg.startswith("post=")]
-            command = [sim, test["filelist"], test["top"], seed] + sim_args + [f"+outdir={run_dir}"]
-            log.write(f"== seed {seed}: {shlex.join(command)}\n")
-            log.flush()
-            try:
-                result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                        text=True, errors="replace", timeout=timeout,
-                                        env=dict(os.environ, TMPDIR=str(run_dir)))
-                output, code = result.stdout, result.returncode
-            except subprocess.TimeoutExpired as expired:
-                output = expired.stdout or ""
-                if isinstance(output, bytes):
-                    output = output.decode(errors="replace")
-                code = None
-            log.write(output)
-            lines = [line.strip() for line in output.splitlines() if line.strip()]
-            if code is None:
-                failure = f"seed {seed}: timeout after {timeout} s"
-            elif code != 0:
-                failure = f"seed {seed}: exit code {code}"
-            elif not lines or lines[-1] != "PASS":
-                failure = f"seed {seed}: last line is not PASS"
-            for script in post if failure is None else []:
-                check = subprocess.run([sys.executable, script, str(run_dir)], stdout=subprocess.PIPE,
-                                       stderr=subprocess.STDOUT, text=True, errors="replace",
-                                       timeout=timeout)
-                log.write(f"== post {script}\n{check.stdout}")
-                check_lines = [line.strip() for line in check.stdout.splitlines() if line.strip()]
-                if check.returncode != 0 or not check_lines or check_lines[-1] != "PASS":
-                    failure = f"seed {seed}: {script} did not pass"
-            if failure:
-                break
-        log.write(f"== {'FAIL ' + failure if failure else 'PASS'}\n")
-    return failure, time.monotonic() - started, log_path
+        log.write(f"== seed {seed}: {shlex.join(command)}\n")
+        log.flush()
+        try:
+            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    text=True, errors="replace", timeout=timeout,
+                                    env=dict(os.environ, TMPDIR=str(run_dir)))
+            output, code = result.stdout, result.returncode
+        except subprocess.TimeoutExpired as expired:
+            output = expired.stdout or ""
+            if isinstance(output, bytes):
+                output = output.decode(errors="replace")
+            code = None
+        log.write(output)
+        lines = [line.strip() for line in output.splitlines() if line.strip()]
+        if code is None:
+            failure = f"seed {seed}: timeout after {timeout} s"
+        elif code != 0:
+            failure = f"seed {seed}: exit code {code}"
+        elif not lines or lines[-1] != "PASS":
+            failure = f"seed {seed}: last line is not PASS"
+        for script in post if failure is None else []:
+            check = subprocess.run([sys.executable, script, str(run_dir)], stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace",
+                                   timeout=timeout)
+            log.write(f"== post {script}\n{check.stdout}")
+            check_lines = [line.strip() for line in check.stdout.splitlines() if line.strip()]
+            if check.returncode != 0 or not check_lines or check_lines[-1] != "PASS":
+                failure = f"seed {seed}: {script} did not pass"
+    return failure, time.monotonic() - started
+
+
+def estimate(test, seconds):
+    """Seconds of the last run of this test and seed, or a size: the largest number in the
+    arguments (the chain count) scales the design."""
+    if seconds:
+        return seconds
+    numbers = [int(word) for arg in test["args"] for word in re.findall(r"=(\d+)$", arg)]
+    return max([1] + numbers)
 
 
 def main():
@@ -112,30 +114,65 @@ def main():
         sys.exit(f"no tests to run in {args.list}")
     args.out.mkdir(parents=True, exist_ok=True)
 
-    passed = failed = known_passed = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_test, test, args.sim, args.out, args.timeout): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            failure, seconds, log_path = future.result()
-            is_known = test["name"] in known
-            if failure is None:
-                status = "PASS (known failing)" if is_known else "PASS"
-            else:
-                status = "FAIL (known failing)" if is_known else "FAIL"
-            detail = f"  {failure}, see {log_path}" if failure else ""
-            print(f"{status:<21} {test['name']:<32} {seconds:7.1f} s{detail}", flush=True)
-            if is_known:
-                known_passed += failure is None
-                known_failed += failure is not None
-            else:
-                passed += failure is None
-                failed += failure is not None
+    # every seed is a run of its own, the longest first, with the seconds of the last run
+    times_path = args.out / "seconds.txt"
+    last = {}
+    if times_path.exists():
+        for line in times_path.read_text().splitlines():
+            name, seed, seconds = line.split()
+            last[(name, seed)] = float(seconds)
+    runs = [(test, seed) for test in tests for seed in test["seeds"]]
+    runs.sort(key=lambda run: estimate(run[0], last.get((run[0]["name"], run[1]))), reverse=True)
+    for test in tests:
+        if not pathlib.Path(test["filelist"]).exists():
+            test["failure"] = f"no file list {test['filelist']}"
+        elif not test["seeds"]:
+            test["failure"] = "no seed"
+        test["left"] = 0 if "failure" in test else len(test["seeds"])
+        test["seconds"] = 0.0
+        test["failures"] = []
+    runs = [run for run in runs if run[0]["left"]]
 
-    print(f"known failing tests: {known_passed + known_failed} run, {known_failed} still failing, "
-          f"{known_passed} now passing")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    counts = {"passed": 0, "failed": 0, "known passed": 0, "known failed": 0}
+
+    def report(test):
+        failure = test.get("failure") or "; ".join(test["failures"]) or None
+        log_path = args.out / f"{test['name']}.log"
+        with log_path.open("w") as log:
+            for seed in test["seeds"] if "failure" not in test else []:
+                log.write((args.out / test["name"] / f"seed{seed}.log").read_text())
+            log.write(f"== {'FAIL ' + failure if failure else 'PASS'}\n")
+        is_known = test["name"] in known
+        status = "PASS" if failure is None else "FAIL"
+        detail = f"  {failure}, see {log_path}" if failure else ""
+        print(f"{status + (' (known failing)' if is_known else ''):<21} {test['name']:<32} "
+              f"{test['seconds']:7.1f} s{detail}", flush=True)
+        counts[("known " if is_known else "") + ("passed" if failure is None else "failed")] += 1
+
+    for test in tests:
+        if not test["left"]:
+            report(test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_seed, test, seed, args.sim, args.out, args.timeout): (test, seed)
+                   for test, seed in runs}
+        for future in concurrent.futures.as_completed(futures):
+            test, seed = futures[future]
+            failure, seconds = future.result()
+            last[(test["name"], seed)] = seconds
+            test["seconds"] += seconds
+            if failure:
+                test["failures"].append(failure)
+            test["left"] -= 1
+            if not test["left"]:
+                report(test)
+    times_path.write_text("".join(f"{name} {seed} {seconds:.1f}\n"
+                                  for (name, seed), seconds in sorted(last.items())))
+
+    known_run = counts["known passed"] + counts["known failed"]
+    print(f"known failing tests: {known_run} run, {counts['known failed']} still failing, "
+          f"{counts['known passed']} now passing")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":
