@@ -10,7 +10,7 @@ TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 include tools/flow.mk
 include tools/pnr.mk
 
-.PHONY: help lint elab test coverage synth formal mutants loop64 loop-seeds pnr pnr-unit \
+.PHONY: FORCE help lint elab test coverage synth formal mutants loop64 loop-seeds pnr pnr-unit \
 	pnr-report gate-sim versions
 
 help:
@@ -38,18 +38,27 @@ help:
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
 	@echo "           TESTS=name,name (run only these tests), COVERAGE_MIN=$(COVERAGE_MIN)"
 
-lint:
-	@set -e; for list in $(TOP_FILELISTS); do \
-	  echo "lint: $$list, NUM_CHAINS=$(NUM_CHAINS)"; \
-	  $(call lint_verilator,$$list); \
-	  $(call lint_slang,$$list); \
-	done
+# lint, elaboration and proofs are one target each, so that make -j runs them side by side
+TOP_NAMES := $(basename $(notdir $(TOP_FILELISTS)))
+top_list = $(filter %/$(1).f,$(TOP_FILELISTS))
 
-elab:
-	@set -e; for list in $(TOP_FILELISTS); do \
-	  echo "elab: $$list, NUM_CHAINS=$(NUM_CHAINS)"; \
-	  $(call elab_check,$$list); \
-	done
+lint: $(TOP_NAMES:%=lint-verilator-%) $(TOP_NAMES:%=lint-slang-%)
+
+lint-verilator-%: FORCE
+	@echo "lint: Verilator, $(call top_list,$*), NUM_CHAINS=$(NUM_CHAINS)"
+	@$(call lint_verilator,$(call top_list,$*))
+
+lint-slang-%: FORCE
+	@echo "lint: slang, $(call top_list,$*), NUM_CHAINS=$(NUM_CHAINS)"
+	@$(call lint_slang,$(call top_list,$*))
+
+elab: $(TOP_NAMES:%=elab-%)
+
+elab-%: FORCE
+	@echo "elab: $(call top_list,$*), NUM_CHAINS=$(NUM_CHAINS)"
+	@$(call elab_check,$(call top_list,$*))
+
+FORCE:
 
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known-failing dv/known_failing.list \
@@ -75,19 +84,21 @@ synth:
 
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
-# every proof runs, then the target fails if any result was not the expected one
-formal:
+# every proof runs and writes its line, then the target fails if any result was not the
+# expected one
+formal: $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 	@test -n "$(FORMAL_PROOFS)" || { echo "formal: no proof in dv/formal"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@failed=; for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  if $(call formal_run,dv/formal/$$proof.sby,$(BUILD)/formal/$$proof) \
-	      > $(BUILD)/formal/$$proof.log 2>&1; then verdict=ok; \
-	  else verdict=FAILED; failed="$$failed $$proof"; fi; \
-	  printf '%-26s %-7s %5d s  %s\n' $$proof $$verdict $$(($$(date +%s) - start)) \
-	    "$$($(call formal_status,$(BUILD)/formal/$$proof.log))"; \
-	done; \
+	@cat $^
+	@failed=$$(awk '$$2 != "ok" {printf " %s", $$1}' $^); \
 	if [ -n "$$failed" ]; then echo "formal: failed or undecided:$$failed"; exit 1; fi
+
+$(BUILD)/formal/%.result: FORCE
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	if $(call formal_run,dv/formal/$*.sby,$(BUILD)/formal/$*) > $(BUILD)/formal/$*.log 2>&1; \
+	then verdict=ok; else verdict=FAILED; fi; \
+	printf '%-26s %-7s %5d s  %s\n' $* $$verdict $$(($$(date +%s) - start)) \
+	  "$$($(call formal_status,$(BUILD)/formal/$*.log))" > $@
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \

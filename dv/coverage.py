@@ -89,7 +89,7 @@ def source_size(filelist, seen):
     return size
 
 
-def plan(tests, arguments):
+def plan(tests, arguments, last):
     builds = {}
     for test in tests:
         compile_args, test["run_args"], test["notes"], test["post"] = [], [], [], []
@@ -113,11 +113,12 @@ def plan(tests, arguments):
                                         "top": test["top"], "args": compile_args, "tests": []})
         build["tests"].append(test)
 
-    # a numeric define or parameter (the chain count) scales the design, so the largest one
-    # scales the estimate, and the longest builds start first
+    # The build that the most time waits on starts first and takes every core. That is the
+    # last run's seconds of the build and its runs, or else its sources times its tests.
     def estimate(build):
-        numbers = [int(word) for arg in build["args"] for word in re.findall(r"=(\d+)$", arg)]
-        return source_size(build["filelist"], set()) * max([1] + numbers)
+        if build["name"] in last:
+            return last[build["name"]]
+        return source_size(build["filelist"], set()) * len(build["tests"])
     return sorted(builds.values(), key=estimate, reverse=True)
 
 
@@ -403,7 +404,12 @@ def main():
                 if not pathlib.Path(test["filelist"]).exists()]
     failures += [f"{test['name']}: no seed" for test in tests if not test["seeds"]]
     tests = [test for test in tests if pathlib.Path(test["filelist"]).exists() and test["seeds"]]
-    builds = plan(tests, arguments)
+    times_path = args.out / "seconds.txt"
+    last = {}
+    if times_path.exists():
+        last = {name: float(seconds) for name, seconds in
+                (line.split() for line in times_path.read_text().splitlines())}
+    builds = plan(tests, arguments, last)
     for test in tests:
         for note in test["notes"]:
             print(f"note {test['name']}: {note}")
@@ -422,6 +428,7 @@ def main():
         for future in concurrent.futures.as_completed(pending):
             build = pending[future]
             failure, seconds = future.result()
+            build["seconds"] = seconds
             names = ", ".join(test["name"] for test in build["tests"])
             print(f"{'build' if failure is None else 'BUILD FAIL':<10} {build['name']:<24} {seconds:6.0f} s  "
                   + (failure.replace("\n", "\n    ") if failure else names), flush=True)
@@ -434,11 +441,18 @@ def main():
             test = runs[future]
             failure, seconds = future.result()
             test["passed"] = failure is None
+            test["seconds"] = seconds
             status = "run" if failure is None else "RUN FAIL" if test["name"] not in known else "known fail"
             print(f"{status:<10} {test['name']:<24} {seconds:6.0f} s" + (f"  {failure}" if failure else ""),
                   flush=True)
             if failure and test["name"] not in known:
                 failures.append(f"{test['name']}: run failed")
+
+    for build in builds:
+        if "seconds" in build:
+            last[build["name"]] = build["seconds"] + sum(test.get("seconds", 0.0)
+                                                         for test in build["tests"])
+    times_path.write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in sorted(last.items())))
 
     # a failed run's data is left out, whether or not the failure is known
     data = [str(test["data"]) for test in runs.values() if test["passed"]]

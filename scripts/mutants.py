@@ -216,19 +216,24 @@ def run(only_tests, jobs, out):
     if not joined:
         print("no mutant has a passing unit test to run against")
         return 1
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for mutant, status, log in pool.map(lambda row: run_one(row, tests, out), joined):
-            results[mutant] = status
-            print(f"{mutant}  {status:<9} {log}", flush=True)
-
-    # proofs of the survivors, one after the other
+    # the proof of a listed survivor starts as soon as its run ends, beside the other runs
     import mutant_equiv
     proofs = mutant_equiv.read_list()
     table = {row["id"]: row for row in rows}
-    for mutant in sorted(results):
-        if results[mutant] == "survived" and mutant in proofs:
-            verdict = mutant_equiv.prove(mutant, out / "equiv", proofs, table)
+    results = {}
+    proving = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = [pool.submit(run_one, row, tests, out) for row in joined]
+        for future in concurrent.futures.as_completed(runs):
+            mutant, status, log = future.result()
+            results[mutant] = status
+            print(f"{mutant}  {status:<9} {log}", flush=True)
+            if status == "survived" and mutant in proofs:
+                proof = pool.submit(mutant_equiv.prove, mutant, out / "equiv", proofs, table)
+                proving[proof] = mutant
+        for future in concurrent.futures.as_completed(proving):
+            mutant = proving[future]
+            verdict = future.result()
             if verdict == "equivalent":
                 results[mutant] = "equivalent"
             print(f"{mutant}  {verdict:<9} {out / 'equiv' / mutant / 'equiv.log'}", flush=True)
