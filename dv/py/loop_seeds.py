@@ -17,7 +17,8 @@ def chain_rows(text):
             words = row.split()
             if not words or not words[0].isdigit():
                 break
-            reached = max(k for k, word in enumerate(words) if word == "update")
+            # the column "reached at" reads "update N" or "not reached"
+            reached = next(k for k, word in enumerate(words) if k and not word[-1].isdigit())
             rows.append((int(words[0]), float(words[reached - 1]), float(words[reached + 2])))
         break
     return rows
