@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed against the customer's requirements before design
 work, by working concrete cases through it. A second set of cases came from a
-later reading of the plan. Rows from 33 on came from top-level tests written
-from the specification. Each row gives the failing case, its severity, the
-change made to the plan or the reason for none, and the test or run that
-covers it. A row whose test does not exist yet says so.
+later reading of the plan. Rows 33 to 38 came from top-level tests written
+from the specification, and rows from 39 on from the known issues of release
+1.0. Each row gives the failing case, its severity, the change made to the
+plan or the reason for none, and the test or run that covers it. A row whose
+test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -406,3 +407,40 @@ listed here with its fix, including one that turned out to lie in the test.
        trailer and skips a buffer that holds a later capture. The capture
        checker asserts that an export read never meets a capture write.
      - ``safety_switch_obs2``, assertion ``read_apart_from_write``
+   * - 39
+     - A ``CLEAR_FAULT`` written with a rollback request waited for that
+       request's answer, but went on waiting while any later request was in
+       flight. A second ``CH_CMD.ROLLBACK`` completing two to four cycles
+       after the clear therefore had its refusal cleared as well, and
+       ``RB_REFUSED`` read zero where the specification leaves it set.
+     - low
+     - With a request in flight the guard clears the sticky bits in the
+       fourth cycle after the write, after the answers to every request made
+       up to the clear. The answer to a later request can arrive in that cycle
+       at the earliest, and it still sets its bit. The bank checker asserts
+       the answer time that this relies on.
+     - ``top_meet_clear_rollback`` (fails on the previous design at 2, 3 and
+       4 cycles), assertion ``rollback_answer_time``
+   * - 40
+     - A ``CLEAR_FAULT`` written while the rollback requested by a mute on
+       probation had yet to take effect cleared ``RB_REFUSED``, ``STALE`` and
+       ``RENEWED``, in the design and in the reference model, where the
+       specification (Guard) ignores such a clear.
+     - low
+     - The guard ignores a clear from the cycle of the mute's rollback request
+       until that rollback takes effect or is refused, and the model ignores
+       a clear that would act in the cycle of the mute or later while the
+       rollback waits.
+     - ``top_guard_probation``
+   * - 41
+     - The shift of the error stream in the aligner bounds ``|1/G|`` by the
+       larger of ``|I|`` and ``|Q|`` of the inverse, which falls below
+       ``|1/G|`` by up to a factor of the square root of two (at 45 degrees).
+     - none
+     - No design fault. The inverse is Q6.17 and the shift counted 16
+       fractional bits, so the bound carried a factor of two and never fell
+       below ``|1/G|``. The bound is now ``|I| + |Q|`` with 17 fractional
+       bits, which never falls below ``|1/G|`` and is never looser than the
+       old one.
+     - ``align_unit`` case at 45 degrees, ``loop_obs1`` and
+       ``loop_obs1_undamped`` figures unchanged

@@ -228,9 +228,10 @@ eight samples later, from the sample whose own output would leave in cycle
 ``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT`` write
 completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
 returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
-eight samples later, unless the rollback that the mute requested on probation
-has yet to take effect. Probation starts at a swap of a chain with a stored
-metric and ends at a rollback or an invalidation. The swap of an init's set
+eight samples later. While the rollback that a mute on probation requested has
+yet to take effect, a ``CLEAR_FAULT`` that would act in the cycle of the mute
+or later is ignored, sticky bits included. Probation starts at a swap of a
+chain with a stored metric and ends at a rollback or an invalidation. The swap of an init's set
 clears the stored metric, and between the init and that swap the probation bit
 is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
 only in the tests that ask the model for them with
@@ -473,9 +474,11 @@ cannot be taken for the chain's own.
        output back after ``CLEAR_FAULT``
    * - ``top_guard_probation``
      - an observation of chain 0, a swap (on probation), a mute by the clip
-       limit and ``CLEAR_FAULT`` before the boundary
-     - rollback at the boundary of the muting strobe, mute held until it
-       has taken effect, released by a later ``CLEAR_FAULT``
+       limit, then ``CLEAR_FAULT``, ``CH_CMD.ROLLBACK`` and ``CLEAR_FAULT``
+       again before the boundary
+     - rollback at the boundary of the muting strobe, the second rollback
+       refused, mute and ``RB_REFUSED`` kept by the clears written before the
+       rollback took effect, both released by a later ``CLEAR_FAULT``
    * - ``top_guard_random``
      - ``top_cfr_random`` with random coefficient sets and ``DPD_EN``, the
        input at zero around every strobe, one limit per round drawn between
@@ -503,6 +506,13 @@ cannot be taken for the chain's own.
      - service order init, rollback, force, clear fault, a refusal of the same
        write cleared by its clear, the init's build cancelled by the
        rollback, a second rollback refused
+   * - ``top_meet_clear_rollback``
+     - last-good invalid on every chain, ``CH_CMD.ROLLBACK`` and
+       ``CLEAR_FAULT`` in one write, and a second ``CH_CMD.ROLLBACK``
+       completing 2 to 5 cycles before or after it (two writes complete at
+       least two cycles apart)
+     - the clear waits for the refusal of its own write, clears it and any
+       earlier refusal, and leaves ``RB_REFUSED`` set by a later rollback
    * - ``top_meet_image_init``
      - an image load and ``CH_CMD.INIT`` for one chain, each arriving while
        the other builds or is ready, then an init completing from 12 cycles
@@ -637,11 +647,18 @@ identity set. They do not compare the output samples with the model.
 Running
 -------
 
-``make test`` runs every test of ``dv/tests.list`` in the simulator. The
-top-level tests use ``dv/tests/top_obs1.f`` or ``dv/tests/top_obs2.f``, which
-read the design's file list, the memory models and ``dv/tb/tb.f``. The chain
+``make test`` runs every test of ``dv/tests.list`` in the simulator. Every
+seed is a run of its own in a folder of its own, and the runs share the
+machine's cores, the longest first by the times of the previous run in the
+same folder. The top-level tests use ``dv/tests/top_obs1.f`` or
+``dv/tests/top_obs2.f``, which read the design's file list, the memory models and ``dv/tb/tb.f``. The chain
 count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 ``tools/``.
+
+``make loop-seeds`` runs ``loop_obs1``, ``loop_obs2`` and their undamped
+variants on eight seeds (``dv/tests/loop_seeds.list``) and prints the
+chain with the smallest ACLR improvement and the largest difference from
+NumPy of each test. It is not part of CI.
 
 For line and branch coverage the same testbench builds in Verilator with
 ``--binary --timing --assert`` and the same file list. Verilator stops at the
