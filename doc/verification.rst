@@ -655,10 +655,10 @@ same folder. The top-level tests use ``dv/tests/top_obs1.f`` or
 count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 ``tools/``.
 
-``make loop-seeds`` runs ``loop_obs1``, ``loop_obs2`` and their undamped
-variants on eight seeds (``dv/tests/loop_seeds.list``) and prints the
-chain with the smallest ACLR improvement and the largest difference from
-NumPy of each test. It is not part of CI.
+``make loop-seeds`` runs ``loop_obs1`` and ``loop_obs2`` on eight seeds
+(``dv/tests/loop_seeds.list``), checks each run as the test and as its
+undamped variant, and prints the chain with the smallest ACLR improvement and
+the largest difference from NumPy of each. It is not part of CI.
 
 For line and branch coverage the same testbench builds in Verilator with
 ``--binary --timing --assert`` and the same file list. Verilator stops at the
