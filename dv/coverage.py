@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import read_names, read_tests
+from run_tests import read_names, read_tests, source_size
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
@@ -75,18 +75,6 @@ def read_exclusions(path, tests):
         else:
             sys.exit(f"{path}:{number}: no test {words[1]} with argument {words[2]} in the test list")
     return lines, arguments, skipped
-
-
-def source_size(filelist, seen):
-    size = 0
-    for line in pathlib.Path(filelist).read_text().splitlines():
-        words = line.split()
-        if len(words) == 2 and words[0] == "-f" and words[1] not in seen:
-            seen.add(words[1])
-            size += source_size(words[1], seen)
-        elif len(words) == 1 and pathlib.Path(words[0]).is_file():
-            size += pathlib.Path(words[0]).stat().st_size
-    return size
 
 
 def plan(tests, arguments, last):

@@ -82,13 +82,26 @@ def run_seed(test, seed, sim, out_dir, timeout):
     return failure, time.monotonic() - started
 
 
+def source_size(filelist, seen):
+    size = 0
+    for line in pathlib.Path(filelist).read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "-f" and words[1] not in seen:
+            seen.add(words[1])
+            size += source_size(words[1], seen)
+        elif len(words) == 1 and pathlib.Path(words[0]).is_file():
+            size += pathlib.Path(words[0]).stat().st_size
+    return size
+
+
 def estimate(test, seconds):
-    """Seconds of the last run of this test and seed, or a size: the largest number in the
-    arguments (the chain count) scales the design."""
+    """Seconds of the last run of this test and seed, or else the size of its sources scaled by
+    the largest number of a define or parameter (the chain count)."""
     if seconds:
         return seconds
-    numbers = [int(word) for arg in test["args"] for word in re.findall(r"=(\d+)$", arg)]
-    return max([1] + numbers)
+    numbers = [int(word) for arg in test["args"] if arg.startswith(("+define+", "-G"))
+               for word in re.findall(r"=(\d+)$", arg)]
+    return source_size(test["filelist"], set()) * max([1] + numbers) / 1e6
 
 
 def main():
@@ -121,8 +134,6 @@ def main():
         for line in times_path.read_text().splitlines():
             name, seed, seconds = line.split()
             last[(name, seed)] = float(seconds)
-    runs = [(test, seed) for test in tests for seed in test["seeds"]]
-    runs.sort(key=lambda run: estimate(run[0], last.get((run[0]["name"], run[1]))), reverse=True)
     for test in tests:
         if not pathlib.Path(test["filelist"]).exists():
             test["failure"] = f"no file list {test['filelist']}"
@@ -131,7 +142,8 @@ def main():
         test["left"] = 0 if "failure" in test else len(test["seeds"])
         test["seconds"] = 0.0
         test["failures"] = []
-    runs = [run for run in runs if run[0]["left"]]
+    runs = [(test, seed) for test in tests if test["left"] for seed in test["seeds"]]
+    runs.sort(key=lambda run: estimate(run[0], last.get((run[0]["name"], run[1]))), reverse=True)
 
     counts = {"passed": 0, "failed": 0, "known passed": 0, "known failed": 0}
 
