@@ -273,7 +273,10 @@ module gd_guard_chain (
 
   assign over = (power_reg > s_pwr_limit) || clip_over_reg || sat_over_reg;
   assign mute_set = check_valid_reg && over && !mute_reg;
-  assign mute_rollback = mute_set && probation_reg;
+
+  // A strobe over a limit requests the rollback of a chain on probation even when the chain
+  // is muted already, because a set swapped in during the mute is judged only by the limits.
+  assign mute_rollback = check_valid_reg && over && probation_reg;
   assign ovr_fail = s_ovr_fault && probation_reg;
   assign renew_fail = s_renew && s_renew_ovr && probation_reg;
   assign rb_dropped = s_stale && rb_out_reg;
