@@ -198,8 +198,9 @@ accepts either answer and follows the one the design gave.
 The model does not see some events at the ports, so the tests report them to
 it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), a
 coefficient image delivered by the DMA without error, the judged bit set by a
-passing observation (which also stores a metric), and whether the observation
-loop is running. The other outcomes of the loop are read from ``CH_STATUS``
+passing observation (which also stores a metric), an init queued with a
+rollback whose build starts only after the rollback has taken effect
+(``gd_model_init_request``), and whether the observation loop is running. The other outcomes of the loop are read from ``CH_STATUS``
 once the scheduler is stopped and every chain is out of flight, with the strobe
 held. A rollback requested by the loop (a failed verdict, or an overrange fault
 or renewal on probation) is handed over with ``gd_model_guard_rollback``, which
@@ -601,6 +602,48 @@ cannot be taken for the chain's own.
      - the revisit bound in every wait of a chain eligible by its
        ``CH_STATUS`` polls, with at least twice as many waits checked as
        there are chains
+   * - ``outcome_remute_rollback``, ``outcome_remute_rollback_obs2``
+     - a chain muted by a clip limit of zero gets a set swapped in while
+       muted, and the next strobe over the limit comes 2,244 cycles after the
+       swap strobe with another build ready and a ``COMMIT`` 20 cycles ahead
+       of it, as in the coverage run of ``safety_settings_storm_obs2`` that
+       found the fault
+     - rollback pending and the ready shadow dropped after that strobe, the
+       roles of a rollback after its boundary
+   * - ``outcome_rollback_superseded``
+     - six rounds of an adaptive update of chain 0 with ``CH_CMD.ROLLBACK``
+       written as soon as the shadow shows building
+     - ``RESULT`` superseded in a status read from 64 cycles after the write
+       (odd rounds) and in every back-to-back read from then on (even
+       rounds), the first seen 49 cycles after the write
+   * - ``outcome_buffer_wait``, ``outcome_buffer_wait_obs2``
+     - chains 0 and 1 observed in turn with their updates withheld for low
+       drive, the capture start taken from the switch fall less the span of
+       the first capture
+     - every capture starting within 3,900 cycles of the last status read
+       that showed the previous chain in flight (3,841 seen), at least half
+       of them having waited for the buffer
+   * - ``outcome_stale_low_drive``, ``outcome_stale_low_drive_obs2``
+     - captures of chain 0 below ``SOLVE_MIN_DRIVE`` made stale by a swap
+       whose boundary read falls from 300 cycles after the capture end up to
+       its verdict
+     - ``RESULT`` stale capture and the new active bank unjudged every time
+   * - ``outcome_capture_order``
+     - two inputs, chains 0 and 2 picked in one cycle with their updates
+       withheld for low drive, four rounds
+     - both captures ending in one cycle, chain 0 out of flight before chain
+       2 every round
+   * - ``outcome_invalidate_judged``
+     - a new ``ENV_SHIFT`` committed on every chain, chains 0 and 1 judged
+       and 2 and 3 not, then an init on each
+     - ``JUDGED`` kept by the invalidation and cleared by the swap of the
+       init's set
+   * - ``outcome_init_rollback``
+     - ``CH_CMD.INIT`` and ``ROLLBACK`` in one write with last-good valid,
+       first with the builder idle, then behind inits of the other three
+       chains and with the boundary read before the init can start
+     - the init dropped with ``RESULT`` superseded and the shadow empty after
+       the boundary, then the init built after the rollback and swapped in
 
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR

@@ -1158,6 +1158,9 @@ int gd_model_build_ready(int chain) {
   return 0;
 }
 
+/* an init whose build the design started after a rollback took effect, as CH_STATUS shows it */
+void gd_model_init_request(int chain) { request_init(chain); }
+
 void gd_model_coef(int index, int coef_i, int coef_q) {
   model.staged_coef[index][0] = coef_i;
   model.staged_coef[index][1] = coef_q;

@@ -1,0 +1,801 @@
+package gd_outcome_tests_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+  import gd_safety_tests_pkg::*;
+  import gd_corner_tests_pkg::*;
+
+  import "DPI-C" function void gd_model_init_request(input int chain);
+
+  localparam bit [2:0] ResultLowDrive = 3'd2;
+  localparam bit [2:0] ResultStale = 3'd5;
+  localparam bit [2:0] ResultSuperseded = 3'd7;
+
+  function automatic bit [1:0] active_of(bit [31:0] status);
+    return status[13:12];
+  endfunction
+
+  function automatic bit [1:0] shadow_of(bit [31:0] status);
+    return status[15:14];
+  endfunction
+
+  function automatic bit [1:0] last_good_of(bit [31:0] status);
+    return status[17:16];
+  endfunction
+
+  function automatic bit [7:0] bank_gen_of(bit [31:0] status);
+    return status[31:24];
+  endfunction
+
+  // A chain muted by its clip limit gets a new set swapped in while the mute holds, and the
+  // next strobe over the limit meets a ready shadow. The strobe distances are those of the
+  // coverage run of safety_settings_storm_obs2 in which the design kept the set on air.
+  class gd_outcome_remute_rollback extends gd_safety_test;
+    localparam int Target = 2;
+    localparam int SwapToStrobe = 2244;
+    localparam int BuildAfterSwap = 245;
+    localparam int CommitBefore = 20;
+
+    function new(gd_env env);
+      super.new(env, "outcome_remute_rollback");
+    endfunction
+
+    // target clipping at a low clip level, the other chains with zero counts, clip limit zero
+    task clip_target();
+      write(RegClipLevel, 32'h1000);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == Target ? CtrlEnable | CtrlDpdEn | CtrlCfrEn : CtrlEnable | CtrlDpdEn);
+      commit();
+      strobe_at(vif.cycle + 40);
+      wait_pending_clear();
+      strobe_at(vif.cycle + 300);
+      strobe_at(vif.cycle + 400);
+      env.wait_cycles(200);
+      guard_limits(32'hffff_ffff, 0, 32'hffff);
+    endtask
+
+    task expect_status(bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      read(chain_reg(Target, ChStatus), status);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h",
+                     where,
+                     Target,
+                     status,
+                     mask,
+                     value
+                     ));
+    endtask
+
+    // strobe with a COMMIT completing the given number of cycles ahead of it
+    task strobe_with_commit(longint strobe, int lead);
+      gd_apb_item item = new;
+      env.radio.period = 1 << 30;
+      env.radio.start(int'(strobe - vif.cycle - 1));
+      generation++;
+      item.write = 1;
+      item.addr  = RegCommit;
+      item.data  = {16'd0, generation};
+      item.strb  = 4'hf;
+      access_at(item, strobe - lead);
+      while (vif.cycle < strobe + 2) @(negedge vif.clk);
+      env.radio.hold();
+      if (env.radio.last_strobe != strobe)
+        report_error($sformatf("strobe seen in cycle %0d, wanted %0d", env.radio.last_strobe, strobe
+                     ));
+    endtask
+
+    task run();
+      bit [31:0] prior, after;
+      bit rolled_back;
+      longint swap_strobe, mute_strobe;
+      set_budget(1200000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.source.peak_per_mille = 6;
+
+      // judged identity banks, then images on probation
+      identity_all(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      judge_chains('1);
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      for (int c = 0; c < Chains; c++) begin
+        image(c);
+        wait_ready(c);
+      end
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "images swapped in");
+
+      // the first mute rolls the image back
+      clip_target();
+      strobe_at(vif.cycle + 300);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "first mute");
+      expect_status(32'h0000_0c22, 32'h0000_0802, "first mute, image rolled back");
+
+      // a set swapped in while muted goes on probation, and the next one is ready behind it
+      image(Target);
+      wait_ready(Target);
+      swap_strobe = vif.cycle + 300;
+      strobe_at(swap_strobe);
+      while (vif.cycle < swap_strobe + BuildAfterSwap) @(negedge vif.clk);
+      image(Target);
+      wait_ready(Target);
+      for (int c = 0; c < Chains; c++) check_status(c, "swapped in while muted");
+      expect_status(32'h0000_0eca, 32'h0000_068a, "on probation, muted, shadow ready");
+      read(chain_reg(Target, ChStatus), prior);
+
+      // the next strobe over the limit meets the ready shadow
+      mute_strobe = swap_strobe + SwapToStrobe;
+      if (mute_strobe < vif.cycle + CommitBefore + 20) begin
+        $display("build ready in cycle %0d, strobe moved from cycle %0d", vif.cycle, mute_strobe);
+        mute_strobe = vif.cycle + CommitBefore + 20;
+      end
+      strobe_with_commit(mute_strobe, CommitBefore);
+      env.wait_cycles(20);
+      expect_status(32'h0000_02e2, 32'h0000_0022, "strobe over the limit, rollback pending");
+      while (vif.cycle < mute_strobe + BoundaryAdvance + Latency + 40) @(negedge vif.clk);
+      for (int c = 0; c < Chains; c++) check_status(c, "after the boundary");
+      read(chain_reg(Target, ChStatus), after);
+      rolled_back = active_of(after) == last_good_of(prior) &&
+          last_good_of(after) == active_of(prior);
+      rolled_back = rolled_back && after[11] && !after[10];
+      if (!rolled_back || bank_gen_of(after) != bank_gen_of(prior) + 8'd1)
+        report_error($sformatf(
+                     "chain %0d: CH_STATUS 0x%08h after the boundary, 0x%08h before, expected the rollback",
+                     Target,
+                     after,
+                     prior
+                     ));
+
+      // mute ended
+      guard_limits();
+      strobe_at(vif.cycle + 50);
+      quiet(400);
+      clear_mutes();
+      env.wait_cycles(300);
+      for (int c = 0; c < Chains; c++) check_status(c, "mute cleared");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(2000);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+
+  // A rollback accepted while an adaptive update builds: CH_STATUS.RESULT shows superseded
+  // from a fixed number of cycles after the write on. Odd rounds read the status in exactly
+  // that cycle, even rounds read it back to back from the write on.
+  class gd_outcome_rollback_superseded extends gd_corner_test;
+    localparam int Rounds = 6;
+    localparam int SupersededBy = 64;
+    int earliest = -1;
+    int latest   = -1;
+
+    function new(gd_env env);
+      super.new(env, "outcome_rollback_superseded");
+    endfunction
+
+    // an init over a judged bank leaves no stored metric, so the next update goes ahead
+    task init_over_judged();
+      command(0, CmdInit);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "init over a judged bank");
+    endtask
+
+    task status_at(longint setup_cycle, output bit [31:0] status, output longint setup);
+      gd_apb_item item = new;
+      item.write = 0;
+      item.addr = chain_reg(0, ChStatus);
+      item.start_cycle = setup_cycle;
+      env.apb.transfer(item);
+      status = item.rdata;
+      setup  = item.setup_cycle;
+    endtask
+
+    task check_result(bit [31:0] status, longint setup, longint written, int index);
+      if (setup - written >= SupersededBy && status[22:20] != ResultSuperseded)
+        report_error($sformatf(
+                     "round %0d: CH_STATUS 0x%08h read from cycle %0d, %0d cycles after the rollback, RESULT %0d, expected superseded",
+                     index,
+                     status,
+                     setup,
+                     setup - written,
+                     status[22:20]
+                     ));
+    endtask
+
+    task round(int index, ref int caught);
+      bit [31:0] status;
+      bit withheld;
+      longint start, written, setup;
+      int completed, aborts;
+      gd_apb_item item = new;
+
+      // a low-drive observation first, so RESULT shows this round's outcome
+      observations(0, completed, aborts);
+      start_observing(32'hffff_ffff);
+      wait_completed(0, completed + 1);
+      stop_observing(0);
+      start = vif.cycle;
+      start_observing(MinDriveReset);
+      do read(chain_reg(0, ChStatus), status); while (!status[4] && vif.cycle - start < 100000);
+      do begin
+        read(chain_reg(0, ChStatus), status);
+        withheld = !status[4] && status[22:20] inside {[3'd2 : 3'd6]};
+      end while (status[7:6] == 2'd0 && !withheld && vif.cycle - start < 400000);
+      if (status[7:6] != 2'd1) begin
+        $display("round %0d: CH_STATUS 0x%08h, the update build was not caught", index, status);
+        if (status[7:6] == 2'd2) command(0, CmdRollback);
+        stop_observing(0);
+        single_strobe(10);
+        env.wait_cycles(250);
+        init_over_judged();
+        return;
+      end
+
+      item.write = 1;
+      item.addr  = chain_reg(0, ChCmd);
+      item.data  = CmdRollback;
+      item.strb  = 4'hf;
+      env.apb.transfer(item);
+      written = item.done_cycle;
+      if (item.slverr) report_error($sformatf("round %0d: CH_CMD.ROLLBACK refused", index));
+      caught++;
+      if (index % 2) begin
+        status_at(written + SupersededBy, status, setup);
+        check_result(status, setup, written, index);
+        $display("round %0d: CH_STATUS 0x%08h read %0d cycles after the rollback", index, status,
+                 setup - written);
+      end else begin
+        longint first = -1;
+        do begin
+          status_at(-1, status, setup);
+          check_result(status, setup, written, index);
+          if (first < 0 && status[22:20] == ResultSuperseded) first = setup;
+        end while (setup - written < SupersededBy + 40);
+        $display("round %0d: superseded first in the read from %0d cycles after the rollback",
+                 index, first - written);
+        if (first >= 0 && (earliest < 0 || first - written < earliest)) earliest = first - written;
+        if (first - written > latest) latest = int'(first - written);
+      end
+      if (status[7:6] != 2'd0 || status[9] || !status[5])
+        report_error($sformatf(
+                     "round %0d: CH_STATUS 0x%08h after the rollback, expected an empty shadow and a pending rollback",
+                     index,
+                     status
+                     ));
+      stop_observing(0);
+      check_status(0, "rollback while the update builds");
+      read(chain_reg(0, ChStatus), status);
+      if (status[22:20] != ResultSuperseded)
+        report_error($sformatf(
+                     "round %0d: CH_STATUS 0x%08h once out of flight, RESULT %0d, expected superseded",
+                     index,
+                     status,
+                     status[22:20]
+                     ));
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "rolled back");
+      init_over_judged();
+    endtask
+
+    task run();
+      int caught = 0;
+      set_up_adapting(5000.0, 3000000);
+      env.source.make_ofdm(200, 5000.0);
+      write_expect(RegSolveCtrl, 32'h0218_0401, 0, "SOLVE_CTRL");
+      start_observing(32'hffff_ffff);
+      wait_completed(0, 1);
+      stop_observing(0);
+      init_over_judged();
+      for (int index = 0; index < Rounds; index++) round(index, caught);
+      $display("superseded first seen %0d to %0d cycles after the rollback", earliest, latest);
+      if (caught < Rounds / 2)
+        report_error($sformatf("the update build was caught in %0d of %0d rounds", caught, Rounds));
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // Chains 0 and 1 observed in turn with their updates withheld for low drive. The capture
+  // of the one picked next waits for the buffer, which the other's alignment and discarded
+  // stream hold past its flight. The capture start is found from the switch fall, whose
+  // distance from the start is measured on the first capture, which has the buffer free.
+  class gd_outcome_buffer_wait extends gd_corner_test;
+    localparam int Rounds = 8;
+    localparam int FreeWithin = 3900;
+    longint capture_span;
+    int waited;
+    longint longest;
+
+    function new(gd_env env);
+      super.new(env, "outcome_buffer_wait");
+    endfunction
+
+    // setup cycle of the last read that showed the chain in flight
+    task flight_end(int chain, output longint last_seen);
+      gd_apb_item item;
+      longint start = vif.cycle;
+      last_seen = -1;
+      do begin
+        item = new;
+        item.write = 0;
+        item.addr = chain_reg(chain, ChStatus);
+        env.apb.transfer(item);
+        if (item.rdata[4]) last_seen = item.setup_cycle;
+      end while (item.rdata[4] && vif.cycle - start < 100000);
+      if (item.rdata[4]) report_error($sformatf("chain %0d still in flight", chain));
+    endtask
+
+    task pick_after(int index, input longint limit = 100000);
+      longint start = vif.cycle;
+      while (picks.size() <= index && vif.cycle - start < limit) @(negedge vif.clk);
+      if (picks.size() <= index) report_error($sformatf("no pick after pick %0d", index - 1));
+    endtask
+
+    task run();
+      int index = 0;
+      set_up_adapting(5000.0, 1500000);
+      write(chain_reg(1, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
+      start_observing(32'hffff_ffff);
+      pick_after(0);
+      wait_fall(0);
+      capture_span = picks[0].fall - picks[0].rise - Settle;
+      $display("capture start to switch fall: %0d cycles", capture_span);
+      for (int round_index = 0; round_index < Rounds; round_index++) begin
+        longint last_seen, start;
+        int chain = picks[index].chain;
+        flight_end(chain, last_seen);
+        pick_after(index + 1);
+        if (picks.size() <= index + 1) break;
+        index++;
+        wait_fall(index);
+        start = picks[index].fall - capture_span;
+        $display(
+            "round %0d: chain %0d in flight until cycle %0d or later, chain %0d switched on from %0d, its capture from %0d, %0d cycles after that flight",
+            round_index, chain, last_seen, picks[index].chain, picks[index].rise, start,
+            start - last_seen);
+        if (start > picks[index].rise + Settle) waited++;
+        if (start - last_seen > longest) longest = start - last_seen;
+        if (start - last_seen > FreeWithin)
+          report_error($sformatf(
+                       "round %0d: capture of chain %0d started %0d cycles after chain %0d was last seen in flight, expected %0d or fewer",
+                       round_index,
+                       picks[index].chain,
+                       start - last_seen,
+                       chain,
+                       FreeWithin
+                       ));
+      end
+      stop_observing(0);
+      stop_observing(1);
+      $display("%0d of %0d captures waited for the buffer, longest %0d cycles after the flight",
+               waited, Rounds, longest);
+      if (waited < Rounds / 2)
+        report_error($sformatf("only %0d of %0d captures waited for the buffer", waited, Rounds));
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // Captures of chain 0 below the minimum drive, made stale by the swap of an init's build
+  // whose boundary read falls between the end of the capture and its verdict.
+  class gd_outcome_stale_low_drive extends gd_corner_test;
+    localparam int ReadDelay = 124;
+    longint verdict_lead;
+
+    function new(gd_env env);
+      super.new(env, "outcome_stale_low_drive");
+    endfunction
+
+    // one capture of chain 0, the scheduler stopped once its switch falls
+    task capture(output int index);
+      scheduler(1);
+      next_pick(0, picks.size(), index);
+      if (index < 0) return;
+      wait_fall(index);
+      scheduler(0);
+    endtask
+
+    task landed(output bit [31:0] status);
+      longint start = vif.cycle;
+      do begin
+        env.wait_cycles(50);
+        read(chain_reg(0, ChStatus), status);
+      end while (status[4] && vif.cycle - start < 200000);
+      if (status[4]) report_error("chain 0 still in flight");
+    endtask
+
+    // a capture with no strobe near it: the judged bit gives the verdict's distance from the fall
+    task calibrate();
+      bit [31:0] status;
+      int index;
+      capture(index);
+      do read(chain_reg(0, ChStatus), status); while (!status[11] && status[4]);
+      verdict_lead = vif.cycle - picks[index].fall;
+      $display("judged bit seen %0d cycles after the switch fell", verdict_lead);
+      landed(status);
+      if (status[11]) gd_model_set_judged(0);
+      if (status[22:20] != ResultLowDrive)
+        report_error(
+            $sformatf(
+            "calibration: CH_STATUS 0x%08h, RESULT %0d, expected low drive", status, status[22:20]
+            ));
+    endtask
+
+    task trial(int distance);
+      bit [31:0] prior, status;
+      longint strobe;
+      int index;
+      command(0, CmdInit);
+      wait_ready(0);
+      read(chain_reg(0, ChStatus), prior);
+      capture(index);
+      if (index < 0) return;
+      strobe = picks[index].fall + distance - ReadDelay;
+      if (strobe < vif.cycle + 4) strobe = vif.cycle + 4;
+      env.radio.start(int'(strobe - vif.cycle - 1));
+      wait_strobe();
+      env.radio.hold();
+      landed(status);
+      $display("swap read %0d cycles after the capture ended: CH_STATUS 0x%08h", distance, status);
+      if (active_of(status) != shadow_of(prior))
+        report_error(
+            $sformatf(
+            "distance %0d: no swap, CH_STATUS 0x%08h before 0x%08h", distance, status, prior));
+      if (status[22:20] != ResultStale || status[11])
+        report_error($sformatf(
+                     "distance %0d: CH_STATUS 0x%08h, RESULT %0d, expected stale capture and the new bank unjudged",
+                     distance,
+                     status,
+                     status[22:20]
+                     ));
+      check_status(0, $sformatf("distance %0d", distance));
+    endtask
+
+    task run();
+      set_up_adapting(5000.0, 2500000);
+      write(RegSolveMinDrive, 32'hffff_ffff);
+      gd_model_obs_running(1);
+      calibrate();
+      for (int distance = 300; distance < verdict_lead - 300; distance += (verdict_lead - 600) / 6)
+        trial(distance);
+      stop_observing(0);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // Two-input build: chains 0 and 2 picked in one cycle capture in lockstep, and both are
+  // withheld for low drive, so the order of their results is the order of their solves.
+  class gd_outcome_capture_order extends gd_corner_test;
+    localparam int Rounds = 4;
+    localparam int Second = Chains / 2;
+    longint fall_at[2][$];
+
+    function new(gd_env env);
+      super.new(env, "outcome_capture_order");
+    endfunction
+
+    task watch_falls();
+      bit on[2] = '{0, 0};
+      forever begin
+        @(negedge vif.clk);
+        for (int i = 0; i < 2; i++) begin
+          bit now = vif.m_obs_en_s[i] === 1'b1;
+          if (on[i] && !now) fall_at[i].push_back(vif.cycle);
+          on[i] = now;
+        end
+      end
+    endtask
+
+    task round(int index);
+      bit [31:0] first, second;
+      longint start, landed[2];
+      int falls0 = fall_at[0].size();
+      int falls1 = fall_at[1].size();
+      scheduler(1);
+      start = vif.cycle;
+      while ((fall_at[0].size() == falls0 || fall_at[1].size() == falls1) &&
+             vif.cycle - start < 100000)
+        @(negedge vif.clk);
+      scheduler(0);
+      if (fall_at[0].size() == falls0 || fall_at[1].size() == falls1) begin
+        report_error($sformatf("round %0d: no capture on both inputs", index));
+        return;
+      end
+      if (fall_at[0][falls0] != fall_at[1][falls1])
+        report_error($sformatf(
+                     "round %0d: captures ended in cycles %0d and %0d, not in one cycle",
+                     index,
+                     fall_at[0][falls0],
+                     fall_at[1][falls1]
+                     ));
+      landed = '{-1, -1};
+      while ((landed[0] < 0 || landed[1] < 0) && vif.cycle - start < 200000) begin
+        read(chain_reg(0, ChStatus), first);
+        if (!first[4] && landed[0] < 0) landed[0] = vif.cycle;
+        read(chain_reg(Second, ChStatus), second);
+        if (!second[4] && landed[1] < 0) landed[1] = vif.cycle;
+      end
+      $display("round %0d: chain 0 out of flight in cycle %0d, chain %0d in cycle %0d", index,
+               landed[0], Second, landed[1]);
+      if (landed[0] < 0 || landed[1] < 0 || landed[0] >= landed[1])
+        report_error($sformatf(
+                     "round %0d: chain 0 out of flight in cycle %0d, chain %0d in cycle %0d, expected input 0 first",
+                     index,
+                     landed[0],
+                     Second,
+                     landed[1]
+                     ));
+      if (first[22:20] != ResultLowDrive || second[22:20] != ResultLowDrive)
+        report_error($sformatf(
+                     "round %0d: RESULT %0d and %0d, expected low drive on both",
+                     index,
+                     first[22:20],
+                     second[22:20]
+                     ));
+      env.wait_cycles(BufferRelease);
+    endtask
+
+    task run();
+      bit [31:0] status;
+      set_budget(1500000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(
+            chain_reg(c, ChCtrl),
+            c == 0 || c == Second ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      for (int c = 0; c < Chains; c++) command(c, CmdInit);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      single_strobe(10);
+      env.wait_cycles(250);
+      fork
+        watch_falls();
+      join_none
+      start_observing(32'hffff_ffff);
+      scheduler(0);
+      for (int index = 0; index < Rounds; index++) round(index);
+      for (int c = 0; c < Chains; c++) begin
+        read(chain_reg(c, ChStatus), status);
+        if (status[11]) gd_model_set_judged(c);
+      end
+      gd_model_obs_running(0);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // An invalidation leaves the judged bit as it was, and the next swap clears it.
+  class gd_outcome_invalidate_judged extends gd_test;
+    function new(gd_env env);
+      super.new(env, "outcome_invalidate_judged");
+    endfunction
+
+    task finish_checks();
+      quiet();
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "end");
+        check_counters(c, "end");
+      end
+    endtask
+
+    task expect_bits(int chain, bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      read(chain_reg(chain, ChStatus), status);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h",
+                     where,
+                     chain,
+                     status,
+                     mask,
+                     value
+                     ));
+    endtask
+
+    task run();
+      bit [31:0] prior  [Chains];
+      bit [31:0] status;
+      set_budget(1200000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c < 2 ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      // chains 0 and 1 judged, 2 and 3 not
+      judge_chains(4'b0011);
+      for (int c = 0; c < Chains; c++) check_status(c, "judged on chains 0 and 1");
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable);
+      commit_held();
+
+      // every chain invalidated by a new envelope shift
+      for (int c = 0; c < Chains; c++) begin
+        read(chain_reg(c, ChStatus), prior[c]);
+        write_expect(chain_reg(c, ChEnv), 32'h001f_0102, 0, "CH_ENV");
+      end
+      commit_held();
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "invalidated");
+        expect_bits(c, 32'hff00_0fc0, {bank_gen_of(prior[c]) + 8'd1, 12'd0, prior[c][11], 11'd0},
+                    "invalidated, judged bit kept");
+      end
+
+      // an init swapped in clears it
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "init after the invalidation");
+        expect_bits(c, 32'h0000_0d00, 32'h0000_0100, "init after the invalidation");
+      end
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // CH_CMD.INIT and ROLLBACK in one write with no build of the chain in progress, first with
+  // the builder idle, then with builds of the other chains queued ahead of the init, so that
+  // the rollback takes effect before the init's build would start.
+  class gd_outcome_init_rollback extends gd_test;
+    function new(gd_env env);
+      super.new(env, "outcome_init_rollback");
+    endfunction
+
+    task finish_checks();
+      quiet();
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "end");
+        check_counters(c, "end");
+      end
+    endtask
+
+    task expect_bits(int chain, bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      read(chain_reg(chain, ChStatus), status);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h",
+                     where,
+                     chain,
+                     status,
+                     mask,
+                     value
+                     ));
+    endtask
+
+    // last-good made valid on every chain: judged identity, then another identity swapped in
+    task last_good_all();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      judge_chains('1);
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "last-good valid");
+        expect_bits(c, 32'h0000_0500, 32'h0000_0500, "last-good valid");
+      end
+    endtask
+
+    task run();
+      bit [31:0] status;
+      longint start;
+      set_budget(1500000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
+      last_good_all();
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+
+      // builder idle: the init's build is dropped
+      write_expect(chain_reg(0, ChCmd), CmdInit | CmdRollback, 0, "init and rollback");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0070_02e0, {9'd0, ResultSuperseded, 20'h0_0020},
+                  "builder idle, init dropped behind the rollback");
+      env.wait_cycles(4000);
+      check_status(0, "builder idle, no build");
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "builder idle, rolled back");
+      expect_bits(0, 32'h0000_02c0, 32'h0, "builder idle, shadow empty after the boundary");
+
+      // builder busy: the rollback takes effect first and the init builds after it; the
+      // judged bank that came back keeps last-good valid across the next swap
+      command(0, CmdInit);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "last-good valid again");
+      expect_bits(0, 32'h0000_0500, 32'h0000_0500, "last-good valid again");
+      for (int c = 1; c < Chains; c++) command(c, CmdInit);
+      write_expect(chain_reg(0, ChCmd), CmdInit | CmdRollback, 0, "init and rollback, queued");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0000_00e0, 32'h0000_0020, "builder busy, rollback pending");
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 1; c < Chains; c++) check_status(c, "builder busy, other chains");
+      start = vif.cycle;
+      do
+        read(chain_reg(0, ChStatus), status);
+      while (status[7:6] == 2'd0 && vif.cycle - start < 20000);
+      if (status[7:6] == 2'd0)
+        report_error($sformatf("builder busy: init never built, CH_STATUS 0x%08h", status));
+      else gd_model_init_request(0);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      for (int c = 0; c < Chains; c++)
+        check_status(c, "builder busy, init built after the rollback");
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "builder busy, init swapped in");
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  function automatic gd_test gd_make_outcome_test(string name, gd_env env);
+    case (name)
+      "outcome_remute_rollback": begin
+        gd_outcome_remute_rollback test = new(env);
+        return test;
+      end
+      "outcome_rollback_superseded": begin
+        gd_outcome_rollback_superseded test = new(env);
+        return test;
+      end
+      "outcome_buffer_wait": begin
+        gd_outcome_buffer_wait test = new(env);
+        return test;
+      end
+      "outcome_stale_low_drive": begin
+        gd_outcome_stale_low_drive test = new(env);
+        return test;
+      end
+      "outcome_capture_order": begin
+        gd_outcome_capture_order test = new(env);
+        return test;
+      end
+      "outcome_invalidate_judged": begin
+        gd_outcome_invalidate_judged test = new(env);
+        return test;
+      end
+      "outcome_init_rollback": begin
+        gd_outcome_init_rollback test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
