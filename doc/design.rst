@@ -215,6 +215,10 @@ gd_guard
   bits only when no rollback request of the chain is waiting for its answer
   from the banks, so a refusal of a rollback written with the clear is
   recorded first.
+* Every slot check above a limit requests the rollback of a chain on
+  probation, also when the chain is muted already, so a set swapped in during
+  a mute is judged by the limits. Only the check that raises the mute pulses
+  ``m_mute_rise``.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
   at the verdict, rollback refused or dropped as stale). The top adds withheld
   or stale solver results, failed builder jobs, and bank swaps and rollbacks

@@ -406,3 +406,18 @@ listed here with its fix, including one that turned out to lie in the test.
        trailer and skips a buffer that holds a later capture. The capture
        checker asserts that an export read never meets a capture write.
      - ``safety_switch_obs2``, assertion ``read_apart_from_write``
+   * - 39
+     - In the coverage run of ``safety_settings_storm_obs2`` a chain muted by
+       its clip limit got a new set swapped in during the mute, which put it
+       on probation. At the next strobe over the limit the model rolled the
+       set back and dropped the ready shadow behind it, while the design
+       swapped that shadow in. The guard requested a rollback only at the
+       strobe that raised the mute, so a set brought in while the chain was
+       muted stayed on air with no judgement until the mute was cleared.
+     - medium
+     - The guard requests the rollback of a chain on probation at every
+       strobe whose counts are above a limit, whether or not the chain is
+       muted already. The specification states the case in Outcome where
+       requests meet.
+     - ``outcome_remute_rollback``, ``outcome_remute_rollback_obs2``,
+       ``safety_settings_storm_obs2`` in ``make coverage``

@@ -769,6 +769,34 @@ Outcome where requests meet
      - the sticky bits of ``CH_STATUS`` are cleared once the request is
        accepted, refused or dropped, so its refusal or stale drop is cleared
        with them
+   * - ``CH_CMD.INIT`` and ``ROLLBACK`` in one write with no build of the
+       chain in progress
+     - the rollback is served after the init. If it is accepted, an init
+       whose build would start before the rollback has taken effect is
+       dropped, with ``CH_STATUS.RESULT`` superseded, and an init that waits
+       behind builds of other chains until after that boundary is built as
+       usual. If it is refused, the init is built
+   * - ``CH_CMD.ROLLBACK`` accepted while the chain's shadow builds an
+       adaptive update
+     - ``CH_STATUS.RESULT`` shows superseded from cycle ``w + 64`` at the
+       latest, ``w`` being the cycle in which the write completes
+   * - strobe with a count above its limit while the chain is muted already
+       and on probation
+     - its rollback is requested as at the strobe that muted it, and a ready
+       shadow is dropped
+   * - capture that is stale and below ``SOLVE_MIN_DRIVE``
+     - ``CH_STATUS.RESULT`` is stale capture
+   * - capture waiting for its input's buffer after the chain of the
+       previous capture of that input has left flight
+     - the buffer is free within 3,900 cycles of the cycle in which that
+       chain left flight, unless a capture export holds it
+   * - captures of the two inputs ending in the same cycle
+     - both are judged at once, and the solver takes the capture of input 0
+       first and that of input 1 once the first has been accumulated or
+       discarded
+   * - invalidation of a chain whose active bank is judged
+     - ``CH_STATUS.JUDGED`` stays set. It has no effect while the active bank
+       is invalid, and the swap that brings in the next build clears it
 
 Guard
 -----
