@@ -220,6 +220,10 @@ gd_guard
   sets its bit. The bank checker asserts that answer time
   (``rollback_answer_time``). A clear written from the cycle of a mute on
   probation until its rollback takes effect or is refused changes nothing.
+* Every slot check above a limit requests the rollback of a chain on
+  probation, also when the chain is muted already, so a set swapped in during
+  a mute is judged by the limits. Only the check that raises the mute pulses
+  ``m_mute_rise``.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
   at the verdict, rollback refused or dropped as stale). The top adds withheld
   or stale solver results, failed builder jobs, and bank swaps and rollbacks
