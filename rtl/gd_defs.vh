@@ -111,7 +111,7 @@
 `define GD_RES_SUPERSEDED 3'd7
 
 // interrupt causes
-`define GD_IRQ_W 8
+`define GD_IRQ_W 9
 `define GD_IRQ_FAULT 0
 `define GD_IRQ_DMA_DONE 1
 `define GD_IRQ_DMA_ERROR 2
@@ -123,9 +123,21 @@
 `define GD_IRQ_TEMP_HOLD 8
 
 // dma command kinds
-`define GD_DMA_IMAGE 2'd1
-`define GD_DMA_CAPTURE 2'd2
-`define GD_DMA_METRICS 2'd3
+`define GD_DMA_KIND_W 3
+`define GD_DMA_IMAGE 3'd1
+`define GD_DMA_CAPTURE 3'd2
+`define GD_DMA_METRICS 3'd3
+`define GD_DMA_TABLE_LOAD 3'd4
+`define GD_DMA_TABLE_EXPORT 3'd5
+
+// chain command bits
+`define GD_CMD_W 6
+`define GD_CMD_INIT 0
+`define GD_CMD_ROLLBACK 1
+`define GD_CMD_FORCE 2
+`define GD_CMD_CLEAR_FAULT 3
+`define GD_CMD_SAVE 4
+`define GD_CMD_TEMP_CLEAR 5
 
 // temperature table and steps
 `define GD_TEMP_W 12

@@ -16,6 +16,7 @@ rtl/regs/gd_regs_decode.v
 rtl/regs/gd_regs_env_check.v
 rtl/regs/gd_regs_global.v
 rtl/regs/gd_regs_pulse.v
+rtl/regs/gd_regs_temp_read.v
 rtl/cfr/gd_cfr.v
 rtl/cfr/gd_cfr_alloc.v
 rtl/cfr/gd_cfr_clip.v

@@ -18,21 +18,23 @@ module gd_regs_sva #(
     input logic                     stat_req,
     input logic                     stat_clear,
     input logic [             51:0] cfr_shadow,
+    input logic [             27:0] temp_shadow,
     input logic [            527:0] pulse1_shadow,
     input logic [            527:0] pulse2_shadow,
-    input logic [18*NUM_CHAINS-1:0] chain_view,
+    input logic [19*NUM_CHAINS-1:0] chain_view,
     input logic [             51:0] cfr_active,
+    input logic [             27:0] temp_active,
     input logic [            527:0] pulse1_active,
     input logic [            527:0] pulse2_active,
-    input logic [ 4*NUM_CHAINS-1:0] chain_ctrl_active
+    input logic [ 5*NUM_CHAINS-1:0] chain_ctrl_active
 );
 
-  logic [17*NUM_CHAINS-1:0] chain_shadow;
+  logic [18*NUM_CHAINS-1:0] chain_shadow;
 
   // drop the active dpd_en bit carried in each chain view
   always_comb begin
     for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      chain_shadow[17*chain+:17] = chain_view[18*chain+:17];
+      chain_shadow[18*chain+:18] = chain_view[19*chain+:18];
     end
   end
 
@@ -59,6 +61,8 @@ module gd_regs_sva #(
       pulse2_shadow
   ) && $stable(
       chain_shadow
+  ) && $stable(
+      temp_shadow
   ));
 
   // commit applied at the strobe after the request, pending held for the hold time
@@ -86,6 +90,8 @@ module gd_regs_sva #(
       pulse2_active
   ) && $stable(
       chain_ctrl_active
+  ) && $stable(
+      temp_active
   ));
 
   // status port requests are single pulses
@@ -120,11 +126,15 @@ bind gd_regs gd_regs_sva #(
       u_global.win_shadow_reg,
       u_global.clip_shadow_reg
     }),
+    .temp_shadow({
+      u_global.temp_base_shadow_reg, u_global.temp_step_shadow_reg, u_global.temp_hyst_shadow_reg
+    }),
     .pulse1_shadow(u_global.u_pulse1.shadow_reg),
     .pulse2_shadow(u_global.u_pulse2.shadow_reg),
     .chain_view(u_chains.chain_view),
     .cfr_active({m_cfr_thr1, m_cfr_thr2, m_cfr_win2, m_cfr_win1, m_clip_level}),
+    .temp_active({m_temp_base, m_temp_step, m_temp_hyst}),
     .pulse1_active(m_pulse1),
     .pulse2_active(m_pulse2),
-    .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en})
+    .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en, m_ch_temp_en})
 );

@@ -41,11 +41,17 @@ module gd_regs #(
     output wire [`GD_PULSE_BITS-1:0] m_pulse1,
     output wire [`GD_PULSE_BITS-1:0] m_pulse2,
 
+    // active temperature settings, a hysteresis of 0 is given as 1
+    output wire [     `GD_TEMP_W-1:0] m_temp_base,
+    output wire [`GD_TEMP_STEP_W-1:0] m_temp_step,
+    output wire [     `GD_TEMP_W-1:0] m_temp_hyst,
+
     // active chain settings
     output wire [  NUM_CHAINS-1:0] m_ch_enable,
     output wire [  NUM_CHAINS-1:0] m_ch_cfr_en,
     output wire [  NUM_CHAINS-1:0] m_ch_dpd_en,
     output wire [  NUM_CHAINS-1:0] m_ch_adapt_en,
+    output wire [  NUM_CHAINS-1:0] m_ch_temp_en,
     output wire [3*NUM_CHAINS-1:0] m_ch_shift,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_a,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_b,
@@ -69,21 +75,28 @@ module gd_regs #(
     output wire [         15:0] m_guard_clip_limit,
 
     // chain commands, one per write
-    output wire       m_cmd_valid,
-    output wire [5:0] m_cmd_chain,
-    output wire [3:0] m_cmd_bits,
-    input  wire       s_cmd_init_ready,
+    output wire                        m_cmd_valid,
+    output wire [                 5:0] m_cmd_chain,
+    output wire [       `GD_CMD_W-1:0] m_cmd_bits,
+    output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
+    input  wire                        s_cmd_init_ready,
+
+    // conditions of a SAVE
+    input wire                  s_save_busy,
+    input wire [NUM_CHAINS-1:0] s_ch_active_valid,
+    input wire [NUM_CHAINS-1:0] s_ch_judged,
 
     // dma command queue
-    output wire        m_dma_valid,
-    output wire [ 1:0] m_dma_kind,
-    output wire [ 5:0] m_dma_chain,
-    output wire [31:0] m_dma_addr,
-    output wire [23:0] m_dma_len,
-    input  wire [ 2:0] s_dma_level,
-    input  wire        s_dma_busy,
-    input  wire        s_dma_error,
-    input  wire [ 7:0] s_dma_done_count,
+    output wire                        m_dma_valid,
+    output wire [  `GD_DMA_KIND_W-1:0] m_dma_kind,
+    output wire [                 5:0] m_dma_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_dma_point,
+    output wire [                31:0] m_dma_addr,
+    output wire [                23:0] m_dma_len,
+    input  wire [                 2:0] s_dma_level,
+    input  wire                        s_dma_busy,
+    input  wire                        s_dma_error,
+    input  wire [                 7:0] s_dma_done_count,
 
     // chain status read
     output wire        m_stat_req,
@@ -92,6 +105,10 @@ module gd_regs #(
     output wire [ 3:0] m_stat_word,
     input  wire        s_stat_ack,
     input  wire [31:0] s_stat_data,
+
+    // temperature status words of every chain
+    input wire [32*NUM_CHAINS-1:0] s_ch_temp,
+    input wire [32*NUM_CHAINS-1:0] s_ch_tstat,
 
     // interrupt, the commit bit of s_irq_event is made here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -102,66 +119,78 @@ module gd_regs #(
 );
 
   // apb transfer state
-  reg                    busy_reg;
-  reg                    pready_reg;
-  reg                    pslverr_reg;
-  reg  [           31:0] prdata_reg;
-  reg  [   `GD_WR_W-1:0] wr_kind_reg;
-  reg  [            5:0] wr_index_reg;
-  reg  [           31:0] wr_value_reg;
+  reg                        busy_reg;
+  reg                        pready_reg;
+  reg                        pslverr_reg;
+  reg  [               31:0] prdata_reg;
+  reg  [       `GD_WR_W-1:0] wr_kind_reg;
+  reg  [                5:0] wr_index_reg;
+  reg  [               31:0] wr_value_reg;
 
   // chain control access
-  reg                    chain_stage1_reg;
-  reg                    chain_stage2_reg;
-  reg                    chain_write_reg;
-  reg                    chain_env_reg;
-  reg  [            5:0] chain_index_reg;
-  reg  [           31:0] chain_wdata_reg;
-  reg  [            3:0] chain_strb_reg;
+  reg                        chain_stage1_reg;
+  reg                        chain_stage2_reg;
+  reg                        chain_write_reg;
+  reg                        chain_env_reg;
+  reg  [                5:0] chain_index_reg;
+  reg  [               31:0] chain_wdata_reg;
+  reg  [                3:0] chain_strb_reg;
 
   // chain status access
-  reg                    stat_wait_reg;
-  reg                    stat_read_reg;
-  reg                    stat_req_reg;
-  reg                    stat_clear_reg;
-  reg  [            5:0] stat_chain_reg;
-  reg  [            3:0] stat_word_reg;
+  reg                        stat_wait_reg;
+  reg                        stat_read_reg;
+  reg                        stat_req_reg;
+  reg                        stat_clear_reg;
+  reg  [                5:0] stat_chain_reg;
+  reg  [                3:0] stat_word_reg;
+  reg                        temp_req_reg;
+  reg                        temp_word_reg;
 
-  wire                   start;
-  wire                   complete;
+  // SAVE conditions, registered near their use
+  reg                        save_busy_reg;
+  reg  [     NUM_CHAINS-1:0] save_ok_reg;
+  wire                       save_wait;
+  wire                       temp_ack;
+  wire [               31:0] temp_data;
+
+  wire                       start;
+  wire                       complete;
 
   // setup decode
-  wire [`GD_CLASS_W-1:0] dec_class;
-  wire [           31:0] dec_read;
-  wire                   dec_mapped;
-  wire [   `GD_WR_W-1:0] dec_kind;
-  wire [            5:0] dec_index;
-  wire                   dec_refuse;
-  wire [           31:0] dec_value;
-  wire [            5:0] addr_chain;
-  wire [            3:0] addr_word;
-  wire                   addr_env_word;
-  wire [            5:0] addr_tap;
+  wire [    `GD_CLASS_W-1:0] dec_class;
+  wire [               31:0] dec_read;
+  wire                       dec_mapped;
+  wire [       `GD_WR_W-1:0] dec_kind;
+  wire [                5:0] dec_index;
+  wire                       dec_refuse;
+  wire [               31:0] dec_value;
+  wire [                5:0] addr_chain;
+  wire [                3:0] addr_word;
+  wire                       addr_env_word;
+  wire [                5:0] addr_tap;
 
   // chain control answer
-  wire [           31:0] chain_read;
-  wire [           31:0] chain_merged;
-  wire                   chain_refuse;
+  wire [               31:0] chain_read;
+  wire [               31:0] chain_merged;
+  wire                       chain_refuse;
 
   // global register values
-  wire                   commit_apply;
-  wire                   pending_next;
-  wire [  `GD_GEN_W-1:0] commit_gen;
-  wire [  `GD_GEN_W-1:0] active_gen;
-  wire [           15:0] thr1_shadow;
-  wire [           15:0] thr2_shadow;
-  wire [            3:0] win_shadow;
-  wire [           15:0] clip_shadow;
-  wire [`GD_PULSE_W-1:0] pulse1_rd;
-  wire [`GD_PULSE_W-1:0] pulse2_rd;
-  wire [  `GD_IRQ_W-1:0] irq_status;
-  wire [  `GD_IRQ_W-1:0] irq_enable;
-  wire [  `GD_IRQ_W-1:0] irq_raw;
+  wire                       commit_apply;
+  wire                       pending_next;
+  wire [      `GD_GEN_W-1:0] commit_gen;
+  wire [      `GD_GEN_W-1:0] active_gen;
+  wire [               15:0] thr1_shadow;
+  wire [               15:0] thr2_shadow;
+  wire [                3:0] win_shadow;
+  wire [               15:0] clip_shadow;
+  wire [     `GD_TEMP_W-1:0] temp_base_shadow;
+  wire [`GD_TEMP_STEP_W-1:0] temp_step_shadow;
+  wire [     `GD_TEMP_W-1:0] temp_hyst_shadow;
+  wire [    `GD_PULSE_W-1:0] pulse1_rd;
+  wire [    `GD_PULSE_W-1:0] pulse2_rd;
+  wire [      `GD_IRQ_W-1:0] irq_status;
+  wire [      `GD_IRQ_W-1:0] irq_enable;
+  wire [      `GD_IRQ_W-1:0] irq_raw;
 
   // a transfer is decoded once, in its first cycle
   assign start    = s_apb_psel && !busy_reg;
@@ -178,6 +207,8 @@ module gd_regs #(
       .s_pending_next    (pending_next),
       .s_dma_inflight    (m_dma_valid),
       .s_init_ready      (s_cmd_init_ready),
+      .s_save_blocked    (save_busy_reg || save_wait),
+      .s_save_ok         (save_ok_reg),
       .s_commit_gen      (commit_gen),
       .s_active_gen      (active_gen),
       .s_commit_pending  (m_commit_pending),
@@ -185,6 +216,9 @@ module gd_regs #(
       .s_thr2_shadow     (thr2_shadow),
       .s_win_shadow      (win_shadow),
       .s_clip_shadow     (clip_shadow),
+      .s_temp_base_shadow(temp_base_shadow),
+      .s_temp_step_shadow(temp_step_shadow),
+      .s_temp_hyst_shadow(temp_hyst_shadow),
       .s_pulse1_rd       (pulse1_rd),
       .s_pulse2_rd       (pulse2_rd),
       .s_obs_enable      (m_obs_enable),
@@ -248,10 +282,13 @@ module gd_regs #(
       stat_clear_reg   <= 1'b0;
       stat_chain_reg   <= 6'd0;
       stat_word_reg    <= 4'd0;
+      temp_req_reg     <= 1'b0;
+      temp_word_reg    <= 1'b0;
     end else begin
       pready_reg       <= 1'b0;
       pslverr_reg      <= 1'b0;
       stat_req_reg     <= 1'b0;
+      temp_req_reg     <= 1'b0;
       stat_clear_reg   <= 1'b0;
       chain_stage2_reg <= chain_stage1_reg;
       chain_stage1_reg <= 1'b0;
@@ -281,6 +318,13 @@ module gd_regs #(
             stat_chain_reg <= addr_chain;
             stat_word_reg  <= addr_word;
           end
+          `GD_CLASS_TEMP: begin
+            stat_wait_reg  <= 1'b1;
+            stat_read_reg  <= 1'b1;
+            temp_req_reg   <= 1'b1;
+            stat_chain_reg <= addr_chain;
+            temp_word_reg  <= addr_word == `GD_WORD_CH_TSTAT;
+          end
           default: begin
             pready_reg   <= 1'b1;
             pslverr_reg  <= dec_refuse;
@@ -301,13 +345,44 @@ module gd_regs #(
         end
       end
 
-      if (stat_wait_reg && s_stat_ack) begin
+      if (stat_wait_reg && (s_stat_ack || temp_ack)) begin
         stat_wait_reg <= 1'b0;
         pready_reg    <= 1'b1;
-        prdata_reg    <= stat_read_reg ? s_stat_data : 32'd0;
+        if (!stat_read_reg) begin
+          prdata_reg <= 32'd0;
+        end else if (temp_ack) begin
+          prdata_reg <= temp_data;
+        end else begin
+          prdata_reg <= s_stat_data;
+        end
       end
     end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      save_busy_reg <= 1'b0;
+      save_ok_reg   <= {NUM_CHAINS{1'b0}};
+    end else begin
+      save_busy_reg <= s_save_busy;
+      save_ok_reg   <= s_ch_active_valid & s_ch_judged;
+    end
+  end
+
+  // temperature status words
+  gd_regs_temp_read #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_temp_read (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_req     (temp_req_reg),
+      .s_chain   (stat_chain_reg),
+      .s_word    (temp_word_reg),
+      .m_ack     (temp_ack),
+      .m_data    (temp_data),
+      .s_ch_temp (s_ch_temp),
+      .s_ch_tstat(s_ch_tstat)
+  );
 
   // global registers
   gd_regs_global u_global (
@@ -329,6 +404,9 @@ module gd_regs #(
       .m_thr2_shadow     (thr2_shadow),
       .m_win_shadow      (win_shadow),
       .m_clip_shadow     (clip_shadow),
+      .m_temp_base_shadow(temp_base_shadow),
+      .m_temp_step_shadow(temp_step_shadow),
+      .m_temp_hyst_shadow(temp_hyst_shadow),
       .m_cfr_thr1        (m_cfr_thr1),
       .m_cfr_thr2        (m_cfr_thr2),
       .m_cfr_win1        (m_cfr_win1),
@@ -336,6 +414,9 @@ module gd_regs #(
       .m_clip_level      (m_clip_level),
       .m_pulse1          (m_pulse1),
       .m_pulse2          (m_pulse2),
+      .m_temp_base       (m_temp_base),
+      .m_temp_step       (m_temp_step),
+      .m_temp_hyst       (m_temp_hyst),
       .s_rd_tap          (addr_tap),
       .m_pulse1_rd       (pulse1_rd),
       .m_pulse2_rd       (pulse2_rd),
@@ -357,9 +438,12 @@ module gd_regs #(
       .m_cmd_valid       (m_cmd_valid),
       .m_cmd_chain       (m_cmd_chain),
       .m_cmd_bits        (m_cmd_bits),
+      .m_cmd_point       (m_cmd_point),
+      .m_save_wait       (save_wait),
       .m_dma_valid       (m_dma_valid),
       .m_dma_kind        (m_dma_kind),
       .m_dma_chain       (m_dma_chain),
+      .m_dma_point       (m_dma_point),
       .m_dma_addr        (m_dma_addr),
       .m_dma_len         (m_dma_len),
       .s_irq_event       (s_irq_event),
@@ -393,6 +477,7 @@ module gd_regs #(
       .m_ch_cfr_en     (m_ch_cfr_en),
       .m_ch_dpd_en     (m_ch_dpd_en),
       .m_ch_adapt_en   (m_ch_adapt_en),
+      .m_ch_temp_en    (m_ch_temp_en),
       .m_ch_shift      (m_ch_shift),
       .m_ch_nbr_a      (m_ch_nbr_a),
       .m_ch_nbr_b      (m_ch_nbr_b),

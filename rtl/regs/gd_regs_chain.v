@@ -1,4 +1,5 @@
 `include "gd_defs.vh"
+`include "regs/gd_regs_map.vh"
 
 module gd_regs_chain #(
     parameter NUM_CHAINS = `GD_NUM_CHAINS,
@@ -9,7 +10,7 @@ module gd_regs_chain #(
 
     // shadow writes, fields already merged and checked
     input wire                     s_ctrl_wr,
-    input wire [              3:0] s_ctrl_data,
+    input wire [   `GD_CTRL_W-1:0] s_ctrl_data,
     input wire                     s_env_wr,
     input wire [  `GD_SHIFT_W-1:0] s_shift_data,
     input wire [`GD_NBR_OFS_W-1:0] s_nbr_a_data,
@@ -19,7 +20,7 @@ module gd_regs_chain #(
     input wire s_load,
 
     // shadow copy for reads
-    output wire [              3:0] m_ctrl_shadow,
+    output wire [   `GD_CTRL_W-1:0] m_ctrl_shadow,
     output wire [  `GD_SHIFT_W-1:0] m_shift_shadow,
     output wire [`GD_NBR_OFS_W-1:0] m_nbr_a_shadow,
     output wire [`GD_NBR_OFS_W-1:0] m_nbr_b_shadow,
@@ -29,13 +30,14 @@ module gd_regs_chain #(
     output wire                   m_cfr_en,
     output wire                   m_dpd_en,
     output wire                   m_adapt_en,
+    output wire                   m_temp_en,
     output wire [`GD_SHIFT_W-1:0] m_shift,
     output wire [`GD_CHAIN_W-1:0] m_nbr_a,
     output wire [`GD_CHAIN_W-1:0] m_nbr_b,
     output wire                   m_env_changed
 );
 
-  localparam [3:0] CTRL_RESET = 4'b0001;
+  localparam [`GD_CTRL_W-1:0] CTRL_RESET = 5'b00001;
   localparam [`GD_NBR_OFS_W-1:0] NBR_A_RESET = 5'h01;
   localparam [`GD_NBR_OFS_W-1:0] NBR_B_RESET = 5'h1f;
 
@@ -48,17 +50,12 @@ module gd_regs_chain #(
   localparam [`GD_CHAIN_W-1:0] NBR_A_INDEX_RESET = NBR_A_INT[`GD_CHAIN_W-1:0];
   localparam [`GD_CHAIN_W-1:0] NBR_B_INDEX_RESET = NBR_B_INT[`GD_CHAIN_W-1:0];
 
-  localparam CTRL_ENABLE = 0;
-  localparam CTRL_CFR_EN = 1;
-  localparam CTRL_DPD_EN = 2;
-  localparam CTRL_ADAPT_EN = 3;
-
-  reg  [              3:0] ctrl_shadow_reg;
+  reg  [   `GD_CTRL_W-1:0] ctrl_shadow_reg;
   reg  [  `GD_SHIFT_W-1:0] shift_shadow_reg;
   reg  [`GD_NBR_OFS_W-1:0] nbr_a_shadow_reg;
   reg  [`GD_NBR_OFS_W-1:0] nbr_b_shadow_reg;
 
-  reg  [              3:0] ctrl_active_reg;
+  reg  [   `GD_CTRL_W-1:0] ctrl_active_reg;
   reg  [  `GD_SHIFT_W-1:0] shift_active_reg;
   reg  [`GD_NBR_OFS_W-1:0] nbr_a_active_reg;
   reg  [`GD_NBR_OFS_W-1:0] nbr_b_active_reg;
@@ -130,10 +127,11 @@ module gd_regs_chain #(
   assign m_nbr_a_shadow = nbr_a_shadow_reg;
   assign m_nbr_b_shadow = nbr_b_shadow_reg;
 
-  assign m_enable       = ctrl_active_reg[CTRL_ENABLE];
-  assign m_cfr_en       = ctrl_active_reg[CTRL_CFR_EN];
-  assign m_dpd_en       = ctrl_active_reg[CTRL_DPD_EN];
-  assign m_adapt_en     = ctrl_active_reg[CTRL_ADAPT_EN];
+  assign m_enable       = ctrl_active_reg[`GD_CTRL_ENABLE];
+  assign m_cfr_en       = ctrl_active_reg[`GD_CTRL_CFR_EN];
+  assign m_dpd_en       = ctrl_active_reg[`GD_CTRL_DPD_EN];
+  assign m_adapt_en     = ctrl_active_reg[`GD_CTRL_ADAPT_EN];
+  assign m_temp_en      = ctrl_active_reg[`GD_CTRL_TEMP_EN];
   assign m_shift        = shift_active_reg;
   assign m_nbr_a        = nbr_a_index_reg;
   assign m_nbr_b        = nbr_b_index_reg;

@@ -35,6 +35,7 @@ module gd_regs_chains #(
     output wire [  NUM_CHAINS-1:0] m_ch_cfr_en,
     output wire [  NUM_CHAINS-1:0] m_ch_dpd_en,
     output wire [  NUM_CHAINS-1:0] m_ch_adapt_en,
+    output wire [  NUM_CHAINS-1:0] m_ch_temp_en,
     output wire [3*NUM_CHAINS-1:0] m_ch_shift,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_a,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_b,
@@ -82,13 +83,16 @@ module gd_regs_chains #(
     end
   end
 
+  wire [  `GD_SHIFT_W-1:0] view_shift = chain_view_sel[`GD_VIEW_SHIFT+:`GD_SHIFT_W];
+  wire [`GD_NBR_OFS_W-1:0] view_nbr_a = chain_view_sel[`GD_VIEW_NBR_A+:`GD_NBR_OFS_W];
+  wire [`GD_NBR_OFS_W-1:0] view_nbr_b = chain_view_sel[`GD_VIEW_NBR_B+:`GD_NBR_OFS_W];
+  wire [   `GD_CTRL_W-1:0] view_ctrl = chain_view_sel[`GD_CTRL_W-1:0];
+
   always @* begin
     if (s_env) begin
-      chain_read = {
-        11'd0, chain_view_sel[16:12], 3'd0, chain_view_sel[11:7], 5'd0, chain_view_sel[6:4]
-      };
+      chain_read = {11'd0, view_nbr_b, 3'd0, view_nbr_a, 5'd0, view_shift};
     end else begin
-      chain_read = {28'd0, chain_view_sel[3:0]};
+      chain_read = {{(32 - `GD_CTRL_W) {1'b0}}, view_ctrl};
     end
   end
 
@@ -109,7 +113,7 @@ module gd_regs_chains #(
       if (s_pending_next) begin
         chain_refuse = 1'b1;
       end else if (s_env) begin
-        chain_refuse = chain_view_sel[2] || chain_view_sel[17] || !env_ok;
+        chain_refuse = view_ctrl[`GD_CTRL_DPD_EN] || chain_view_sel[`GD_VIEW_DPD_ACTIVE] || !env_ok;
       end
     end
   end
@@ -117,7 +121,7 @@ module gd_regs_chains #(
   // chain blocks
   generate
     for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin : g_chain
-      wire [              3:0] ctrl_shadow;
+      wire [   `GD_CTRL_W-1:0] ctrl_shadow;
       wire [  `GD_SHIFT_W-1:0] shift_shadow;
       wire [`GD_NBR_OFS_W-1:0] nbr_a_shadow;
       wire [`GD_NBR_OFS_W-1:0] nbr_b_shadow;
@@ -132,7 +136,7 @@ module gd_regs_chains #(
           .clk           (clk),
           .rst_n         (rst_n),
           .s_ctrl_wr     (ctrl_wr[chain]),
-          .s_ctrl_data   (s_wr_value[3:0]),
+          .s_ctrl_data   (s_wr_value[`GD_CTRL_W-1:0]),
           .s_env_wr      (env_wr[chain]),
           .s_shift_data  (s_wr_value[2:0]),
           .s_nbr_a_data  (s_wr_value[12:8]),
@@ -146,6 +150,7 @@ module gd_regs_chains #(
           .m_cfr_en      (m_ch_cfr_en[chain]),
           .m_dpd_en      (m_ch_dpd_en[chain]),
           .m_adapt_en    (m_ch_adapt_en[chain]),
+          .m_temp_en     (m_ch_temp_en[chain]),
           .m_shift       (m_ch_shift[3*chain+:3]),
           .m_nbr_a       (m_ch_nbr_a[6*chain+:6]),
           .m_nbr_b       (m_ch_nbr_b[6*chain+:6]),

@@ -18,42 +18,47 @@ module gd_regs_decode #(
     input wire s_pending_next,
     input wire s_dma_inflight,
     input wire s_init_ready,
+    input wire s_save_blocked,
+    input wire [NUM_CHAINS-1:0] s_save_ok,
 
     // global register values
-    input wire [  `GD_GEN_W-1:0] s_commit_gen,
-    input wire [  `GD_GEN_W-1:0] s_active_gen,
-    input wire                   s_commit_pending,
-    input wire [           15:0] s_thr1_shadow,
-    input wire [           15:0] s_thr2_shadow,
-    input wire [            3:0] s_win_shadow,
-    input wire [           15:0] s_clip_shadow,
-    input wire [`GD_PULSE_W-1:0] s_pulse1_rd,
-    input wire [`GD_PULSE_W-1:0] s_pulse2_rd,
-    input wire                   s_obs_enable,
-    input wire [            4:0] s_obs_share,
-    input wire [            3:0] s_obs_ovr_limit,
-    input wire [           15:0] s_obs_settle,
-    input wire [            7:0] s_obs_cdelay,
-    input wire [            1:0] s_solve_mu,
-    input wire [            4:0] s_solve_tikh,
-    input wire [            4:0] s_solve_pivot,
-    input wire [  `GD_ACQ_W-1:0] s_solve_acq,
-    input wire [           31:0] s_solve_min_drive,
-    input wire [           31:0] s_solve_coef_bound,
-    input wire [            7:0] s_guard_margin,
-    input wire [           31:0] s_guard_pwr_limit,
-    input wire [           15:0] s_guard_sat_limit,
-    input wire [           15:0] s_guard_clip_limit,
-    input wire [           31:0] s_dma_addr,
-    input wire [           23:0] s_dma_len,
-    input wire [            2:0] s_dma_level,
-    input wire                   s_dma_busy,
-    input wire                   s_dma_error,
-    input wire [            7:0] s_dma_done_count,
-    input wire [  `GD_IRQ_W-1:0] s_irq_status,
-    input wire [  `GD_IRQ_W-1:0] s_irq_enable,
-    input wire [  `GD_IRQ_W-1:0] s_irq_raw,
-    input wire [ NUM_CHAINS-1:0] s_fault_vec,
+    input wire [      `GD_GEN_W-1:0] s_commit_gen,
+    input wire [      `GD_GEN_W-1:0] s_active_gen,
+    input wire                       s_commit_pending,
+    input wire [               15:0] s_thr1_shadow,
+    input wire [               15:0] s_thr2_shadow,
+    input wire [                3:0] s_win_shadow,
+    input wire [               15:0] s_clip_shadow,
+    input wire [     `GD_TEMP_W-1:0] s_temp_base_shadow,
+    input wire [`GD_TEMP_STEP_W-1:0] s_temp_step_shadow,
+    input wire [     `GD_TEMP_W-1:0] s_temp_hyst_shadow,
+    input wire [    `GD_PULSE_W-1:0] s_pulse1_rd,
+    input wire [    `GD_PULSE_W-1:0] s_pulse2_rd,
+    input wire                       s_obs_enable,
+    input wire [                4:0] s_obs_share,
+    input wire [                3:0] s_obs_ovr_limit,
+    input wire [               15:0] s_obs_settle,
+    input wire [                7:0] s_obs_cdelay,
+    input wire [                1:0] s_solve_mu,
+    input wire [                4:0] s_solve_tikh,
+    input wire [                4:0] s_solve_pivot,
+    input wire [      `GD_ACQ_W-1:0] s_solve_acq,
+    input wire [               31:0] s_solve_min_drive,
+    input wire [               31:0] s_solve_coef_bound,
+    input wire [                7:0] s_guard_margin,
+    input wire [               31:0] s_guard_pwr_limit,
+    input wire [               15:0] s_guard_sat_limit,
+    input wire [               15:0] s_guard_clip_limit,
+    input wire [               31:0] s_dma_addr,
+    input wire [               23:0] s_dma_len,
+    input wire [                2:0] s_dma_level,
+    input wire                       s_dma_busy,
+    input wire                       s_dma_error,
+    input wire [                7:0] s_dma_done_count,
+    input wire [      `GD_IRQ_W-1:0] s_irq_status,
+    input wire [      `GD_IRQ_W-1:0] s_irq_enable,
+    input wire [      `GD_IRQ_W-1:0] s_irq_raw,
+    input wire [     NUM_CHAINS-1:0] s_fault_vec,
 
     // decision
     output wire [`GD_CLASS_W-1:0] m_class,
@@ -88,6 +93,8 @@ module gd_regs_decode #(
   localparam [11:0] ADDR_GUARD_PWR_LIMIT = 12'h044;
   localparam [11:0] ADDR_GUARD_SAT_LIMIT = 12'h048;
   localparam [11:0] ADDR_GUARD_CLIP_LIMIT = 12'h04c;
+  localparam [11:0] ADDR_TEMP_GRID = 12'h050;
+  localparam [11:0] ADDR_TEMP_HYST = 12'h054;
   localparam [11:0] ADDR_DMA_ADDR = 12'h060;
   localparam [11:0] ADDR_DMA_LEN = 12'h064;
   localparam [11:0] ADDR_DMA_CMD = 12'h068;
@@ -111,32 +118,33 @@ module gd_regs_decode #(
   localparam [7:0] NUM_CHAINS_FIELD = CHAINS_INT[7:0];
   localparam [1:0] NUM_OBS_FIELD = OBS_INT[1:0];
 
-  // chain command bits
-  localparam CMD_INIT = 0;
-
   // entries of the dma command queue
   localparam [3:0] DMA_QUEUE_DEPTH = 4'd4;
 
-  reg  [`GD_CLASS_W-1:0] dec_class;
-  reg  [           31:0] dec_read;
-  reg                    dec_mapped;
-  reg                    dec_read_only;
-  reg                    dec_shadow;
-  reg  [   `GD_WR_W-1:0] dec_kind;
-  reg  [            5:0] dec_index;
-  reg                    dec_refuse;
+  reg  [   `GD_CLASS_W-1:0] dec_class;
+  reg  [              31:0] dec_read;
+  reg                       dec_mapped;
+  reg                       dec_read_only;
+  reg                       dec_shadow;
+  reg  [      `GD_WR_W-1:0] dec_kind;
+  reg  [               5:0] dec_index;
+  reg                       dec_refuse;
 
-  wire [            3:0] space;
-  wire [           11:0] offset;
-  wire [            5:0] addr_chain;
-  wire [            3:0] addr_word;
-  wire [            5:0] addr_tap;
-  wire                   addr_chain_valid;
-  wire [           31:0] byte_mask;
-  wire [           31:0] merged;
-  wire [           31:0] strobed;
-  wire [           63:0] fault_all;
-  wire                   dma_queue_full;
+  wire [               3:0] space;
+  wire [              11:0] offset;
+  wire [               5:0] addr_chain;
+  wire [               3:0] addr_word;
+  wire [               5:0] addr_tap;
+  wire                      addr_chain_valid;
+  wire [              31:0] byte_mask;
+  wire [              31:0] merged;
+  wire [              31:0] strobed;
+  wire [              63:0] fault_all;
+  wire                      dma_queue_full;
+  wire [              63:0] save_ok_all;
+  wire [`GD_DMA_KIND_W-1:0] dma_kind;
+  wire                      dma_kind_bad;
+  wire                      save_refused;
 
   genvar chain;
 
@@ -159,12 +167,20 @@ module gd_regs_decode #(
   generate
     for (chain = 0; chain < 64; chain = chain + 1) begin : g_fault
       if (chain < NUM_CHAINS) begin : g_live
-        assign fault_all[chain] = s_fault_vec[chain];
+        assign fault_all[chain]   = s_fault_vec[chain];
+        assign save_ok_all[chain] = s_save_ok[chain];
       end else begin : g_none
-        assign fault_all[chain] = 1'b0;
+        assign fault_all[chain]   = 1'b0;
+        assign save_ok_all[chain] = 1'b0;
       end
     end
   endgenerate
+
+  // kinds 0, 6 and 7 are refused
+  assign dma_kind = strobed[`GD_DMA_KIND_W-1:0];
+  assign dma_kind_bad = (dma_kind == {`GD_DMA_KIND_W{1'b0}}) || (dma_kind > `GD_DMA_TABLE_EXPORT);
+
+  assign save_refused = strobed[`GD_CMD_SAVE] && (s_save_blocked || !save_ok_all[addr_chain]);
 
   // read mux and write target of every global and chain address
   always @* begin
@@ -254,6 +270,16 @@ module gd_regs_decode #(
           dec_read = {16'd0, s_guard_clip_limit};
           dec_kind = `GD_WR_GUARD_CLIP_LIMIT;
         end
+        ADDR_TEMP_GRID: begin
+          dec_read   = {12'd0, s_temp_step_shadow, 4'd0, s_temp_base_shadow};
+          dec_kind   = `GD_WR_TEMP_GRID;
+          dec_shadow = 1'b1;
+        end
+        ADDR_TEMP_HYST: begin
+          dec_read   = {20'd0, s_temp_hyst_shadow};
+          dec_kind   = `GD_WR_TEMP_HYST;
+          dec_shadow = 1'b1;
+        end
         ADDR_DMA_ADDR: begin
           dec_read = s_dma_addr;
           dec_kind = `GD_WR_DMA_ADDR;
@@ -322,6 +348,10 @@ module gd_regs_decode #(
             `GD_WORD_CH_OBS: begin
           dec_class = `GD_CLASS_STAT;
         end
+        `GD_WORD_CH_TEMP, `GD_WORD_CH_TSTAT: begin
+          dec_read_only = 1'b1;
+          dec_class     = s_write ? `GD_CLASS_NOW : `GD_CLASS_TEMP;
+        end
         default: begin
           dec_mapped = 1'b0;
         end
@@ -345,8 +375,9 @@ module gd_regs_decode #(
         case (dec_kind)
           `GD_WR_CFR_WIN: dec_refuse = (merged[1:0] == 2'd3) || (merged[3:2] == 2'd3);
           `GD_WR_SOLVE_CTRL: dec_refuse = (merged[1:0] == 2'd0);
-          `GD_WR_DMA_CMD: dec_refuse = dma_queue_full || (strobed[1:0] == 2'd0);
-          `GD_WR_CH_CMD: dec_refuse = strobed[CMD_INIT] && !s_init_ready;
+          `GD_WR_TEMP_GRID: dec_refuse = merged[16+:`GD_TEMP_STEP_W] > `GD_TEMP_STEP_MAX;
+          `GD_WR_DMA_CMD: dec_refuse = dma_queue_full || dma_kind_bad;
+          `GD_WR_CH_CMD: dec_refuse = (strobed[`GD_CMD_INIT] && !s_init_ready) || save_refused;
           default: dec_refuse = 1'b0;
         endcase
       end

@@ -27,6 +27,11 @@ module gd_regs_global (
     output wire [ 3:0] m_win_shadow,
     output wire [15:0] m_clip_shadow,
 
+    // temperature shadow copies
+    output wire [     `GD_TEMP_W-1:0] m_temp_base_shadow,
+    output wire [`GD_TEMP_STEP_W-1:0] m_temp_step_shadow,
+    output wire [     `GD_TEMP_W-1:0] m_temp_hyst_shadow,
+
     // active cfr settings
     output wire [              15:0] m_cfr_thr1,
     output wire [              15:0] m_cfr_thr2,
@@ -35,6 +40,11 @@ module gd_regs_global (
     output wire [              15:0] m_clip_level,
     output wire [`GD_PULSE_BITS-1:0] m_pulse1,
     output wire [`GD_PULSE_BITS-1:0] m_pulse2,
+
+    // active temperature settings
+    output wire [     `GD_TEMP_W-1:0] m_temp_base,
+    output wire [`GD_TEMP_STEP_W-1:0] m_temp_step,
+    output wire [     `GD_TEMP_W-1:0] m_temp_hyst,
 
     // pulse shadow read
     input  wire [            5:0] s_rd_tap,
@@ -59,16 +69,19 @@ module gd_regs_global (
     output wire [         15:0] m_guard_clip_limit,
 
     // chain commands
-    output wire       m_cmd_valid,
-    output wire [5:0] m_cmd_chain,
-    output wire [3:0] m_cmd_bits,
+    output wire                        m_cmd_valid,
+    output wire [                 5:0] m_cmd_chain,
+    output wire [       `GD_CMD_W-1:0] m_cmd_bits,
+    output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
+    output wire                        m_save_wait,
 
     // dma command
-    output wire        m_dma_valid,
-    output wire [ 1:0] m_dma_kind,
-    output wire [ 5:0] m_dma_chain,
-    output wire [31:0] m_dma_addr,
-    output wire [23:0] m_dma_len,
+    output wire                        m_dma_valid,
+    output wire [  `GD_DMA_KIND_W-1:0] m_dma_kind,
+    output wire [                 5:0] m_dma_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_dma_point,
+    output wire [                31:0] m_dma_addr,
+    output wire [                23:0] m_dma_len,
 
     // interrupt
     input  wire [`GD_IRQ_W-1:0] s_irq_event,
@@ -94,64 +107,78 @@ module gd_regs_global (
   localparam [7:0] GUARD_MARGIN_RESET = 8'h60;
   localparam [7:0] HOLD_START = `GD_COMMIT_HOLD - 1;
 
+  // cycles from an accepted SAVE write until the busy flag of the table is seen here
+  localparam [3:0] SAVE_LEAD = 4'd8;
+
   localparam IRQ_W = `GD_IRQ_W;
 
   // commit
-  reg                  requested_reg;
-  reg                  holding_reg;
-  reg                  pending_reg;
-  reg  [          7:0] hold_count_reg;
-  reg  [`GD_GEN_W-1:0] commit_gen_reg;
-  reg  [`GD_GEN_W-1:0] active_gen_reg;
-  reg                  bnd_reg;
-  reg                  commit_reg;
+  reg                         requested_reg;
+  reg                         holding_reg;
+  reg                         pending_reg;
+  reg  [                 7:0] hold_count_reg;
+  reg  [       `GD_GEN_W-1:0] commit_gen_reg;
+  reg  [       `GD_GEN_W-1:0] active_gen_reg;
+  reg                         bnd_reg;
+  reg                         commit_reg;
 
   // cfr shadow and active
-  reg  [         15:0] thr1_shadow_reg;
-  reg  [         15:0] thr2_shadow_reg;
-  reg  [          3:0] win_shadow_reg;
-  reg  [         15:0] clip_shadow_reg;
-  reg  [         15:0] thr1_active_reg;
-  reg  [         15:0] thr2_active_reg;
-  reg  [          3:0] win_active_reg;
-  reg  [         15:0] clip_active_reg;
+  reg  [                15:0] thr1_shadow_reg;
+  reg  [                15:0] thr2_shadow_reg;
+  reg  [                 3:0] win_shadow_reg;
+  reg  [                15:0] clip_shadow_reg;
+  reg  [                15:0] thr1_active_reg;
+  reg  [                15:0] thr2_active_reg;
+  reg  [                 3:0] win_active_reg;
+  reg  [                15:0] clip_active_reg;
+
+  // temperature shadow and active
+  reg  [      `GD_TEMP_W-1:0] temp_base_shadow_reg;
+  reg  [ `GD_TEMP_STEP_W-1:0] temp_step_shadow_reg;
+  reg  [      `GD_TEMP_W-1:0] temp_hyst_shadow_reg;
+  reg  [      `GD_TEMP_W-1:0] temp_base_active_reg;
+  reg  [ `GD_TEMP_STEP_W-1:0] temp_step_active_reg;
+  reg  [      `GD_TEMP_W-1:0] temp_hyst_active_reg;
 
   // plain settings
-  reg                  obs_enable_reg;
-  reg  [          4:0] obs_share_reg;
-  reg  [          3:0] obs_ovr_limit_reg;
-  reg  [         15:0] obs_settle_reg;
-  reg  [          7:0] obs_cdelay_reg;
-  reg  [          1:0] solve_mu_reg;
-  reg  [          4:0] solve_tikh_reg;
-  reg  [          4:0] solve_pivot_reg;
-  reg  [`GD_ACQ_W-1:0] solve_acq_reg;
-  reg  [         31:0] solve_min_drive_reg;
-  reg  [         31:0] solve_coef_bound_reg;
-  reg  [          7:0] guard_margin_reg;
-  reg  [         31:0] guard_pwr_limit_reg;
-  reg  [         15:0] guard_sat_limit_reg;
-  reg  [         15:0] guard_clip_limit_reg;
+  reg                         obs_enable_reg;
+  reg  [                 4:0] obs_share_reg;
+  reg  [                 3:0] obs_ovr_limit_reg;
+  reg  [                15:0] obs_settle_reg;
+  reg  [                 7:0] obs_cdelay_reg;
+  reg  [                 1:0] solve_mu_reg;
+  reg  [                 4:0] solve_tikh_reg;
+  reg  [                 4:0] solve_pivot_reg;
+  reg  [       `GD_ACQ_W-1:0] solve_acq_reg;
+  reg  [                31:0] solve_min_drive_reg;
+  reg  [                31:0] solve_coef_bound_reg;
+  reg  [                 7:0] guard_margin_reg;
+  reg  [                31:0] guard_pwr_limit_reg;
+  reg  [                15:0] guard_sat_limit_reg;
+  reg  [                15:0] guard_clip_limit_reg;
 
   // dma and chain commands
-  reg  [         27:0] dma_addr_reg;
-  reg  [         19:0] dma_len_reg;
-  reg                  dma_valid_reg;
-  reg  [          1:0] dma_kind_reg;
-  reg  [          5:0] dma_chain_reg;
-  reg                  cmd_valid_reg;
-  reg  [          5:0] cmd_chain_reg;
-  reg  [          3:0] cmd_bits_reg;
+  reg  [                27:0] dma_addr_reg;
+  reg  [                19:0] dma_len_reg;
+  reg                         dma_valid_reg;
+  reg  [  `GD_DMA_KIND_W-1:0] dma_kind_reg;
+  reg  [                 5:0] dma_chain_reg;
+  reg  [`GD_TEMP_POINT_W-1:0] dma_point_reg;
+  reg                         cmd_valid_reg;
+  reg  [                 5:0] cmd_chain_reg;
+  reg  [       `GD_CMD_W-1:0] cmd_bits_reg;
+  reg  [`GD_TEMP_POINT_W-1:0] cmd_point_reg;
+  reg  [                 3:0] save_wait_reg;
 
   // interrupt
-  reg  [    IRQ_W-1:0] irq_status_reg;
-  reg  [    IRQ_W-1:0] irq_enable_reg;
-  reg                  irq_reg;
-  reg  [    IRQ_W-1:0] irq_raw;
+  reg  [           IRQ_W-1:0] irq_status_reg;
+  reg  [           IRQ_W-1:0] irq_enable_reg;
+  reg                         irq_reg;
+  reg  [           IRQ_W-1:0] irq_raw;
 
-  wire                 commit_apply;
-  wire                 hold_last;
-  wire                 pending_next;
+  wire                        commit_apply;
+  wire                        hold_last;
+  wire                        pending_next;
 
   // commit timing
   assign commit_apply = slot_strobe && requested_reg;
@@ -233,6 +260,31 @@ module gd_regs_global (
     end
   end
 
+  // temperature settings
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      temp_base_shadow_reg <= `GD_TEMP_BASE_RESET;
+      temp_step_shadow_reg <= `GD_TEMP_STEP_RESET;
+      temp_hyst_shadow_reg <= `GD_TEMP_HYST_RESET;
+      temp_base_active_reg <= `GD_TEMP_BASE_RESET;
+      temp_step_active_reg <= `GD_TEMP_STEP_RESET;
+      temp_hyst_active_reg <= `GD_TEMP_HYST_RESET;
+    end else begin
+      if (s_wr_en && s_wr_kind == `GD_WR_TEMP_GRID) begin
+        temp_base_shadow_reg <= s_wr_value[`GD_TEMP_W-1:0];
+        temp_step_shadow_reg <= s_wr_value[16+:`GD_TEMP_STEP_W];
+      end
+      if (s_wr_en && s_wr_kind == `GD_WR_TEMP_HYST) begin
+        temp_hyst_shadow_reg <= s_wr_value[`GD_TEMP_W-1:0];
+      end
+      if (commit_apply) begin
+        temp_base_active_reg <= temp_base_shadow_reg;
+        temp_step_active_reg <= temp_step_shadow_reg;
+        temp_hyst_active_reg <= temp_hyst_shadow_reg;
+      end
+    end
+  end
+
   // plain settings
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -286,21 +338,32 @@ module gd_regs_global (
   always @(posedge clk) begin
     if (!rst_n) begin
       dma_valid_reg <= 1'b0;
-      dma_kind_reg  <= 2'd0;
+      dma_kind_reg  <= {`GD_DMA_KIND_W{1'b0}};
       dma_chain_reg <= 6'd0;
+      dma_point_reg <= {`GD_TEMP_POINT_W{1'b0}};
       cmd_valid_reg <= 1'b0;
       cmd_chain_reg <= 6'd0;
-      cmd_bits_reg  <= 4'd0;
+      cmd_bits_reg  <= {`GD_CMD_W{1'b0}};
+      cmd_point_reg <= {`GD_TEMP_POINT_W{1'b0}};
+      save_wait_reg <= 4'd0;
     end else begin
       dma_valid_reg <= s_wr_en && (s_wr_kind == `GD_WR_DMA_CMD);
       cmd_valid_reg <= s_wr_en && (s_wr_kind == `GD_WR_CH_CMD);
       if (s_wr_en && s_wr_kind == `GD_WR_DMA_CMD) begin
-        dma_kind_reg  <= s_wr_value[1:0];
+        dma_kind_reg  <= s_wr_value[`GD_DMA_KIND_W-1:0];
         dma_chain_reg <= s_wr_value[13:8];
+        dma_point_reg <= s_wr_value[16+:`GD_TEMP_POINT_W];
       end
       if (s_wr_en && s_wr_kind == `GD_WR_CH_CMD) begin
         cmd_chain_reg <= s_wr_index;
-        cmd_bits_reg  <= s_wr_value[3:0];
+        cmd_bits_reg  <= s_wr_value[`GD_CMD_W-1:0];
+        cmd_point_reg <= s_wr_value[8+:`GD_TEMP_POINT_W];
+      end
+
+      if (s_wr_en && s_wr_kind == `GD_WR_CH_CMD && s_wr_value[`GD_CMD_SAVE]) begin
+        save_wait_reg <= SAVE_LEAD;
+      end else if (save_wait_reg != 4'd0) begin
+        save_wait_reg <= save_wait_reg - 4'd1;
       end
     end
   end
@@ -350,54 +413,65 @@ module gd_regs_global (
   );
 
   // outputs
-  assign m_bnd              = bnd_reg;
-  assign m_commit           = commit_reg;
-  assign m_commit_pending   = pending_reg;
-  assign m_commit_apply     = commit_apply;
-  assign m_pending_next     = pending_next;
-  assign m_commit_gen       = commit_gen_reg;
-  assign m_active_gen       = active_gen_reg;
+  assign m_bnd = bnd_reg;
+  assign m_commit = commit_reg;
+  assign m_commit_pending = pending_reg;
+  assign m_commit_apply = commit_apply;
+  assign m_pending_next = pending_next;
+  assign m_commit_gen = commit_gen_reg;
+  assign m_active_gen = active_gen_reg;
 
-  assign m_thr1_shadow      = thr1_shadow_reg;
-  assign m_thr2_shadow      = thr2_shadow_reg;
-  assign m_win_shadow       = win_shadow_reg;
-  assign m_clip_shadow      = clip_shadow_reg;
+  assign m_thr1_shadow = thr1_shadow_reg;
+  assign m_thr2_shadow = thr2_shadow_reg;
+  assign m_win_shadow = win_shadow_reg;
+  assign m_clip_shadow = clip_shadow_reg;
 
-  assign m_cfr_thr1         = thr1_active_reg;
-  assign m_cfr_thr2         = thr2_active_reg;
-  assign m_cfr_win1         = win_active_reg[1:0];
-  assign m_cfr_win2         = win_active_reg[3:2];
-  assign m_clip_level       = clip_active_reg;
+  assign m_cfr_thr1 = thr1_active_reg;
+  assign m_cfr_thr2 = thr2_active_reg;
+  assign m_cfr_win1 = win_active_reg[1:0];
+  assign m_cfr_win2 = win_active_reg[3:2];
+  assign m_clip_level = clip_active_reg;
 
-  assign m_obs_enable       = obs_enable_reg;
-  assign m_obs_share        = obs_share_reg;
-  assign m_obs_ovr_limit    = obs_ovr_limit_reg;
-  assign m_obs_settle       = obs_settle_reg;
-  assign m_obs_cdelay       = obs_cdelay_reg;
-  assign m_solve_mu         = solve_mu_reg;
-  assign m_solve_tikh       = solve_tikh_reg;
-  assign m_solve_pivot      = solve_pivot_reg;
-  assign m_solve_acq        = solve_acq_reg;
-  assign m_solve_min_drive  = solve_min_drive_reg;
+  assign m_temp_base_shadow = temp_base_shadow_reg;
+  assign m_temp_step_shadow = temp_step_shadow_reg;
+  assign m_temp_hyst_shadow = temp_hyst_shadow_reg;
+  assign m_temp_base = temp_base_active_reg;
+  assign m_temp_step = temp_step_active_reg;
+  assign m_temp_hyst        = (temp_hyst_active_reg == {`GD_TEMP_W{1'b0}}) ?
+      {{(`GD_TEMP_W - 1) {1'b0}}, 1'b1} : temp_hyst_active_reg;
+
+  assign m_obs_enable = obs_enable_reg;
+  assign m_obs_share = obs_share_reg;
+  assign m_obs_ovr_limit = obs_ovr_limit_reg;
+  assign m_obs_settle = obs_settle_reg;
+  assign m_obs_cdelay = obs_cdelay_reg;
+  assign m_solve_mu = solve_mu_reg;
+  assign m_solve_tikh = solve_tikh_reg;
+  assign m_solve_pivot = solve_pivot_reg;
+  assign m_solve_acq = solve_acq_reg;
+  assign m_solve_min_drive = solve_min_drive_reg;
   assign m_solve_coef_bound = solve_coef_bound_reg;
-  assign m_guard_margin     = guard_margin_reg;
-  assign m_guard_pwr_limit  = guard_pwr_limit_reg;
-  assign m_guard_sat_limit  = guard_sat_limit_reg;
+  assign m_guard_margin = guard_margin_reg;
+  assign m_guard_pwr_limit = guard_pwr_limit_reg;
+  assign m_guard_sat_limit = guard_sat_limit_reg;
   assign m_guard_clip_limit = guard_clip_limit_reg;
 
-  assign m_cmd_valid        = cmd_valid_reg;
-  assign m_cmd_chain        = cmd_chain_reg;
-  assign m_cmd_bits         = cmd_bits_reg;
+  assign m_cmd_valid = cmd_valid_reg;
+  assign m_cmd_chain = cmd_chain_reg;
+  assign m_cmd_bits = cmd_bits_reg;
+  assign m_cmd_point = cmd_point_reg;
+  assign m_save_wait = save_wait_reg != 4'd0;
 
-  assign m_dma_valid        = dma_valid_reg;
-  assign m_dma_kind         = dma_kind_reg;
-  assign m_dma_chain        = dma_chain_reg;
-  assign m_dma_addr         = {dma_addr_reg, 4'd0};
-  assign m_dma_len          = {dma_len_reg, 4'd0};
+  assign m_dma_valid = dma_valid_reg;
+  assign m_dma_kind = dma_kind_reg;
+  assign m_dma_chain = dma_chain_reg;
+  assign m_dma_point = dma_point_reg;
+  assign m_dma_addr = {dma_addr_reg, 4'd0};
+  assign m_dma_len = {dma_len_reg, 4'd0};
 
-  assign m_irq_status       = irq_status_reg;
-  assign m_irq_enable       = irq_enable_reg;
-  assign m_irq_raw          = irq_raw;
-  assign irq                = irq_reg;
+  assign m_irq_status = irq_status_reg;
+  assign m_irq_enable = irq_enable_reg;
+  assign m_irq_raw = irq_raw;
+  assign irq = irq_reg;
 
 endmodule

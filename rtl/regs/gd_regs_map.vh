@@ -29,12 +29,15 @@
 `define GD_WR_CH_CTRL 5'd23
 `define GD_WR_CH_ENV 5'd24
 `define GD_WR_CH_CMD 5'd25
+`define GD_WR_TEMP_GRID 5'd26
+`define GD_WR_TEMP_HYST 5'd27
 
 // how an access is answered
 `define GD_CLASS_W 2
 `define GD_CLASS_NOW 2'd0
 `define GD_CLASS_CHAIN 2'd1
 `define GD_CLASS_STAT 2'd2
+`define GD_CLASS_TEMP 2'd3
 
 // chain words
 `define GD_WORD_CH_CTRL 4'd0
@@ -48,8 +51,22 @@
 `define GD_WORD_CH_POWER 4'd8
 `define GD_WORD_CH_UPDATES 4'd9
 `define GD_WORD_CH_OBS 4'd10
+`define GD_WORD_CH_TEMP 4'd11
+`define GD_WORD_CH_TSTAT 4'd12
+
+// CH_CTRL fields
+`define GD_CTRL_W 5
+`define GD_CTRL_ENABLE 0
+`define GD_CTRL_CFR_EN 1
+`define GD_CTRL_DPD_EN 2
+`define GD_CTRL_ADAPT_EN 3
+`define GD_CTRL_TEMP_EN 4
 
 // chain view {active dpd_en, nbr_b, nbr_a, shift, ctrl}
-`define GD_VIEW_W 18
+`define GD_VIEW_W 19
+`define GD_VIEW_SHIFT 5
+`define GD_VIEW_NBR_A 8
+`define GD_VIEW_NBR_B 13
+`define GD_VIEW_DPD_ACTIVE 18
 
 `endif

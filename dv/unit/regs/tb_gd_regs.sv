@@ -28,6 +28,8 @@ module tb_gd_regs;
   localparam logic [15:0] GUARD_PWR_LIMIT = 16'h044;
   localparam logic [15:0] GUARD_SAT_LIMIT = 16'h048;
   localparam logic [15:0] GUARD_CLIP_LIMIT = 16'h04c;
+  localparam logic [15:0] TEMP_GRID = 16'h050;
+  localparam logic [15:0] TEMP_HYST = 16'h054;
   localparam logic [15:0] DMA_ADDR = 16'h060;
   localparam logic [15:0] DMA_LEN = 16'h064;
   localparam logic [15:0] DMA_CMD = 16'h068;
@@ -45,6 +47,18 @@ module tb_gd_regs;
   localparam int CH_STATUS = 3;
   localparam int CH_ERR = 4;
   localparam int CH_POWER = 8;
+  localparam int CH_TEMP = 11;
+  localparam int CH_TSTAT = 12;
+
+  // CH_CMD bits and interrupt causes
+  localparam int CMD_INIT = 0;
+  localparam int CMD_SAVE = 4;
+  localparam int CMD_TEMP_CLEAR = 5;
+  localparam int IRQ_TEMP_HOLD = 8;
+
+  // reset values of the temperature settings
+  localparam logic [31:0] TEMP_GRID_RESET = 32'h00070ec0;
+  localparam logic [31:0] TEMP_HYST_RESET = 32'h00000010;
 
   logic                    clk = 1'b0;
   logic                    rst_n;
@@ -73,6 +87,10 @@ module tb_gd_regs;
   wire  [  NUM_CHAINS-1:0] m_ch_cfr_en;
   wire  [  NUM_CHAINS-1:0] m_ch_dpd_en;
   wire  [  NUM_CHAINS-1:0] m_ch_adapt_en;
+  wire  [  NUM_CHAINS-1:0] m_ch_temp_en;
+  wire  [            11:0] m_temp_base;
+  wire  [             3:0] m_temp_step;
+  wire  [            11:0] m_temp_hyst;
   wire  [3*NUM_CHAINS-1:0] m_ch_shift;
   wire  [6*NUM_CHAINS-1:0] m_ch_nbr_a;
   wire  [6*NUM_CHAINS-1:0] m_ch_nbr_b;
@@ -94,11 +112,16 @@ module tb_gd_regs;
   wire  [            15:0] m_guard_clip_limit;
   wire                     m_cmd_valid;
   wire  [             5:0] m_cmd_chain;
-  wire  [             3:0] m_cmd_bits;
+  wire  [             5:0] m_cmd_bits;
+  wire  [             2:0] m_cmd_point;
   logic                    s_cmd_init_ready;
+  logic                    s_save_busy;
+  logic [  NUM_CHAINS-1:0] s_ch_active_valid;
+  logic [  NUM_CHAINS-1:0] s_ch_judged;
   wire                     m_dma_valid;
-  wire  [             1:0] m_dma_kind;
+  wire  [             2:0] m_dma_kind;
   wire  [             5:0] m_dma_chain;
+  wire  [             2:0] m_dma_point;
   wire  [            31:0] m_dma_addr;
   wire  [            23:0] m_dma_len;
   logic [             2:0] s_dma_level;
@@ -111,7 +134,9 @@ module tb_gd_regs;
   wire  [             3:0] m_stat_word;
   logic                    s_stat_ack;
   logic [            31:0] s_stat_data;
-  logic [             7:0] s_irq_event;
+  logic [32*NUM_CHAINS-1:0] s_ch_temp;
+  logic [32*NUM_CHAINS-1:0] s_ch_tstat;
+  logic [             8:0] s_irq_event;
   logic [  NUM_CHAINS-1:0] s_fault_vec;
   wire                     irq;
 
@@ -144,10 +169,14 @@ module tb_gd_regs;
       .m_clip_level      (m_clip_level),
       .m_pulse1          (m_pulse1),
       .m_pulse2          (m_pulse2),
+      .m_temp_base       (m_temp_base),
+      .m_temp_step       (m_temp_step),
+      .m_temp_hyst       (m_temp_hyst),
       .m_ch_enable       (m_ch_enable),
       .m_ch_cfr_en       (m_ch_cfr_en),
       .m_ch_dpd_en       (m_ch_dpd_en),
       .m_ch_adapt_en     (m_ch_adapt_en),
+      .m_ch_temp_en      (m_ch_temp_en),
       .m_ch_shift        (m_ch_shift),
       .m_ch_nbr_a        (m_ch_nbr_a),
       .m_ch_nbr_b        (m_ch_nbr_b),
@@ -170,10 +199,15 @@ module tb_gd_regs;
       .m_cmd_valid       (m_cmd_valid),
       .m_cmd_chain       (m_cmd_chain),
       .m_cmd_bits        (m_cmd_bits),
+      .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_save_busy       (s_save_busy),
+      .s_ch_active_valid (s_ch_active_valid),
+      .s_ch_judged       (s_ch_judged),
       .m_dma_valid       (m_dma_valid),
       .m_dma_kind        (m_dma_kind),
       .m_dma_chain       (m_dma_chain),
+      .m_dma_point       (m_dma_point),
       .m_dma_addr        (m_dma_addr),
       .m_dma_len         (m_dma_len),
       .s_dma_level       (s_dma_level),
@@ -186,6 +220,8 @@ module tb_gd_regs;
       .m_stat_word       (m_stat_word),
       .s_stat_ack        (s_stat_ack),
       .s_stat_data       (s_stat_data),
+      .s_ch_temp         (s_ch_temp),
+      .s_ch_tstat        (s_ch_tstat),
       .s_irq_event       (s_irq_event),
       .s_fault_vec       (s_fault_vec),
       .irq               (irq)
@@ -243,18 +279,23 @@ module tb_gd_regs;
   logic [15:0] sh_thr1, sh_thr2, sh_clip, ac_thr1, ac_thr2, ac_clip;
   logic [3:0] sh_win, ac_win;
   logic [15:0] sh_pulse1[TAPS], sh_pulse2[TAPS], ac_pulse1[TAPS], ac_pulse2[TAPS];
-  logic [3:0] sh_ctrl[NUM_CHAINS], ac_ctrl[NUM_CHAINS];
+  logic [4:0] sh_ctrl[NUM_CHAINS], ac_ctrl[NUM_CHAINS];
+  logic [31:0] sh_grid, sh_hyst, ac_grid, ac_hyst;
   logic [31:0] sh_env[NUM_CHAINS], ac_env[NUM_CHAINS];
   logic [31:0] plain[logic [15:0]];
   logic [15:0] commit_gen;
   logic [15:0] active_gen;
-  logic [7:0] irq_status_model;
+  logic [8:0] irq_status_model;
 
   task automatic model_reset();
     sh_thr1 = 16'h7fff;
     sh_thr2 = 16'h7fff;
     sh_clip = 16'h7fff;
     sh_win  = 4'h5;
+    sh_grid = TEMP_GRID_RESET;
+    sh_hyst = TEMP_HYST_RESET;
+    ac_grid = sh_grid;
+    ac_hyst = sh_hyst;
     for (int k = 0; k < TAPS; k++) begin
       sh_pulse1[k] = 16'h0;
       sh_pulse2[k] = 16'h0;
@@ -287,7 +328,7 @@ module tb_gd_regs;
     plain[IRQ_ENABLE]       = 32'h0;
     commit_gen              = 16'h0;
     active_gen              = 16'h0;
-    irq_status_model        = 8'h0;
+    irq_status_model        = 9'h0;
   endtask
 
   function automatic logic [31:0] plain_mask(logic [15:0] addr);
@@ -300,7 +341,7 @@ module tb_gd_regs;
       GUARD_SAT_LIMIT, GUARD_CLIP_LIMIT: return 32'h0000ffff;
       DMA_ADDR: return 32'hfffffff0;
       DMA_LEN: return 32'h00fffff0;
-      IRQ_ENABLE: return 32'h000000ff;
+      IRQ_ENABLE: return 32'h000001ff;
       default: return 32'hffffffff;
     endcase
   endfunction
@@ -437,9 +478,11 @@ module tb_gd_regs;
   // command pulse capture
   int cmd_pulses = 0;
   logic [5:0] cmd_last_chain;
-  logic [3:0] cmd_last_bits;
+  logic [5:0] cmd_last_bits;
+  logic [2:0] cmd_last_point;
   int dma_pulses = 0;
-  logic [1:0] dma_last_kind;
+  logic [2:0] dma_last_kind;
+  logic [2:0] dma_last_point;
   logic [5:0] dma_last_chain;
   logic [31:0] dma_last_addr;
   logic [23:0] dma_last_len;
@@ -449,10 +492,12 @@ module tb_gd_regs;
       cmd_pulses++;
       cmd_last_chain = m_cmd_chain;
       cmd_last_bits  = m_cmd_bits;
+      cmd_last_point = m_cmd_point;
     end
     if (rst_n && m_dma_valid) begin
       dma_pulses++;
       dma_last_kind  = m_dma_kind;
+      dma_last_point = m_dma_point;
       dma_last_chain = m_dma_chain;
       dma_last_addr  = m_dma_addr;
       dma_last_len   = m_dma_len;
@@ -495,6 +540,8 @@ module tb_gd_regs;
         ac_pulse2 = sh_pulse2;
         ac_ctrl = sh_ctrl;
         ac_env = sh_env;
+        ac_grid = sh_grid;
+        ac_hyst = sh_hyst;
         active_gen = commit_gen;
       end else if (m_ch_env_changed !== '0) begin
         fail("env_changed without a commit");
@@ -511,8 +558,13 @@ module tb_gd_regs;
           fail($sformatf("active pulse tap %0d differs", k));
         end
       end
+      if (m_temp_base !== ac_grid[11:0] || m_temp_step !== ac_grid[19:16] ||
+          m_temp_hyst !== (ac_hyst[11:0] == 12'h0 ? 12'h1 : ac_hyst[11:0])) begin
+        fail("active temperature settings differ");
+      end
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if ({m_ch_adapt_en[c], m_ch_dpd_en[c], m_ch_cfr_en[c], m_ch_enable[c]} !== ac_ctrl[c]) begin
+        if ({m_ch_temp_en[c], m_ch_adapt_en[c], m_ch_dpd_en[c], m_ch_cfr_en[c], m_ch_enable[c]} !==
+            ac_ctrl[c]) begin
           fail($sformatf("active ctrl of chain %0d differs", c));
         end
         if (m_ch_shift[3*c+:3] !== ac_env[c][2:0] || m_ch_nbr_a[6*c+:6] !== 6'(wrap(
@@ -596,6 +648,8 @@ module tb_gd_regs;
     read_expect(GUARD_PWR_LIMIT, 32'hffffffff, 0);
     read_expect(GUARD_SAT_LIMIT, 32'hffff, 0);
     read_expect(GUARD_CLIP_LIMIT, 32'hffff, 0);
+    read_expect(TEMP_GRID, TEMP_GRID_RESET, 0);
+    read_expect(TEMP_HYST, TEMP_HYST_RESET, 0);
     read_expect(DMA_ADDR, 32'h0, 0);
     read_expect(DMA_LEN, 32'h0, 0);
     read_expect(DMA_CMD, 32'h0, 0);
@@ -613,11 +667,17 @@ module tb_gd_regs;
       read_expect(chain_addr(c, CH_CTRL), 32'h1, 0);
       read_expect(chain_addr(c, CH_ENV), 32'h001f0100, 0);
       read_expect(chain_addr(c, CH_CMD), 32'h0, 0);
+      read_expect(chain_addr(c, CH_TEMP), s_ch_temp[32*c+:32], 0);
+      read_expect(chain_addr(c, CH_TSTAT), s_ch_tstat[32*c+:32], 0);
+    end
+    if (m_temp_base !== 12'hec0 || m_temp_step !== 4'd7 || m_temp_hyst !== 12'h010) begin
+      fail("temperature outputs not at reset");
     end
     if (m_commit_pending !== 1'b0 || m_bnd !== 1'b0 || m_commit !== 1'b0 || irq !== 1'b0) begin
       fail("commit or interrupt outputs not at reset");
     end
-    if (m_ch_enable !== '1 || m_ch_cfr_en !== '0 || m_ch_dpd_en !== '0 || m_ch_adapt_en !== '0) begin
+    if (m_ch_enable !== '1 || m_ch_cfr_en !== '0 || m_ch_dpd_en !== '0 || m_ch_adapt_en !== '0 ||
+        m_ch_temp_en !== '0) begin
       fail("chain outputs not at reset");
     end
     check_plain_outputs();
@@ -628,7 +688,7 @@ module tb_gd_regs;
     logic [15:0] unmapped[$] = '{
         16'h002c,
         16'h003c,
-        16'h0050,
+        16'h0058,
         16'h005c,
         16'h007c,
         16'h0088,
@@ -654,7 +714,7 @@ module tb_gd_regs;
     };
     int requests;
     for (int c = 0; c < NUM_CHAINS; c += (NUM_CHAINS > 8 ? 13 : 1)) begin
-      for (int word = 11; word < 16; word++) unmapped.push_back(chain_addr(c, word));
+      for (int word = 13; word < 16; word++) unmapped.push_back(chain_addr(c, word));
     end
     if (NUM_CHAINS < 64) unmapped.push_back(chain_addr(NUM_CHAINS, CH_CTRL));
     foreach (unmapped[i]) begin
@@ -671,6 +731,8 @@ module tb_gd_regs;
       write_expect(chain_addr(c, CH_STATUS), 32'h0, 4'hf, 1);
       write_expect(chain_addr(c, CH_ERR), 32'h0, 4'hf, 1);
       write_expect(chain_addr(c, CH_POWER), 32'h0, 4'hf, 1);
+      write_expect(chain_addr(c, CH_TEMP), 32'h0, 4'hf, 1);
+      write_expect(chain_addr(c, CH_TSTAT), 32'h0, 4'hf, 1);
     end
     if (stat_requests + stat_clears != requests)
       fail("read-only chain write reached the status port");
@@ -701,7 +763,7 @@ module tb_gd_regs;
         IRQ_ENABLE
     };
     for (int i = 0; i < count; i++) begin
-      int pick = rnd_range(0, 9);
+      int pick = rnd_range(0, 11);
       logic [31:0] data = rnd();
       logic [3:0] strb = 4'(rnd());
       logic [31:0] mask = strobe_mask(strb);
@@ -746,12 +808,24 @@ module tb_gd_regs;
         if (second) sh_pulse2[tap] = merged[15:0];
         else sh_pulse1[tap] = merged[15:0];
         read_expect(addr, {16'h0, merged[15:0]}, 0);
-      end else begin
+      end else if (pick < 10) begin
         int chain = rnd_range(0, NUM_CHAINS - 1);
-        logic [31:0] merged = ({28'h0, sh_ctrl[chain]} & ~mask) | (data & mask);
+        logic [31:0] merged = ({27'h0, sh_ctrl[chain]} & ~mask) | (data & mask);
         write_expect(chain_addr(chain, CH_CTRL), data, strb, 0);
-        sh_ctrl[chain] = merged[3:0];
-        read_expect(chain_addr(chain, CH_CTRL), {28'h0, sh_ctrl[chain]}, 0);
+        sh_ctrl[chain] = merged[4:0];
+        read_expect(chain_addr(chain, CH_CTRL), {27'h0, sh_ctrl[chain]}, 0);
+      end else begin
+        // steps up to 8 are taken, so a random step is refused about half of the time
+        bit grid = rnd_bit();
+        logic [15:0] addr = grid ? TEMP_GRID : TEMP_HYST;
+        logic [31:0] merged = ((grid ? sh_grid : sh_hyst) & ~mask) | (data & mask);
+        bit refuse;
+        merged = merged & (grid ? 32'h000f0fff : 32'h00000fff);
+        refuse = grid && merged[19:16] > 4'd8;
+        write_expect(addr, data, strb, refuse);
+        if (!refuse && grid) sh_grid = merged;
+        if (!refuse && !grid) sh_hyst = merged;
+        read_expect(addr, grid ? sh_grid : sh_hyst, 0);
       end
     end
     commit_now(16'h0101);
@@ -936,7 +1010,7 @@ module tb_gd_regs;
           else begin
             accepted++;
             if (kind == 0) sh_thr1 = data;
-            else if (kind == 1) sh_ctrl[int'(addr[11:6])] = data[3:0];
+            else if (kind == 1) sh_ctrl[int'(addr[11:6])] = data[4:0];
             else if (second) sh_pulse2[tap] = data;
             else sh_pulse1[tap] = data;
           end
@@ -966,13 +1040,13 @@ module tb_gd_regs;
     pulses = dma_pulses;
     write_expect(DMA_CMD, 32'h00002d01, 4'hf, 0);
     tick(2);
-    if (dma_pulses != pulses + 1 || dma_last_kind != 2'd1 || dma_last_chain != 6'd45 ||
+    if (dma_pulses != pulses + 1 || dma_last_kind != 3'd1 || dma_last_chain != 6'd45 ||
         dma_last_addr != 32'h12345670 || dma_last_len != 24'h000140) begin
       fail("dma image command");
     end
     write_expect(DMA_CMD, 32'h00000102, 4'hf, 0);
     tick(2);
-    if (dma_pulses != pulses + 2 || dma_last_kind != 2'd2 || dma_last_chain[0] != 1'b1) begin
+    if (dma_pulses != pulses + 2 || dma_last_kind != 3'd2 || dma_last_chain[0] != 1'b1) begin
       fail("dma capture command");
     end
     write_expect(DMA_CMD, 32'h00000100, 4'hf, 1);
@@ -1009,7 +1083,7 @@ module tb_gd_regs;
     s_cmd_init_ready = 1'b1;
     write_expect(chain_addr(NUM_CHAINS - 1, CH_CMD), 32'hf, 4'hf, 0);
     tick(2);
-    if (cmd_pulses != pulses + 1 || cmd_last_chain != 6'(NUM_CHAINS - 1) || cmd_last_bits != 4'hf) begin
+    if (cmd_pulses != pulses + 1 || cmd_last_chain != 6'(NUM_CHAINS - 1) || cmd_last_bits != 6'hf) begin
       fail("chain command");
     end
     s_cmd_init_ready = 1'b0;
@@ -1020,7 +1094,7 @@ module tb_gd_regs;
     write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'ha, 4'hf, 0);
     write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'h1, 4'he, 0);
     tick(2);
-    if (cmd_pulses != pulses + 3 || cmd_last_bits != 4'h0) fail("chain command without init");
+    if (cmd_pulses != pulses + 3 || cmd_last_bits != 6'h0) fail("chain command without init");
     s_cmd_init_ready = 1'b1;
 
     // chain commands are served while a commit is pending
@@ -1074,14 +1148,14 @@ module tb_gd_regs;
     plain[IRQ_ENABLE] = 32'h0;
     write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
     for (int bit_index = 0; bit_index < 8; bit_index++) begin
-      s_irq_event = 8'(1 << bit_index);
+      s_irq_event = 9'(1 << bit_index);
       if (bit_index == 2) begin
         psel = 1'b1;
         penable = 1'b0;
         pwrite = 1'b0;
         paddr = IRQ_RAW;
         tick();
-        s_irq_event = 8'h0;
+        s_irq_event = 9'h0;
         penable = 1'b1;
         while (!pready) tick();
         if (prdata !== 32'h4) fail("raw event not seen");
@@ -1090,7 +1164,7 @@ module tb_gd_regs;
         penable = 1'b0;
       end else begin
         tick();
-        s_irq_event = 8'h0;
+        s_irq_event = 9'h0;
       end
     end
     read_expect(IRQ_STATUS, 32'hef, 0);
@@ -1115,16 +1189,16 @@ module tb_gd_regs;
     read_expect(IRQ_STATUS, 32'h4e, 0);
     tick(2);
     if (irq !== 1'b0) fail("interrupt stays after the renewal clear");
-    s_irq_event = 8'h80;
+    s_irq_event = 9'h80;
     tick();
-    s_irq_event = 8'h0;
+    s_irq_event = 9'h0;
     read_expect(IRQ_STATUS, 32'hce, 0);
     if (irq !== 1'b1) fail("renewal event does not raise the enabled interrupt");
 
     // an event held through the clear wins
-    s_irq_event = 8'h80;
+    s_irq_event = 9'h80;
     write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
-    s_irq_event = 8'h0;
+    s_irq_event = 9'h0;
     read_expect(IRQ_STATUS, 32'h80, 0);
     write_expect(IRQ_STATUS, 32'hff, 4'hf, 0);
     read_expect(IRQ_STATUS, 32'h0, 0);
@@ -1140,6 +1214,253 @@ module tb_gd_regs;
       read_expect(FAULT_HI, wide[63:32], 0);
     end
     s_fault_vec = '0;
+  endtask
+
+  // grid and hysteresis under the commit, step refusal, byte strobes, TEMP_EN per chain
+  task automatic check_temp_registers();
+    bit err;
+    int done;
+    int strobe;
+    int chain = NUM_CHAINS - 1;
+
+    write_expect(TEMP_GRID, 32'hfff81234, 4'hf, 0);
+    sh_grid = 32'h00080234;
+    read_expect(TEMP_GRID, sh_grid, 0);
+    write_expect(TEMP_GRID, 32'h00090000, 4'hf, 1);
+    write_expect(TEMP_GRID, 32'h000f0000, 4'h4, 1);
+    read_expect(TEMP_GRID, sh_grid, 0);
+
+    // a byte write of the base keeps the step, and a step of 8 written alone is taken
+    write_expect(TEMP_GRID, 32'h00ff0a5c, 4'h3, 0);
+    sh_grid = 32'h00080a5c;
+    read_expect(TEMP_GRID, sh_grid, 0);
+    write_expect(TEMP_GRID, 32'h00000000, 4'h4, 0);
+    sh_grid = 32'h00000a5c;
+    write_expect(TEMP_GRID, 32'h00080000, 4'h4, 0);
+    sh_grid = 32'h00080a5c;
+    read_expect(TEMP_GRID, sh_grid, 0);
+
+    // a hysteresis of 0 reads back as 0 and is used as 1
+    write_expect(TEMP_HYST, 32'hffff_f000, 4'hf, 0);
+    sh_hyst = 32'h0;
+    read_expect(TEMP_HYST, 32'h0, 0);
+    write_expect(chain_addr(chain, CH_CTRL), 32'h11, 4'hf, 0);
+    sh_ctrl[chain] = 5'h11;
+    read_expect(chain_addr(chain, CH_CTRL), 32'h11, 0);
+    if (m_ch_temp_en[chain] !== ac_ctrl[chain][4]) fail("shadow write reached the active copy");
+
+    // refused while the commit is pending, active from the boundary on
+    write_raw(COMMIT, 32'h00005151, 4'hf, err, done);
+    if (err) fail("commit refused");
+    commit_gen = 16'h5151;
+    write_expect(TEMP_GRID, 32'h00010000, 4'hf, 1);
+    write_expect(TEMP_HYST, 32'h00000001, 4'hf, 1);
+    strobe = cyc + 3;
+    strobe_at(strobe);
+    tick();
+    if (m_temp_hyst !== 12'd1 || m_temp_base !== 12'ha5c || m_temp_step !== 4'd8 ||
+        m_ch_temp_en[chain] !== 1'b1) begin
+      fail("temperature settings not active after the commit");
+    end
+    write_expect(TEMP_HYST, 32'h00000123, 4'hf, 1);
+    while (m_commit_pending) tick();
+    read_expect(TEMP_GRID, sh_grid, 0);
+    read_expect(TEMP_HYST, 32'h0, 0);
+
+    // back to the reset values
+    write_expect(TEMP_GRID, TEMP_GRID_RESET, 4'hf, 0);
+    sh_grid = TEMP_GRID_RESET;
+    write_expect(TEMP_HYST, TEMP_HYST_RESET, 4'hf, 0);
+    sh_hyst = TEMP_HYST_RESET;
+    write_expect(chain_addr(chain, CH_CTRL), 32'h1, 4'hf, 0);
+    sh_ctrl[chain] = 5'h1;
+    commit_now(16'h5152);
+  endtask
+
+  // table commands carry chain and point, kinds 0, 6 and 7 are refused
+  task automatic check_dma_kinds();
+    int pulses = dma_pulses;
+    write_expect(DMA_CMD, 32'h00052a04, 4'hf, 0);
+    tick(2);
+    if (dma_pulses != pulses + 1 || dma_last_kind != 3'd4 || dma_last_chain != 6'd42 ||
+        dma_last_point != 3'd5) begin
+      fail("dma table load command");
+    end
+    write_expect(DMA_CMD, 32'h00070305, 4'hf, 0);
+    tick(2);
+    if (dma_pulses != pulses + 2 || dma_last_kind != 3'd5 || dma_last_chain != 6'd3) begin
+      fail("dma table export command");
+    end
+    write_expect(DMA_CMD, 32'h00000006, 4'hf, 1);
+    write_expect(DMA_CMD, 32'h00000007, 4'hf, 1);
+    write_expect(DMA_CMD, 32'h0000000f, 4'hf, 1);
+    write_expect(DMA_CMD, 32'h00000008, 4'hf, 1);
+    write_expect(DMA_CMD, 32'h00030004, 4'he, 1);
+    tick(2);
+    if (dma_pulses != pulses + 2) fail("refused dma kind was queued");
+  endtask
+
+  // busy flag of the table, raised a few cycles after each SAVE pulse as the table does
+  bit save_model = 1'b0;
+  int save_busy_len = 30;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (save_model && rst_n && m_cmd_valid && m_cmd_bits[CMD_SAVE]) begin
+        fork
+          begin
+            tick(2);
+            s_save_busy = 1'b1;
+            tick(save_busy_len);
+            s_save_busy = 1'b0;
+          end
+        join_none
+      end
+    end
+  end
+
+  // SAVE refused while the table is busy or the active bank is not valid and judged
+  task automatic check_save();
+    int pulses;
+    int chain = NUM_CHAINS - 1;
+    int other = 0;
+    save_model = 1'b1;
+
+    // valid and judged both needed, for the chain written
+    for (int state = 0; state < 4; state++) begin
+      s_ch_active_valid = '1;
+      s_ch_judged = '1;
+      s_ch_active_valid[chain] = state[0];
+      s_ch_judged[chain] = state[1];
+      tick(3);
+      pulses = cmd_pulses;
+      write_expect(chain_addr(chain, CH_CMD), 32'h00000310, 4'hf, state != 3);
+      tick(2);
+      if (state == 3) begin
+        if (cmd_pulses != pulses + 1 || cmd_last_bits != 6'h10 || cmd_last_point != 3'd3 ||
+            cmd_last_chain != 6'(chain)) begin
+          fail("accepted SAVE not issued with its point");
+        end
+        tick(save_busy_len + 12);
+      end else if (cmd_pulses != pulses) begin
+        fail("refused SAVE was issued");
+      end
+      write_expect(chain_addr(other, CH_CMD), 32'h00000010, 4'hf, 0);
+      tick(save_busy_len + 12);
+    end
+    s_ch_active_valid = '1;
+    s_ch_judged = '1;
+    tick(2);
+
+    // a SAVE right behind another, before the busy flag arrives, is refused
+    pulses = cmd_pulses;
+    write_expect(chain_addr(chain, CH_CMD), 32'h00000710, 4'hf, 0);
+    write_expect(chain_addr(other, CH_CMD), 32'h00000010, 4'hf, 1);
+    tick(4);
+    write_expect(chain_addr(other, CH_CMD), 32'h00000010, 4'hf, 1);
+    if (!s_save_busy) fail("busy model not running");
+    write_expect(chain_addr(other, CH_CMD), 32'h00000030, 4'hf, 1);
+
+    // other commands are served while a SAVE runs, and a refused write issues nothing
+    write_expect(chain_addr(other, CH_CMD), 32'h00000020, 4'hf, 0);
+    write_expect(chain_addr(other, CH_CMD), 32'h00000004, 4'hf, 0);
+    tick(2);
+    if (cmd_pulses != pulses + 3 || cmd_last_bits != 6'h04) fail("commands around a busy SAVE");
+    tick(save_busy_len + 12);
+    write_expect(chain_addr(other, CH_CMD), 32'h00000210, 4'hf, 0);
+    tick(2);
+    if (cmd_pulses != pulses + 4 || cmd_last_point != 3'd2 || cmd_last_chain != 6'(other)) begin
+      fail("SAVE after the busy flag dropped");
+    end
+    tick(save_busy_len + 12);
+
+    // busy held high from outside, and INIT with SAVE refused as one write
+    save_model = 1'b0;
+    s_save_busy = 1'b1;
+    tick(2);
+    write_expect(chain_addr(chain, CH_CMD), 32'h00000010, 4'hf, 1);
+    write_expect(chain_addr(chain, CH_CMD), 32'h00000020, 4'h1, 0);
+    s_save_busy = 1'b0;
+    s_cmd_init_ready = 1'b0;
+    tick(2);
+    pulses = cmd_pulses;
+    write_expect(chain_addr(chain, CH_CMD), 32'h00000011, 4'hf, 1);
+    write_expect(chain_addr(chain, CH_CMD), 32'h00000011, 4'he, 0);
+    tick(2);
+    if (cmd_pulses != pulses + 1 || cmd_last_bits != 6'h0) fail("strobed-off command bits issued");
+    s_cmd_init_ready = 1'b1;
+    tick(10);
+  endtask
+
+  // CH_TEMP and CH_TSTAT come from the table's words of the chain
+  task automatic check_temp_status();
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    int done;
+    int requests = stat_requests + stat_clears;
+    for (int i = 0; i < 40; i++) begin
+      int chain = rnd_range(0, NUM_CHAINS - 1);
+      bit tstat = rnd_bit();
+      logic [31:0] expect_data;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        s_ch_temp[32*c+:32]  = rnd();
+        s_ch_tstat[32*c+:32] = rnd();
+      end
+      expect_data = tstat ? s_ch_tstat[32*chain+:32] : s_ch_temp[32*chain+:32];
+      apb(1'b0, chain_addr(chain, tstat ? CH_TSTAT : CH_TEMP), 32'h0, 4'h0, rdata, err, waits, done);
+      if (err || rdata !== expect_data) begin
+        fail($sformatf("chain %0d word %0d read %h err %0d, expected %h", chain,
+                       tstat ? CH_TSTAT : CH_TEMP, rdata, err, expect_data));
+      end
+      if (waits > STAT_WAIT_MAX) fail($sformatf("temperature word took %0d wait states", waits));
+    end
+    if (stat_requests + stat_clears != requests) fail("temperature word reached the status port");
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      s_ch_temp[32*c+:32]  = 32'h00800800;
+      s_ch_tstat[32*c+:32] = 32'h0;
+    end
+  endtask
+
+  // TEMP_HOLD is bit 8 of the status, enable and raw registers
+  task automatic check_irq_temp_hold();
+    logic [31:0] value;
+    write_expect(IRQ_STATUS, 32'h1ff, 4'hf, 0);
+    read_expect(IRQ_STATUS, 32'h0, 0);
+    write_expect(IRQ_ENABLE, 32'hffff_ff00, 4'h2, 0);
+    plain[IRQ_ENABLE] = 32'h100;
+    read_expect(IRQ_ENABLE, 32'h100, 0);
+    tick(2);
+    if (irq !== 1'b0) fail("interrupt without a hold");
+
+    // the raw register shows the event in its own cycle
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = IRQ_RAW;
+    s_irq_event = 9'h100;
+    tick();
+    s_irq_event = 9'h0;
+    penable = 1'b1;
+    while (!pready) tick();
+    if (prdata !== 32'h100) fail($sformatf("raw hold event read %h", prdata));
+    tick();
+    psel = 1'b0;
+    penable = 1'b0;
+    read_expect(IRQ_STATUS, 32'h100, 0);
+    tick(2);
+    if (irq !== 1'b1) fail("enabled hold does not raise the interrupt");
+
+    // only a write of bit 8 in byte 1 clears it
+    write_expect(IRQ_STATUS, 32'h1ff, 4'h1, 0);
+    read_expect(IRQ_STATUS, 32'h100, 0);
+    write_expect(IRQ_STATUS, 32'h100, 4'h2, 0);
+    read_expect(IRQ_STATUS, 32'h0, 0);
+    tick(2);
+    if (irq !== 1'b0) fail("interrupt stays after the hold clear");
+    write_expect(IRQ_ENABLE, 32'h0, 4'hf, 0);
+    plain[IRQ_ENABLE] = 32'h0;
   endtask
 
   // every acquisition count, with the other fields kept
@@ -1283,8 +1604,15 @@ module tb_gd_regs;
     s_dma_busy = 1'b0;
     s_dma_error = 1'b0;
     s_dma_done_count = 8'h0;
-    s_irq_event = 8'h0;
+    s_irq_event = 9'h0;
     s_fault_vec = '0;
+    s_save_busy = 1'b0;
+    s_ch_active_valid = '1;
+    s_ch_judged = '1;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      s_ch_temp[32*c+:32]  = 32'h00800800;
+      s_ch_tstat[32*c+:32] = 32'h0;
+    end
     apply_reset(4);
     rst_n = 1'b1;
 
@@ -1303,6 +1631,11 @@ module tb_gd_regs;
     check_status_port();
     check_interrupts();
     check_solve_acq();
+    check_temp_registers();
+    check_dma_kinds();
+    check_save();
+    check_temp_status();
+    check_irq_temp_hold();
     check_active = 1'b0;
     check_reset_handshake();
     check_reset_mid_traffic();
