@@ -353,67 +353,122 @@ module gd_top #(
   );
 
   // solver and lut builder
-  wire img_valid;
-  wire img_ready;
-  wire [CHAIN_W-1:0] img_chain;
+  wire                       img_valid;
+  wire                       img_ready;
+  wire [        CHAIN_W-1:0] img_chain;
   wire [`GD_COEF_CPLX_W-1:0] img_coef;
-  wire img_last;
+  wire                       img_last;
+
+  // temperature interpolation, not yet wired to the register file and dma
+  wire                       unused_save_busy;
+  wire                       unused_tld_ready;
+  wire                       unused_tex_ready;
+  wire                       unused_tex_valid;
+  wire [`GD_COEF_CPLX_W-1:0] unused_tex_coef;
+  wire                       unused_tex_last;
+  wire                       unused_tex_point_valid;
+  wire [  32*NUM_CHAINS-1:0] unused_ch_temp;
+  wire [  32*NUM_CHAINS-1:0] unused_ch_tstat;
+  wire                       unused_hold_event;
+  wire [     NUM_CHAINS-1:0] unused_step_block;
 
   gd_top_update #(
       .NUM_CHAINS(NUM_CHAINS),
       .NUM_OBS   (NUM_OBS)
   ) u_update (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_mu         (solve_mu),
-      .s_tikh       (solve_tikh),
-      .s_pivot      (solve_pivot),
-      .s_acq        (solve_acq),
-      .s_min_drive  (solve_min_drive),
-      .s_coef_bound (solve_coef_bound),
-      .s_ch_shift   (ch_shift),
-      .s_ch_gen     (bank_gen),
-      .s_sv_valid   (sv_valid),
-      .s_sv_ready   (sv_ready),
-      .s_sv_x       (sv_x),
-      .s_sv_clip    (sv_clip),
-      .s_sv_a       (sv_a),
-      .s_sv_b       (sv_b),
-      .s_sv_e       (sv_e),
-      .s_sv_last    (sv_last),
-      .s_sv_chain   (sv_chain),
-      .s_sv_gen     (sv_gen),
-      .s_sv_nbr_live(sv_nbr_live),
-      .s_sv_env_max (sv_env_max),
-      .s_sv_drive   (sv_drive),
-      .s_sv_exp     (sv_exp),
-      .s_img_valid  (img_valid),
-      .s_img_ready  (img_ready),
-      .s_img_chain  (img_chain),
-      .s_img_coef   (img_coef),
-      .s_img_last   (img_last),
-      .s_init_valid (cmd_valid & cmd_bits[0]),
-      .s_init_ready (init_ready),
-      .s_init_chain (cmd_chain),
-      .s_roles      (roles),
-      .s_swap       (swap),
-      .m_bld_start  (bld_start),
-      .m_bld_chain  (bld_chain),
-      .s_bld_started(bld_started),
-      .s_bld_refused(bld_refused),
-      .s_bld_abort  (bank_abort),
-      .m_wr_en      (bld_wr_en),
-      .m_wr_branch  (bld_wr_branch),
-      .m_wr_entry   (bld_wr_entry),
-      .m_wr_data    (bld_wr_data),
-      .m_bld_done   (bld_done),
-      .m_res_valid  (res_valid),
-      .m_res_chain  (res_chain),
-      .m_res_code   (res_code),
-      .m_job_valid  (job_valid),
-      .m_job_chain  (job_chain),
-      .m_job_kind   (job_kind),
-      .m_job_ok     (job_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_mu             (solve_mu),
+      .s_tikh           (solve_tikh),
+      .s_pivot          (solve_pivot),
+      .s_acq            (solve_acq),
+      .s_min_drive      (solve_min_drive),
+      .s_coef_bound     (solve_coef_bound),
+      .s_ch_shift       (ch_shift),
+      .s_ch_gen         (bank_gen),
+      .s_sv_valid       (sv_valid),
+      .s_sv_ready       (sv_ready),
+      .s_sv_x           (sv_x),
+      .s_sv_clip        (sv_clip),
+      .s_sv_a           (sv_a),
+      .s_sv_b           (sv_b),
+      .s_sv_e           (sv_e),
+      .s_sv_last        (sv_last),
+      .s_sv_chain       (sv_chain),
+      .s_sv_gen         (sv_gen),
+      .s_sv_nbr_live    (sv_nbr_live),
+      .s_sv_env_max     (sv_env_max),
+      .s_sv_drive       (sv_drive),
+      .s_sv_exp         (sv_exp),
+      .s_img_valid      (img_valid),
+      .s_img_ready      (img_ready),
+      .s_img_chain      (img_chain),
+      .s_img_coef       (img_coef),
+      .s_img_last       (img_last),
+      .s_init_valid     (cmd_valid & cmd_bits[0]),
+      .s_init_ready     (init_ready),
+      .s_init_chain     (cmd_chain),
+      .s_roles          (roles),
+      .s_swap           (swap),
+      .m_bld_start      (bld_start),
+      .m_bld_chain      (bld_chain),
+      .s_bld_started    (bld_started),
+      .s_bld_refused    (bld_refused),
+      .s_bld_abort      (bank_abort),
+      .m_wr_en          (bld_wr_en),
+      .m_wr_branch      (bld_wr_branch),
+      .m_wr_entry       (bld_wr_entry),
+      .m_wr_data        (bld_wr_data),
+      .m_bld_done       (bld_done),
+      .s_temp_valid     (1'b0),
+      .s_temp_chain     ({CHAIN_W{1'b0}}),
+      .s_temp_value     (`GD_TEMP_NONE),
+      .s_temp_base      (`GD_TEMP_BASE_RESET),
+      .s_temp_step      (`GD_TEMP_STEP_RESET),
+      .s_temp_hyst      (`GD_TEMP_HYST_RESET),
+      .s_ch_temp_en     ({NUM_CHAINS{1'b0}}),
+      .s_ch_adapt_en    ({NUM_CHAINS{1'b0}}),
+      .s_ch_env_changed ({NUM_CHAINS{1'b0}}),
+      .s_ch_active_valid({NUM_CHAINS{1'b0}}),
+      .s_ch_judged      ({NUM_CHAINS{1'b0}}),
+      .s_ch_rb_pending  ({NUM_CHAINS{1'b0}}),
+      .s_ch_blocked     ({NUM_CHAINS{1'b0}}),
+      .s_ch_rollback    ({NUM_CHAINS{1'b0}}),
+      .s_cap_start      ({NUM_OBS{1'b0}}),
+      .s_cap_chain      ({CHAIN_W * NUM_OBS{1'b0}}),
+      .s_save_valid     (1'b0),
+      .s_save_chain     ({CHAIN_W{1'b0}}),
+      .s_save_point     (3'd0),
+      .m_save_busy      (unused_save_busy),
+      .s_clear_valid    (1'b0),
+      .s_clear_chain    ({CHAIN_W{1'b0}}),
+      .s_xfer_valid     (1'b0),
+      .s_xfer_chain     ({CHAIN_W{1'b0}}),
+      .s_tld_valid      (1'b0),
+      .s_tld_ready      (unused_tld_ready),
+      .s_tld_chain      ({CHAIN_W{1'b0}}),
+      .s_tld_point      (3'd0),
+      .s_tld_coef       ({`GD_COEF_CPLX_W{1'b0}}),
+      .s_tld_last       (1'b0),
+      .s_tex_valid      (1'b0),
+      .s_tex_ready      (unused_tex_ready),
+      .s_tex_chain      ({CHAIN_W{1'b0}}),
+      .s_tex_point      (3'd0),
+      .m_tex_valid      (unused_tex_valid),
+      .m_tex_coef       (unused_tex_coef),
+      .m_tex_last       (unused_tex_last),
+      .m_tex_point_valid(unused_tex_point_valid),
+      .m_ch_temp        (unused_ch_temp),
+      .m_ch_tstat       (unused_ch_tstat),
+      .m_hold_event     (unused_hold_event),
+      .m_step_block     (unused_step_block),
+      .m_res_valid      (res_valid),
+      .m_res_chain      (res_chain),
+      .m_res_code       (res_code),
+      .m_job_valid      (job_valid),
+      .m_job_chain      (job_chain),
+      .m_job_kind       (job_kind),
+      .m_job_ok         (job_ok)
   );
 
   // register file, dma and guard
