@@ -73,6 +73,7 @@ rtl/dma/gd_dma.v
 rtl/dma/gd_dma_burst.v
 rtl/dma/gd_dma_exp.v
 rtl/dma/gd_dma_rd.v
+rtl/dma/gd_dma_table.v
 rtl/dma/gd_dma_wr.v
 rtl/top/gd_top.v
 rtl/top/gd_top_array.v

@@ -7,6 +7,16 @@ module gd_dma_sva (
     input logic         m_img_ready,
     input logic [ 63:0] m_img_coef,
     input logic         m_img_last,
+    input logic         m_tld_valid,
+    input logic         m_tld_ready,
+    input logic [  5:0] m_tld_chain,
+    input logic [  2:0] m_tld_point,
+    input logic [ 63:0] m_tld_coef,
+    input logic         m_tld_last,
+    input logic         m_tex_valid,
+    input logic         m_tex_ready,
+    input logic [  5:0] m_tex_chain,
+    input logic [  2:0] m_tex_point,
     input logic [  3:0] m_axi_awid,
     input logic [ 31:0] m_axi_awaddr,
     input logic [  7:0] m_axi_awlen,
@@ -81,6 +91,22 @@ module gd_dma_sva (
       m_img_valid && $stable(
       {m_img_coef, m_img_last}
   ));
+
+  a_tld_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_tld_valid && !m_tld_ready |=>
+      m_tld_valid && $stable(
+      {m_tld_chain, m_tld_point, m_tld_coef, m_tld_last}
+  ));
+
+  // a point read request is never withdrawn, because its words come without a stall
+  a_tex_held :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_tex_valid && !m_tex_ready |=>
+      m_tex_valid && $stable(
+      {m_tex_chain, m_tex_point}
+  ));
+
+  a_load_one_target :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(m_img_valid && m_tld_valid));
 
   // burst shape
   a_aw_shape :
@@ -169,6 +195,16 @@ bind gd_dma gd_dma_sva u_gd_dma_sva (
     .m_img_ready  (m_img_ready),
     .m_img_coef   (m_img_coef),
     .m_img_last   (m_img_last),
+    .m_tld_valid  (m_tld_valid),
+    .m_tld_ready  (m_tld_ready),
+    .m_tld_chain  (m_tld_chain),
+    .m_tld_point  (m_tld_point),
+    .m_tld_coef   (m_tld_coef),
+    .m_tld_last   (m_tld_last),
+    .m_tex_valid  (m_tex_valid),
+    .m_tex_ready  (m_tex_ready),
+    .m_tex_chain  (m_tex_chain),
+    .m_tex_point  (m_tex_point),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
     .m_axi_awlen  (m_axi_awlen),

@@ -9,18 +9,19 @@ module gd_dma #(
     input wire rst_n,
 
     // command queue
-    input  wire                   s_cmd_valid,
-    output wire                   s_cmd_ready,
-    input  wire [            1:0] s_cmd_kind,
-    input  wire [`GD_CHAIN_W-1:0] s_cmd_chain,
-    input  wire [           31:0] s_cmd_addr,
-    input  wire [           23:0] s_cmd_len,
-    output wire [            2:0] m_level,
-    output wire                   m_busy,
-    output wire                   m_error,
-    output wire [            7:0] m_done_count,
-    output wire                   m_irq_done,
-    output wire                   m_irq_error,
+    input  wire                        s_cmd_valid,
+    output wire                        s_cmd_ready,
+    input  wire [  `GD_DMA_KIND_W-1:0] s_cmd_kind,
+    input  wire [     `GD_CHAIN_W-1:0] s_cmd_chain,
+    input  wire [`GD_TEMP_POINT_W-1:0] s_cmd_point,
+    input  wire [                31:0] s_cmd_addr,
+    input  wire [                23:0] s_cmd_len,
+    output wire [                 2:0] m_level,
+    output wire                        m_busy,
+    output wire                        m_error,
+    output wire [                 7:0] m_done_count,
+    output wire                        m_irq_done,
+    output wire                        m_irq_error,
 
     // image to the builder
     output wire                       m_img_valid,
@@ -28,6 +29,28 @@ module gd_dma #(
     output wire [    `GD_CHAIN_W-1:0] m_img_chain,
     output wire [`GD_COEF_CPLX_W-1:0] m_img_coef,
     output wire                       m_img_last,
+
+    // image or table load in transfer
+    output wire                   m_xfer_valid,
+    output wire [`GD_CHAIN_W-1:0] m_xfer_chain,
+
+    // table point load
+    output wire                        m_tld_valid,
+    input  wire                        m_tld_ready,
+    output wire [     `GD_CHAIN_W-1:0] m_tld_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_tld_point,
+    output wire [ `GD_COEF_CPLX_W-1:0] m_tld_coef,
+    output wire                        m_tld_last,
+
+    // table export, point reads and their words
+    output wire                        m_tex_valid,
+    input  wire                        m_tex_ready,
+    output wire [     `GD_CHAIN_W-1:0] m_tex_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_tex_point,
+    input  wire                        s_tex_valid,
+    input  wire [ `GD_COEF_CPLX_W-1:0] s_tex_coef,
+    input  wire                        s_tex_last,
+    input  wire                        s_tex_point_valid,
 
     // capture export
     output wire [           NUM_OBS-1:0] m_exp_lock,
@@ -85,7 +108,9 @@ module gd_dma #(
   localparam COUNT_W = 13;
   localparam BEAT_ADDR_W = `GD_AXI_ADDR_W - 4;
   localparam LEN_BEATS_W = 20;
-  localparam CMD_W = 2 + `GD_CHAIN_W + BEAT_ADDR_W + LEN_BEATS_W;
+  localparam KIND_W = `GD_DMA_KIND_W;
+  localparam POINT_W = `GD_TEMP_POINT_W;
+  localparam CMD_W = KIND_W + POINT_W + `GD_CHAIN_W + BEAT_ADDR_W + LEN_BEATS_W;
   localparam CMD_DEPTH = 4;
   localparam CMD_LEVEL_W = 3;
 
@@ -93,6 +118,8 @@ module gd_dma #(
   localparam [COUNT_W-1:0] CAPTURE_BEATS = 13'd5153;
   localparam integer METRIC_COUNT = NUM_CHAINS;
   localparam [COUNT_W-1:0] METRIC_BEATS = METRIC_COUNT[COUNT_W-1:0];
+  localparam integer TABLE_COUNT = `GD_TEMP_EXPORT_BEATS;
+  localparam [COUNT_W-1:0] TABLE_BEATS = TABLE_COUNT[COUNT_W-1:0];
 
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
@@ -101,6 +128,7 @@ module gd_dma #(
   localparam [STATE_W-1:0] STATE_LOCK = 3'd3;
   localparam [STATE_W-1:0] STATE_EXPORT = 3'd4;
   localparam [STATE_W-1:0] STATE_FINISH = 3'd5;
+  localparam [STATE_W-1:0] STATE_DRAIN = 3'd6;
 
   // command queue
   wire                   cmd_valid;
@@ -113,20 +141,24 @@ module gd_dma #(
       .DEPTH  (CMD_DEPTH),
       .LEVEL_W(CMD_LEVEL_W)
   ) u_cmd_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(s_cmd_valid),
       .s_ready(s_cmd_ready),
-      .s_data ({s_cmd_kind, s_cmd_chain, s_cmd_addr[`GD_AXI_ADDR_W-1:4], s_cmd_len[23:4]}),
+      .s_data({
+        s_cmd_kind, s_cmd_point, s_cmd_chain, s_cmd_addr[`GD_AXI_ADDR_W-1:4], s_cmd_len[23:4]
+      }),
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
-      .m_data (cmd_data),
-      .level  (cmd_level)
+      .m_data(cmd_data),
+      .level(cmd_level)
   );
 
   reg [STATE_W-1:0] state_reg;
-  reg [1:0] kind_reg;
+  reg [KIND_W-1:0] kind_reg;
+  reg [POINT_W-1:0] point_reg;
   reg [`GD_CHAIN_W-1:0] chain_reg;
+  reg xfer_reg;
   reg [BEAT_ADDR_W-1:0] addr_reg;
   reg [COUNT_W-1:0] beats_reg;
   reg [NUM_OBS-1:0] lock_reg;
@@ -138,7 +170,8 @@ module gd_dma #(
   reg rd_start_reg;
   reg wr_start_reg;
 
-  wire [1:0] cmd_kind = cmd_data[CMD_W-1-:2];
+  wire [KIND_W-1:0] cmd_kind = cmd_data[CMD_W-1-:KIND_W];
+  wire [POINT_W-1:0] cmd_point = cmd_data[CMD_W-KIND_W-1-:POINT_W];
   wire [`GD_CHAIN_W-1:0] cmd_chain = cmd_data[BEAT_ADDR_W+LEN_BEATS_W+:`GD_CHAIN_W];
   wire [BEAT_ADDR_W-1:0] cmd_beat_addr = cmd_data[LEN_BEATS_W+:BEAT_ADDR_W];
   wire [LEN_BEATS_W-1:0] cmd_len_beats = cmd_data[LEN_BEATS_W-1:0];
@@ -148,20 +181,33 @@ module gd_dma #(
 
   assign cmd_pop = state_reg == STATE_IDLE && cmd_valid;
 
+  wire                       table_load = kind_reg == `GD_DMA_TABLE_LOAD;
+  wire                       table_export = kind_reg == `GD_DMA_TABLE_EXPORT;
+
   // engines
-  wire                      rd_done;
-  wire                      rd_error;
-  wire                      wr_done;
-  wire                      wr_error;
-  wire [       COUNT_W-1:0] wr_granted;
-  wire                      beat_valid;
-  wire                      beat_ready;
-  wire [`GD_AXI_DATA_W-1:0] beat_data;
-  wire                      ar_valid;
-  wire                      r_ready;
-  wire                      aw_valid;
-  wire                      w_valid;
-  wire                      b_ready;
+  wire                       rd_done;
+  wire                       rd_error;
+  wire                       wr_done;
+  wire                       wr_error;
+  wire [        COUNT_W-1:0] wr_granted;
+  wire                       beat_valid;
+  wire                       beat_ready;
+  wire [ `GD_AXI_DATA_W-1:0] beat_data;
+  wire                       ar_valid;
+  wire                       r_ready;
+  wire                       aw_valid;
+  wire                       w_valid;
+  wire                       b_ready;
+  wire                       load_valid;
+  wire                       load_ready;
+  wire [    `GD_CHAIN_W-1:0] load_chain;
+  wire [`GD_COEF_CPLX_W-1:0] load_coef;
+  wire                       load_last;
+  wire                       exp_beat_valid;
+  wire [ `GD_AXI_DATA_W-1:0] exp_beat_data;
+  wire                       table_beat_valid;
+  wire [ `GD_AXI_DATA_W-1:0] table_beat_data;
+  wire                       table_busy;
 
   gd_dma_rd u_rd (
       .clk        (clk),
@@ -171,11 +217,11 @@ module gd_dma #(
       .s_chain    (chain_reg),
       .m_done     (rd_done),
       .m_error    (rd_error),
-      .m_img_valid(m_img_valid),
-      .m_img_ready(m_img_ready),
-      .m_img_chain(m_img_chain),
-      .m_img_coef (m_img_coef),
-      .m_img_last (m_img_last),
+      .m_img_valid(load_valid),
+      .m_img_ready(load_ready),
+      .m_img_chain(load_chain),
+      .m_img_coef (load_coef),
+      .m_img_last (load_last),
       .m_arvalid  (ar_valid),
       .m_arready  (m_axi_arready),
       .m_araddr   (m_axi_araddr),
@@ -214,6 +260,10 @@ module gd_dma #(
       .m_bresp     (m_axi_bresp)
   );
 
+  // A table export starts the capture exporter with no beats, so an export that a write error
+  // left unfinished cannot read on while the table's beats are granted.
+  wire [COUNT_W-1:0] exp_beats = table_export ? {COUNT_W{1'b0}} : beats_reg;
+
   gd_dma_exp #(
       .NUM_OBS(NUM_OBS),
       .COUNT_W(COUNT_W),
@@ -224,7 +274,7 @@ module gd_dma #(
       .s_start     (wr_start_reg),
       .s_metrics   (kind_reg == `GD_DMA_METRICS),
       .s_input     (chain_reg[0]),
-      .s_beats     (beats_reg),
+      .s_beats     (exp_beats),
       .s_granted   (wr_granted),
       .m_exp_rd_en (m_exp_rd_en),
       .m_exp_addr  (m_exp_addr),
@@ -233,10 +283,46 @@ module gd_dma #(
       .m_met_chain (m_met_chain),
       .s_met_ack   (s_met_ack),
       .s_met_data  (s_met_data),
-      .m_beat_valid(beat_valid),
-      .m_beat_ready(beat_ready),
-      .m_beat_data (beat_data)
+      .m_beat_valid(exp_beat_valid),
+      .m_beat_ready(beat_ready && !table_export),
+      .m_beat_data (exp_beat_data)
   );
+
+  gd_dma_table u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_start          (wr_start_reg && table_export),
+      .s_chain          (chain_reg),
+      .s_stop           (wr_done),
+      .m_busy           (table_busy),
+      .m_tex_valid      (m_tex_valid),
+      .m_tex_ready      (m_tex_ready),
+      .m_tex_chain      (m_tex_chain),
+      .m_tex_point      (m_tex_point),
+      .s_tex_valid      (s_tex_valid),
+      .s_tex_coef       (s_tex_coef),
+      .s_tex_last       (s_tex_last),
+      .s_tex_point_valid(s_tex_point_valid),
+      .m_beat_valid     (table_beat_valid),
+      .m_beat_ready     (beat_ready && table_export),
+      .m_beat_data      (table_beat_data)
+  );
+
+  // a table export has the write engine to itself
+  assign beat_valid  = table_export ? table_beat_valid : exp_beat_valid;
+  assign beat_data   = table_export ? table_beat_data : exp_beat_data;
+
+  // the staged set goes to the builder, or to the table for a point load
+  assign m_img_valid = load_valid && !table_load;
+  assign m_img_chain = load_chain;
+  assign m_img_coef  = load_coef;
+  assign m_img_last  = load_last;
+  assign m_tld_valid = load_valid && table_load;
+  assign m_tld_chain = load_chain;
+  assign m_tld_point = point_reg;
+  assign m_tld_coef  = load_coef;
+  assign m_tld_last  = load_last;
+  assign load_ready  = table_load ? m_tld_ready : m_img_ready;
 
   wire granted = |(s_exp_granted & lock_reg);
 
@@ -244,8 +330,10 @@ module gd_dma #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= STATE_IDLE;
-      kind_reg       <= 2'd0;
+      kind_reg       <= {KIND_W{1'b0}};
+      point_reg      <= {POINT_W{1'b0}};
       chain_reg      <= {`GD_CHAIN_W{1'b0}};
+      xfer_reg       <= 1'b0;
       addr_reg       <= {BEAT_ADDR_W{1'b0}};
       beats_reg      <= {COUNT_W{1'b0}};
       lock_reg       <= {NUM_OBS{1'b0}};
@@ -266,9 +354,15 @@ module gd_dma #(
         STATE_IDLE: begin
           if (cmd_valid) begin
             kind_reg  <= cmd_kind;
+            point_reg <= cmd_point;
             chain_reg <= cmd_chain;
+            xfer_reg  <= cmd_kind == `GD_DMA_IMAGE || cmd_kind == `GD_DMA_TABLE_LOAD;
             addr_reg  <= cmd_beat_addr;
-            beats_reg <= (cmd_kind == `GD_DMA_METRICS) ? METRIC_BEATS : capture_beats;
+            case (cmd_kind)
+              `GD_DMA_METRICS: beats_reg <= METRIC_BEATS;
+              `GD_DMA_TABLE_EXPORT: beats_reg <= TABLE_BEATS;
+              default: beats_reg <= capture_beats;
+            endcase
             fail_reg  <= 1'b0;
             state_reg <= STATE_DECODE;
           end
@@ -276,7 +370,7 @@ module gd_dma #(
 
         STATE_DECODE: begin
           case (kind_reg)
-            `GD_DMA_IMAGE: begin
+            `GD_DMA_IMAGE, `GD_DMA_TABLE_LOAD: begin
               rd_start_reg <= 1'b1;
               state_reg    <= STATE_IMAGE;
             end
@@ -289,7 +383,7 @@ module gd_dma #(
                 state_reg <= STATE_LOCK;
               end
             end
-            `GD_DMA_METRICS: begin
+            `GD_DMA_METRICS, `GD_DMA_TABLE_EXPORT: begin
               wr_start_reg <= 1'b1;
               state_reg    <= STATE_EXPORT;
             end
@@ -300,6 +394,7 @@ module gd_dma #(
         STATE_IMAGE: begin
           if (rd_done) begin
             fail_reg  <= rd_error;
+            xfer_reg  <= 1'b0;
             state_reg <= STATE_FINISH;
           end
         end
@@ -314,6 +409,13 @@ module gd_dma #(
         STATE_EXPORT: begin
           if (wr_done) begin
             fail_reg  <= wr_error;
+            state_reg <= table_export ? STATE_DRAIN : STATE_FINISH;
+          end
+        end
+
+        // a point read that the table accepted is taken in full before the command ends
+        STATE_DRAIN: begin
+          if (!table_busy) begin
             state_reg <= STATE_FINISH;
           end
         end
@@ -337,6 +439,8 @@ module gd_dma #(
   assign m_irq_done    = irq_done_reg;
   assign m_irq_error   = irq_error_reg;
   assign m_exp_lock    = lock_reg;
+  assign m_xfer_valid  = xfer_reg;
+  assign m_xfer_chain  = chain_reg;
 
   // handshake outputs are held low from the first reset cycle on
   assign m_axi_awvalid = aw_valid && rst_n;

@@ -4,6 +4,7 @@
 -f dv/sva/gd_lib_sva.f
 rtl/dma/gd_dma_burst.v
 rtl/dma/gd_dma_rd.v
+rtl/dma/gd_dma_table.v
 rtl/dma/gd_dma_wr.v
 rtl/dma/gd_dma_exp.v
 rtl/dma/gd_dma.v

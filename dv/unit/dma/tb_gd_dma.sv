@@ -11,9 +11,15 @@ module tb_gd_dma #(
   localparam int CLIP_BEATS = 32;
   localparam int CAPTURE_BEATS = REF_BEATS + OBS_BEATS + CLIP_BEATS + 1;
 
-  localparam logic [1:0] KIND_IMAGE = 2'd1;
-  localparam logic [1:0] KIND_CAPTURE = 2'd2;
-  localparam logic [1:0] KIND_METRICS = 2'd3;
+  localparam int TABLE_POINTS = 8;
+  localparam int POINT_BEATS = IMAGE_COEFS / 2;
+  localparam int TABLE_BEATS = TABLE_POINTS * POINT_BEATS + 1;
+
+  localparam logic [2:0] KIND_IMAGE = 3'd1;
+  localparam logic [2:0] KIND_CAPTURE = 3'd2;
+  localparam logic [2:0] KIND_METRICS = 3'd3;
+  localparam logic [2:0] KIND_TABLE_LOAD = 3'd4;
+  localparam logic [2:0] KIND_TABLE_EXPORT = 3'd5;
 
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
@@ -24,8 +30,9 @@ module tb_gd_dma #(
 
   logic                   s_cmd_valid;
   logic                   s_cmd_ready;
-  logic [            1:0] s_cmd_kind;
+  logic [            2:0] s_cmd_kind;
   logic [            5:0] s_cmd_chain;
+  logic [            2:0] s_cmd_point;
   logic [           31:0] s_cmd_addr;
   logic [           23:0] s_cmd_len;
   logic [            2:0] m_level;
@@ -39,6 +46,22 @@ module tb_gd_dma #(
   logic [            5:0] m_img_chain;
   logic [           63:0] m_img_coef;
   logic                   m_img_last;
+  logic                   m_xfer_valid;
+  logic [            5:0] m_xfer_chain;
+  logic                   m_tld_valid;
+  logic                   m_tld_ready;
+  logic [            5:0] m_tld_chain;
+  logic [            2:0] m_tld_point;
+  logic [           63:0] m_tld_coef;
+  logic                   m_tld_last;
+  logic                   m_tex_valid;
+  logic                   m_tex_ready;
+  logic [            5:0] m_tex_chain;
+  logic [            2:0] m_tex_point;
+  logic                   s_tex_valid;
+  logic [           63:0] s_tex_coef;
+  logic                   s_tex_last;
+  logic                   s_tex_point_valid;
   logic [    NUM_OBS-1:0] m_exp_lock;
   logic [    NUM_OBS-1:0] s_exp_granted;
   logic                   m_exp_rd_en;
@@ -99,6 +122,7 @@ module tb_gd_dma #(
       .s_cmd_ready  (s_cmd_ready),
       .s_cmd_kind   (s_cmd_kind),
       .s_cmd_chain  (s_cmd_chain),
+      .s_cmd_point  (s_cmd_point),
       .s_cmd_addr   (s_cmd_addr),
       .s_cmd_len    (s_cmd_len),
       .m_level      (m_level),
@@ -112,6 +136,22 @@ module tb_gd_dma #(
       .m_img_chain  (m_img_chain),
       .m_img_coef   (m_img_coef),
       .m_img_last   (m_img_last),
+      .m_xfer_valid (m_xfer_valid),
+      .m_xfer_chain (m_xfer_chain),
+      .m_tld_valid  (m_tld_valid),
+      .m_tld_ready  (m_tld_ready),
+      .m_tld_chain  (m_tld_chain),
+      .m_tld_point  (m_tld_point),
+      .m_tld_coef   (m_tld_coef),
+      .m_tld_last   (m_tld_last),
+      .m_tex_valid  (m_tex_valid),
+      .m_tex_ready  (m_tex_ready),
+      .m_tex_chain  (m_tex_chain),
+      .m_tex_point  (m_tex_point),
+      .s_tex_valid  (s_tex_valid),
+      .s_tex_coef   (s_tex_coef),
+      .s_tex_last   (s_tex_last),
+      .s_tex_point_valid(s_tex_point_valid),
       .m_exp_lock   (m_exp_lock),
       .s_exp_granted(s_exp_granted),
       .m_exp_rd_en  (m_exp_rd_en),
@@ -492,6 +532,115 @@ module tb_gd_dma #(
     m_img_ready <= $urandom_range(0, 99) < img_ready_pct;
   end
 
+  // table point load sink
+  logic [63:0] tld_coefs          [$];
+  int          tld_chain_seen;
+  int          tld_point_seen;
+  int          tld_ready_pct = 60;
+
+  always @(posedge clk) begin
+    if (rst_n && m_tld_valid && m_tld_ready) begin
+      tld_coefs.push_back(m_tld_coef);
+      tld_chain_seen = m_tld_chain;
+      tld_point_seen = m_tld_point;
+      if (m_tld_last != (tld_coefs.size() == IMAGE_COEFS)) begin
+        $error("table load last %0d at coefficient %0d", m_tld_last, tld_coefs.size());
+        errors++;
+      end
+    end
+    m_tld_ready <= $urandom_range(0, 99) < tld_ready_pct;
+  end
+
+  // a point load never reaches the builder and an image never reaches the table; commands run
+  // in order, each until its completion
+  logic [2:0] kinds_queued[$];
+  logic [2:0] kind_in_service;
+
+  always_comb kind_in_service = kinds_queued.size() > 0 ? kinds_queued[0] : 3'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kinds_queued.delete();
+    end else begin
+      if (m_irq_done) void'(kinds_queued.pop_front());
+      if (s_cmd_valid && s_cmd_ready) kinds_queued.push_back(s_cmd_kind);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_img_valid && kind_in_service != KIND_IMAGE) begin
+      $error("builder offered a set during kind %0d", kind_in_service);
+      errors++;
+    end
+    if (rst_n && m_tld_valid && kind_in_service != KIND_TABLE_LOAD) begin
+      $error("table offered a point during kind %0d", kind_in_service);
+      errors++;
+    end
+  end
+
+  // load in transfer, seen per chain
+  int xfer_cycles[int];
+
+  always @(posedge clk) begin
+    if (rst_n && m_xfer_valid) begin
+      if (!xfer_cycles.exists(m_xfer_chain)) xfer_cycles[m_xfer_chain] = 0;
+      xfer_cycles[m_xfer_chain]++;
+    end
+  end
+
+  // table of every chain, read one point at a time as the table unit does: a request is taken
+  // when the port is free, and its 40 words follow without a stall
+  logic [63:0] table_word [int][TABLE_POINTS][IMAGE_COEFS];
+  bit          table_valid[int][TABLE_POINTS];
+  int          tex_ready_pct = 30;
+  int          tex_delay_max = 12;
+  int          tex_requests;
+  bit          tex_busy;
+  int          tex_wait;
+  int          tex_index;
+  int          tex_chain;
+  int          tex_point;
+
+  function automatic logic [63:0] table_coef(int chain, int point, int index);
+    return {mix(chain, point, index + 100), mix(chain, point, index + 200)};
+  endfunction
+
+  function automatic void fill_table(int chain, logic [7:0] valid);
+    for (int k = 0; k < TABLE_POINTS; k++) begin
+      table_valid[chain][k] = valid[k];
+      for (int c = 0; c < IMAGE_COEFS; c++) table_word[chain][k][c] = table_coef(chain, k, c);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    s_tex_valid <= 1'b0;
+    s_tex_last  <= 1'b0;
+    if (!rst_n) begin
+      m_tex_ready <= 1'b0;
+      tex_busy = 1'b0;
+    end else begin
+      if (m_tex_valid && m_tex_ready) begin
+        tex_busy  = 1'b1;
+        tex_chain = m_tex_chain;
+        tex_point = m_tex_point;
+        tex_index = 0;
+        tex_wait  = $urandom_range(0, tex_delay_max);
+        tex_requests++;
+      end else if (tex_busy && tex_wait > 0) begin
+        tex_wait--;
+      end else if (tex_busy) begin
+        s_tex_valid       <= 1'b1;
+        s_tex_coef        <= table_word[tex_chain][tex_point][tex_index];
+        s_tex_last        <= tex_index == IMAGE_COEFS - 1;
+        s_tex_point_valid <= table_valid[tex_chain][tex_point];
+        if (tex_index == IMAGE_COEFS - 1) tex_busy = 1'b0;
+        tex_index++;
+      end
+      m_tex_ready <= !tex_busy && !(m_tex_valid && m_tex_ready) &&
+          $urandom_range(0, 99) < tex_ready_pct;
+    end
+  end
+
   // interrupts and completions
   int irq_done_count;
   int irq_error_count;
@@ -502,11 +651,13 @@ module tb_gd_dma #(
   end
 
   // commands, driven between edges
-  task automatic send_command(logic [1:0] kind, int chain, logic [31:0] addr, int len);
+  task automatic send_command(logic [2:0] kind, int chain, logic [31:0] addr, int len,
+                              int point = 0);
     @(negedge clk);
     s_cmd_valid = 1'b1;
     s_cmd_kind  = kind;
     s_cmd_chain = 6'(chain);
+    s_cmd_point = 3'(point);
     s_cmd_addr  = addr;
     s_cmd_len   = 24'(len);
     #1;
@@ -732,6 +883,149 @@ module tb_gd_dma #(
     expect_status(1'b0, commands_done, "metrics");
   endtask
 
+  // a point load hands the 40 words over with its chain and point, like an image
+  task automatic test_table_load(int beat, int chain, int point, string label);
+    xfer_cycles.delete();
+    fill_image(beat);
+    send_command(KIND_TABLE_LOAD, chain, beat * 16, 12345, point);
+    wait_idle();
+    commands_done++;
+    if (tld_coefs.size() != IMAGE_COEFS) begin
+      $error("%s: %0d words handed over", label, tld_coefs.size());
+      errors++;
+    end else begin
+      for (int c = 0; c < IMAGE_COEFS; c++) begin
+        logic [63:0] expected = mem[beat+c/2][64*(c%2)+:64];
+        if (tld_coefs[c] !== expected) begin
+          $error("%s: word %0d %h, expected %h", label, c, tld_coefs[c], expected);
+          errors++;
+        end
+      end
+    end
+    if (tld_chain_seen != chain || tld_point_seen != point) begin
+      $error("%s: chain %0d point %0d, expected %0d and %0d", label, tld_chain_seen,
+             tld_point_seen, chain, point);
+      errors++;
+    end
+    if (img_coefs.size() != 0) begin
+      $error("%s: words reached the builder", label);
+      errors++;
+    end
+    if (!xfer_cycles.exists(chain) || xfer_cycles.size() != 1 || m_xfer_valid) begin
+      $error("%s: load in transfer not shown for chain %0d alone", label, chain);
+      errors++;
+    end
+    tld_coefs.delete();
+    check_split(ar_log, beat, IMAGE_COEFS / 2, label);
+    expect_status(1'b0, commands_done, label);
+  endtask
+
+  // an error on a middle beat leaves the point as it was: no word is handed over
+  task automatic test_table_load_error(int beat, int bad_beat, string label);
+    int irq_before = irq_error_count;
+    int done_before = irq_done_count;
+    fill_image(beat);
+    read_error_beat = bad_beat;
+    read_error_resp = RESP_SLVERR;
+    send_command(KIND_TABLE_LOAD, 6, beat * 16, 0, 7);
+    wait_idle();
+    commands_done++;
+    read_error_beat = -1;
+    if (tld_coefs.size() != 0) begin
+      $error("%s: %0d words handed over after an error", label, tld_coefs.size());
+      errors++;
+      tld_coefs.delete();
+    end
+    if (irq_error_count != irq_before + 1 || irq_done_count != done_before + 1) begin
+      $error("%s: error interrupts %0d, completions %0d", label, irq_error_count - irq_before,
+             irq_done_count - done_before);
+      errors++;
+    end
+    if (reads_open != 0 || m_xfer_valid) begin
+      $error("%s: %0d reads left open, in transfer %0d", label, reads_open, m_xfer_valid);
+      errors++;
+    end
+    expect_status(1'b1, commands_done, label);
+    ar_log.delete();
+  endtask
+
+  // beat 20k + m holds coefficients 2m and 2m + 1 of point k, beat 160 the valid bits and chain
+  task automatic test_table_export(int chain, logic [7:0] valid, int beat, string label);
+    int mismatches = 0;
+    int requests = tex_requests;
+    fill_table(chain, valid);
+    send_command(KIND_TABLE_EXPORT, chain, beat * 16, 16);
+    wait_idle();
+    commands_done++;
+    for (int b = 0; b < TABLE_BEATS; b++) begin
+      logic [127:0] expected;
+      if (b < TABLE_BEATS - 1) begin
+        int k = b / POINT_BEATS;
+        int m = b % POINT_BEATS;
+        expected = {table_coef(chain, k, 2 * m + 1), table_coef(chain, k, 2 * m)};
+      end else begin
+        expected = {114'd0, 6'(chain), valid};
+      end
+      if (!mem.exists(beat + b) || mem[beat+b] !== expected) begin
+        if (mismatches < 6) begin
+          $error("%s: beat %0d %h, expected %h", label, b, mem.exists(beat + b
+                 ) ? mem[beat+b] : 128'hx, expected);
+        end
+        mismatches++;
+      end
+    end
+    if (mem.exists(beat + TABLE_BEATS)) begin
+      $error("%s: write past the trailer", label);
+      mismatches++;
+    end
+    if (tex_requests != requests + TABLE_POINTS) begin
+      $error("%s: %0d point reads, expected %0d", label, tex_requests - requests, TABLE_POINTS);
+      mismatches++;
+    end
+    errors += mismatches;
+    check_split(aw_log, beat, TABLE_BEATS, label);
+    expect_status(1'b0, commands_done, label);
+  endtask
+
+  // a write error ends the export once the point read in progress has arrived
+  task automatic test_table_export_error();
+    int irq_before = irq_error_count;
+    fill_table(2, 8'h5a);
+    write_error_burst = write_bursts + 3;
+    send_command(KIND_TABLE_EXPORT, 2, 32'h000c_0000, 0);
+    wait_idle();
+    commands_done++;
+    write_error_burst = -1;
+    if (irq_error_count != irq_before + 1 || writes_open != 0 || tex_busy || m_tex_valid) begin
+      $error("table export error: interrupts %0d, writes open %0d, table busy %0d",
+             irq_error_count - irq_before, writes_open, tex_busy);
+      errors++;
+    end
+    expect_status(1'b1, commands_done, "table export error");
+    aw_log.delete();
+  endtask
+
+  // kinds 0, 6 and 7 are refused by the register file; one that reached the queue would move
+  // nothing
+  task automatic test_other_kinds();
+    int done_before = irq_done_count;
+    int ar_before = ar_log.size();
+    int aw_before = aw_log.size();
+    int requests = tex_requests;
+    for (int kind = 6; kind < 8; kind++) begin
+      send_command(3'(kind), 1, 32'h000d_0000, 320, 2);
+      wait_idle();
+      commands_done++;
+    end
+    if (irq_done_count != done_before + 2 || ar_log.size() != ar_before ||
+        aw_log.size() != aw_before || tex_requests != requests || img_coefs.size() != 0 ||
+        tld_coefs.size() != 0) begin
+      $error("kind 6 or 7 moved data");
+      errors++;
+    end
+    expect_status(1'b0, commands_done, "kinds 6 and 7");
+  endtask
+
   task automatic test_queue();
     int refused = 0;
     int done_before = irq_done_count;
@@ -858,6 +1152,7 @@ module tb_gd_dma #(
     s_cmd_valid = 1'b0;
     s_cmd_kind  = '0;
     s_cmd_chain = '0;
+    s_cmd_point = '0;
     s_cmd_addr  = '0;
     s_cmd_len   = '0;
     m_axi_bid   = '0;
@@ -893,6 +1188,18 @@ module tb_gd_dma #(
     test_capture(0, 32'he000, (REF_BEATS + OBS_BEATS + 5) * 16, "capture ending in the clip hits");
     test_capture(0, 32'h6000, 0, "empty capture");
     test_capture_error();
+
+    $display("%0d: table loads and exports", cycle);
+    test_table_load(32'h900, 3, 5, "table load");
+    test_table_load(32'h9f6, 7, 0, "table load across 4 KiB");
+    test_table_load_error(32'ha00, 32'ha0a, "table load error on beat 10");
+    test_table_load_error(32'ha40, 32'ha40, "table load error on beat 0");
+    test_image(32'ha80, 4, "image after a table load error");
+    test_table_export(5, 8'hb3, 32'h4_0000, "table export");
+    test_table_export(0, 8'h00, 32'h4_10f0, "table export across 4 KiB, no valid point");
+    test_table_export_error();
+    test_table_export(7, 8'hff, 32'h4_2000, "table export after an error");
+    test_other_kinds();
 
     $display("%0d: metrics and queue", cycle);
     test_metrics(32'h7000);
