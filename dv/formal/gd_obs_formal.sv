@@ -60,6 +60,7 @@ module gd_obs_formal #(
       .s_force           (s_force),
       .s_release         (s_release),
       .s_clear_fault     (s_clear_fault),
+      .s_step_block      ({NUM_CHAINS{1'b0}}),
       .s_dl_gate         (s_dl_gate),
       .s_obs_data        (s_obs_data),
       .s_cap_live        (s_cap_live),

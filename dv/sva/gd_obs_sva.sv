@@ -254,7 +254,7 @@ bind gd_obs gd_obs_sva #(
     .s_share      (s_share),
     .s_settle     (s_settle),
     .s_cdelay     (s_cdelay),
-    .s_elig       (s_elig),
+    .s_elig       (s_elig & ~s_step_block),
     .s_dl_gate    (s_dl_gate),
     .s_cap_free   (s_cap_free),
     .s_cap_done   (s_cap_done),

@@ -23,6 +23,7 @@ module gd_obs #(
     input wire [NUM_CHAINS-1:0] s_force,
     input wire [NUM_CHAINS-1:0] s_release,
     input wire [NUM_CHAINS-1:0] s_clear_fault,
+    input wire [NUM_CHAINS-1:0] s_step_block,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // radio timing and receiver
@@ -176,14 +177,16 @@ module gd_obs #(
   reg  [  `GD_CHAIN_W-1:0] event_chain_reg;
   reg  [  `GD_CHAIN_W-1:0] event_chain_next;
 
-  // eligibility of the served chains
+  // eligibility of the served chains, a chain whose step is building or ready is not picked
+  wire [        COUNT-1:0] elig_in;
   wire [        COUNT-1:0] elig_now;
   wire [        COUNT-1:0] flag_now;
   wire [        COUNT-1:0] force_now;
   wire [        COUNT-1:0] release_now;
   wire [        COUNT-1:0] clear_now;
 
-  assign elig_now    = s_elig[BASE+:COUNT] & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
+  assign elig_in     = s_elig[BASE+:COUNT] & ~s_step_block[BASE+:COUNT];
+  assign elig_now    = elig_in & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
   assign flag_now    = elig_now & s_flag[BASE+:COUNT];
   assign force_now   = elig_now & s_force[BASE+:COUNT];
   assign release_now = s_release[BASE+:COUNT];

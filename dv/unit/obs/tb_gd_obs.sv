@@ -28,6 +28,7 @@ module tb_gd_obs #(
   logic [NUM_CHAINS-1:0] force_pick;
   logic [NUM_CHAINS-1:0] release_chain;
   logic [NUM_CHAINS-1:0] clear_fault;
+  logic [NUM_CHAINS-1:0] step_block;
   logic                  dl_gate;
   logic [          31:0] obs_data;
   logic                  cap_live;
@@ -68,6 +69,7 @@ module tb_gd_obs #(
       .s_force           (force_pick),
       .s_release         (release_chain),
       .s_clear_fault     (clear_fault),
+      .s_step_block      (step_block),
       .s_dl_gate         (dl_gate),
       .s_obs_data        (obs_data),
       .s_cap_live        (cap_live),
@@ -161,7 +163,8 @@ module tb_gd_obs #(
     if (use_prev) begin
       return enable_prev && elig_prev[chain] && !model_flight[local_index] && !model_fault[local_index];
     end
-    return enable && elig[chain] && !model_flight[local_index] && !model_fault[local_index];
+    return enable && elig[chain] && !step_block[chain] && !model_flight[local_index] &&
+        !model_fault[local_index];
   endfunction
 
   function automatic int expected_pick(input bit use_prev, output bit priority_class);
@@ -370,7 +373,7 @@ module tb_gd_obs #(
       end
 
       enable_prev = enable;
-      elig_prev   = elig;
+      elig_prev   = elig & ~step_block;
       flag_prev   = flag;
       force_prev  = force_pick;
       share_prev  = share;
@@ -415,7 +418,8 @@ module tb_gd_obs #(
     int limit;
     int bound;
     for (int i = 0; i < COUNT; i++) begin
-      now_elig[i] = enable && elig[BASE+i] && !in_flight[BASE+i] && !faulted[BASE+i];
+      now_elig[i] = enable && elig[BASE+i] && !step_block[BASE+i] && !in_flight[BASE+i] &&
+          !faulted[BASE+i];
     end
     limit = (share == 0) ? 1 : int'(share);
     for (int i = 0; i < COUNT; i++) begin
@@ -652,6 +656,7 @@ module tb_gd_obs #(
     force_pick = '0;
     release_chain = '0;
     clear_fault = '0;
+    step_block = '0;
     dl_gate = 1'b1;
     obs_data = 32'h0100_0200;
     cap_live = 1'b1;
@@ -890,11 +895,45 @@ module tb_gd_obs #(
       fail("youngest chain waited past the bound");
     restart_all();
 
-    // random aborts, flags, forces and shares under the pick bound
+    // a chain whose step is building or ready is passed over, as oldest and as flagged, and
+    // is the oldest pick once the block drops; chains of another input are not affected
+    first = 0;
+    for (int i = 1; i < COUNT; i++) begin
+      if (stamp[i] < stamp[first]) first = i;
+    end
+    step_block = ~'0;
+    for (int i = 0; i < COUNT; i++) step_block[BASE+i] = i == first;
+    flag[BASE+first] = 1'b1;
+    share = 5'd1;
+    done_before = pick_log.size();
+    run_plain(COUNT - 1, 1'b1);
+    for (int i = done_before; i < pick_log.size(); i++) begin
+      if (pick_log[i] == BASE + first) fail("chain picked while its step blocks it");
+    end
+    if (pick_log.size() != done_before + COUNT - 1) fail("other chains not picked around a block");
+    enable = 1'b0;
+    step(50);
+    if (picks_total != pick_log.size()) fail("pick while disabled");
+    step_block = '0;
+    step(2);
+    enable = 1'b1;
+    wait_pick(chain);
+    if (chain != BASE + first) fail($sformatf("unblocked chain %0d not picked, %0d was", BASE + first, chain));
+    flag = '0;
+    share = 5'd16;
+    wait_start();
+    wait_idle();
+    release_local(first);
+
+    // random aborts, flags, forces, shares and step blocks under the pick bound
     for (int n = 0; n < RANDOM_PICKS; n++) begin
+      if ($urandom_range(7) == 0) step_block[BASE+$urandom_range(COUNT-1)] ^= 1'b1;
       first = 0;
       for (int i = 0; i < COUNT; i++) first += candidate(i, 1'b0);
-      if (first == 0) restart_all();
+      if (first == 0) begin
+        step_block = '0;
+        restart_all();
+      end
       if ($urandom_range(7) == 0) flag[BASE+$urandom_range(COUNT-1)] = 1'b1;
       if ($urandom_range(7) == 0) force_pick[BASE+$urandom_range(COUNT-1)] = 1'b1;
       if ($urandom_range(15) == 0) share = 5'($urandom_range(3));
@@ -913,6 +952,7 @@ module tb_gd_obs #(
     end
     flag = '0;
     force_pick = '0;
+    step_block = '0;
     share = 5'd16;
     ovr_limit = 4'd4;
     restart_all();
