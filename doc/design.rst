@@ -71,16 +71,32 @@ gd_regs
 * ``m_ch_env_changed`` pulses with ``m_commit`` for each chain whose shift or
   offsets changed.
 * ``m_ch_nbr_a`` and ``m_ch_nbr_b`` are resolved chain indices, not offsets.
-* ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain and
-  bits. A write with INIT is refused when ``s_cmd_init_ready`` is low.
-* ``m_dma_valid`` pulses for each accepted ``DMA_CMD`` write. The write is
-  refused when the four-entry queue is full, counted as ``s_dma_level`` plus a
-  command still on its way. The queue's own ready is not used, because it is
-  low in the first cycle after reset.
+* ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain, all
+  six command bits and ``m_cmd_point``. A write with INIT is refused when
+  ``s_cmd_init_ready`` is low. The top hands SAVE and TEMP_CLEAR to ``gd_temp``
+  and the other bits to their units as before.
+* A write with SAVE is refused while ``s_save_busy`` is high, when the chain's
+  active bank is not both valid and judged, and for 8 cycles after an accepted
+  SAVE. The busy flag, the valid bits and the judged bits are registered in
+  ``gd_regs``, and the 8 cycles cover the trip of the command to ``gd_temp`` and
+  of ``m_save_busy`` back, so ``gd_temp`` must raise it within 5 cycles of
+  ``s_save_valid``.
+* ``m_dma_valid`` pulses for each accepted ``DMA_CMD`` write with its kind,
+  chain and point. The write is refused when KIND is 0, 6 or 7 and when the
+  four-entry queue is full, counted as ``s_dma_level`` plus a command still on
+  its way. The queue's own ready is not used, because it is low in the first
+  cycle after reset.
 * A read of chain words 3 to 10 (``CH_STATUS`` to ``CH_OBS``) raises
   ``m_stat_req`` for one cycle with the chain and word index, and the access
   completes when ``s_stat_ack`` pulses with ``s_stat_data``. A write to a
   clearable word raises ``m_stat_clear`` in the same way.
+* ``CH_TEMP`` and ``CH_TSTAT`` are answered inside ``gd_regs`` from the words
+  ``s_ch_temp`` and ``s_ch_tstat`` of ``gd_temp`` through a select in two
+  registered steps (``gd_regs_temp_read``), with three wait states. They never
+  reach the status port.
+* The temperature settings and ``m_ch_temp_en`` change with ``m_commit`` like
+  every other active output. ``m_temp_hyst`` shows a written 0 as 1, and a read
+  of ``TEMP_HYST`` returns the 0.
 * ``s_irq_event`` carries one-cycle event pulses for the ``IRQ_STATUS`` bits.
   The COMMIT bit is made inside the register file.
 * ``s_apb_pready`` is the ready flop ANDed with ``rst_n``, so it is low from
@@ -168,7 +184,10 @@ gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``s_elig`` has every eligibility condition except in-flight, which
-  ``gd_obs`` keeps. ``s_release`` pulses end in-flight.
+  ``gd_obs`` keeps, and the step block. ``s_release`` pulses end in-flight.
+* A chain whose ``s_step_block`` bit is high is left out of the candidates
+  like one that is not eligible. The top registers ``m_step_block`` of
+  ``gd_temp`` once on its way.
 * ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
   which sets ``CH_STATUS.RENEWED``, raises ``IRQ_STATUS.RENEWED`` and, on
   ``m_renew_ovr``, treats a chain on probation as failed.
@@ -305,6 +324,23 @@ AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
 ready in the first reset cycle. A write beat can be offered before the
 address of its burst has been accepted.
 
+A table load runs like an image through ``gd_dma_rd`` and its staging buffer,
+and the 40 words go to ``gd_temp`` on ``m_tld_*`` instead of to the builder,
+so a load that ends with an error hands over nothing. ``m_xfer_valid`` with
+``m_xfer_chain`` is high for an image or table load from the cycle the command
+leaves the queue until the read engine has ended it, after its last word was
+taken or after an error. A load that waits in the queue behind another
+command is therefore not yet reported, because the port names one chain.
+
+A table export is fed by ``gd_dma_table``. It asks ``gd_temp`` for one point at
+a time, writes the 40 words, which come without a stall, into a buffer of 20
+beats, and offers the beats to the write engine, followed after the eighth
+point by the trailer. A request is never withdrawn. After a write error the
+command ends only once the words of a point read in progress have arrived, so
+no word of it reaches a later command. The capture exporter is started with
+no beats during a table export, which stops an export that an earlier write
+error left unfinished from reading on while the table's bursts are granted.
+
 A capture export reads the buffer in four passes: the reference words, the
 observation words, the observation words again for the clip hits, and one
 read for the trailer. An observation read of ``gd_cap`` also returns the clip
@@ -399,6 +435,12 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
      - N
      - a started step of the chain is building or ready; ``gd_obs`` does not
        pick the chain while it is high
+
+The temperature settings, ``TEMP_EN`` and ``ADAPT_EN`` are registered once in
+``gd_top`` on their way to ``gd_top_update``, so they change one cycle after
+the active copies in ``gd_regs``. The bank state, the rollback pulse, the
+invalidation pulse, the capture start and the commands arrive unregistered,
+with the timing of ``s_ch_gen`` that the solver takes.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

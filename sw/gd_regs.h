@@ -20,6 +20,8 @@
 #define GD_GUARD_PWR_LIMIT      0x044u
 #define GD_GUARD_SAT_LIMIT      0x048u
 #define GD_GUARD_CLIP_LIMIT     0x04Cu
+#define GD_TEMP_GRID            0x050u
+#define GD_TEMP_HYST            0x054u
 #define GD_DMA_ADDR             0x060u
 #define GD_DMA_LEN              0x064u
 #define GD_DMA_CMD              0x068u
@@ -48,6 +50,8 @@
 #define GD_CH_POWER(c)          (GD_CH_BASE(c) + 0x20u)
 #define GD_CH_UPDATES(c)        (GD_CH_BASE(c) + 0x24u)
 #define GD_CH_OBS(c)            (GD_CH_BASE(c) + 0x28u)
+#define GD_CH_TEMP(c)           (GD_CH_BASE(c) + 0x2Cu)
+#define GD_CH_TSTAT(c)          (GD_CH_BASE(c) + 0x30u)
 
 /* reset values */
 #define GD_ID_VALUE                 0x47440001u
@@ -64,8 +68,11 @@
 #define GD_GUARD_PWR_LIMIT_RESET    0xFFFFFFFFu
 #define GD_GUARD_SAT_LIMIT_RESET    0x0000FFFFu
 #define GD_GUARD_CLIP_LIMIT_RESET   0x0000FFFFu
+#define GD_TEMP_GRID_RESET          0x00070EC0u
+#define GD_TEMP_HYST_RESET          0x00000010u
 #define GD_CH_CTRL_RESET            0x00000001u
 #define GD_CH_ENV_RESET             0x001F0100u
+#define GD_CH_TEMP_RESET            0x00800800u
 
 /* CONFIG */
 #define GD_CONFIG_NUM_CHAINS_SHIFT  0
@@ -131,6 +138,21 @@
 #define GD_GUARD_CLIP_LIMIT_SHIFT   0
 #define GD_GUARD_CLIP_LIMIT_MASK    0x0000FFFFu
 
+/* TEMP_GRID, a step above 8 is refused; grid point k is BASE + (k << STEP) */
+#define GD_TEMP_GRID_BASE_SHIFT     0
+#define GD_TEMP_GRID_BASE_MASK      0x00000FFFu
+#define GD_TEMP_GRID_STEP_SHIFT     16
+#define GD_TEMP_GRID_STEP_MASK      0x000F0000u
+#define GD_TEMP_STEP_MAX            8u
+
+/* TEMP_HYST, 0 is taken as 1 */
+#define GD_TEMP_HYST_SHIFT          0
+#define GD_TEMP_HYST_MASK           0x00000FFFu
+
+/* temperatures, signed, 1/8 degree C per LSB */
+#define GD_TEMP_NONE                0x800u
+#define GD_TEMP_POINTS              8u
+
 /* DMA_ADDR and DMA_LEN */
 #define GD_DMA_ADDR_SHIFT           4
 #define GD_DMA_ADDR_MASK            0xFFFFFFF0u
@@ -139,14 +161,18 @@
 
 /* DMA_CMD */
 #define GD_DMA_CMD_KIND_SHIFT       0
-#define GD_DMA_CMD_KIND_MASK        0x00000003u
+#define GD_DMA_CMD_KIND_MASK        0x00000007u
 #define GD_DMA_CMD_CHAIN_SHIFT      8
 #define GD_DMA_CMD_CHAIN_MASK       0x00003F00u
 #define GD_DMA_CMD_INPUT_SHIFT      8
 #define GD_DMA_CMD_INPUT_MASK       0x00000100u
+#define GD_DMA_CMD_POINT_SHIFT      16
+#define GD_DMA_CMD_POINT_MASK       0x00070000u
 #define GD_DMA_KIND_IMAGE           1u
 #define GD_DMA_KIND_CAPTURE         2u
 #define GD_DMA_KIND_METRICS         3u
+#define GD_DMA_KIND_TABLE_LOAD      4u
+#define GD_DMA_KIND_TABLE_EXPORT    5u
 #define GD_DMA_QUEUE_DEPTH          4u
 
 /* DMA_STATUS */
@@ -183,6 +209,17 @@
 #define GD_TRAILER_ENV_LIMIT_SHIFT  0
 #define GD_TRAILER_ENV_LIMIT_MASK   0x7FFFFFFFu
 
+/* table export, in 16-byte beats from DMA_ADDR: beat 20 k + m holds coefficients 2 m and
+   2 m + 1 of point k, the last beat the valid bits and the chain */
+#define GD_TABLE_POINT_BEATS        20u
+#define GD_TABLE_TRAILER_BEAT       160u
+#define GD_TABLE_EXPORT_BEATS       161u
+#define GD_TABLE_EXPORT_BYTES       (16u * GD_TABLE_EXPORT_BEATS)
+#define GD_TABLE_POINT_VALID_SHIFT  0
+#define GD_TABLE_POINT_VALID_MASK   0x000000FFu
+#define GD_TABLE_CHAIN_SHIFT        8
+#define GD_TABLE_CHAIN_MASK         0x00003F00u
+
 /* IRQ_STATUS, IRQ_ENABLE and IRQ_RAW */
 #define GD_IRQ_FAULT                0x00000001u
 #define GD_IRQ_DMA_DONE             0x00000002u
@@ -192,7 +229,8 @@
 #define GD_IRQ_SWAP                 0x00000020u
 #define GD_IRQ_WITHHELD             0x00000040u
 #define GD_IRQ_RENEWED              0x00000080u
-#define GD_IRQ_ALL                  0x000000FFu
+#define GD_IRQ_TEMP_HOLD            0x00000100u
+#define GD_IRQ_ALL                  0x000001FFu
 
 /* pulse taps, signed Q1.15 */
 #define GD_PULSE_SHIFT              0
@@ -203,6 +241,7 @@
 #define GD_CH_CTRL_CFR_EN           0x00000002u
 #define GD_CH_CTRL_DPD_EN           0x00000004u
 #define GD_CH_CTRL_ADAPT_EN         0x00000008u
+#define GD_CH_CTRL_TEMP_EN          0x00000010u
 
 /* CH_ENV, offsets are signed -8..+8 and never 0 */
 #define GD_CH_ENV_SHIFT_SHIFT       0
@@ -218,6 +257,10 @@
 #define GD_CH_CMD_ROLLBACK          0x00000002u
 #define GD_CH_CMD_FORCE             0x00000004u
 #define GD_CH_CMD_CLEAR_FAULT       0x00000008u
+#define GD_CH_CMD_SAVE              0x00000010u
+#define GD_CH_CMD_TEMP_CLEAR        0x00000020u
+#define GD_CH_CMD_POINT_SHIFT       8
+#define GD_CH_CMD_POINT_MASK        0x00000700u
 
 /* CH_STATUS */
 #define GD_CH_STATUS_DPD_LIVE       0x00000001u
@@ -276,6 +319,33 @@
 #define GD_CH_OBS_DONE_MASK         0x0000FFFFu
 #define GD_CH_OBS_ABORTS_SHIFT      16
 #define GD_CH_OBS_ABORTS_MASK       0xFFFF0000u
+
+/* CH_TEMP, T and T_SET read GD_TEMP_NONE for none */
+#define GD_CH_TEMP_T_SHIFT          0
+#define GD_CH_TEMP_T_MASK           0x00000FFFu
+#define GD_CH_TEMP_T_SET_SHIFT      12
+#define GD_CH_TEMP_T_SET_MASK       0x00FFF000u
+#define GD_CH_TEMP_POINT_VALID_SHIFT 24
+#define GD_CH_TEMP_POINT_VALID_MASK 0xFF000000u
+
+/* CH_TSTAT, HELD is sticky and cleared by CH_CMD.TEMP_CLEAR */
+#define GD_CH_TSTAT_DUE             0x00000001u
+#define GD_CH_TSTAT_STEP_QUEUED     0x00000002u
+#define GD_CH_TSTAT_STEP_STARTED    0x00000004u
+#define GD_CH_TSTAT_HOLD            0x00000008u
+#define GD_CH_TSTAT_HELD            0x00000010u
+#define GD_CH_TSTAT_STEP_RESULT_SHIFT 5
+#define GD_CH_TSTAT_STEP_RESULT_MASK  0x000000E0u
+#define GD_CH_TSTAT_HOLD_T_SHIFT    8
+#define GD_CH_TSTAT_HOLD_T_MASK     0x000FFF00u
+
+/* step results */
+#define GD_STEP_NONE                0u
+#define GD_STEP_BUILT               1u
+#define GD_STEP_BOUND               2u
+#define GD_STEP_STALE               3u
+#define GD_STEP_DROPPED             4u
+#define GD_STEP_ABORTED             5u
 
 /* field access */
 #define GD_FIELD_GET(reg, name)     (((reg) & name##_MASK) >> name##_SHIFT)

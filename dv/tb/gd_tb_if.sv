@@ -18,6 +18,11 @@ interface gd_tb_if;
   logic slot_strobe;
   logic dl_gate;
 
+  // temperature readings, none unless a test drives them
+  logic s_temp_valid = 1'b0;
+  logic [5:0] s_temp_chain = '0;
+  logic [11:0] s_temp_value = '0;
+
   // apb
   logic psel;
   logic penable;
@@ -86,6 +91,9 @@ interface gd_tb_if;
   logic [Obs-1:0] m_obs_en_s;
   logic slot_strobe_s;
   logic dl_gate_s;
+  logic s_temp_valid_s;
+  logic [5:0] s_temp_chain_s;
+  logic [11:0] s_temp_value_s;
   logic psel_s;
   logic penable_s;
   logic pwrite_s;
@@ -126,6 +134,9 @@ interface gd_tb_if;
     m_obs_en_s <= m_obs_en;
     slot_strobe_s <= slot_strobe;
     dl_gate_s <= dl_gate;
+    s_temp_valid_s <= s_temp_valid;
+    s_temp_chain_s <= s_temp_chain;
+    s_temp_value_s <= s_temp_value;
     psel_s <= psel;
     penable_s <= penable;
     pwrite_s <= pwrite;

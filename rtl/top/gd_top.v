@@ -22,6 +22,11 @@ module gd_top #(
     input wire slot_strobe,
     input wire dl_gate,
 
+    // temperature readings
+    input wire                   s_temp_valid,
+    input wire [`GD_CHAIN_W-1:0] s_temp_chain,
+    input wire [ `GD_TEMP_W-1:0] s_temp_value,
+
     // apb4 completer
     input  wire                      s_apb_psel,
     input  wire                      s_apb_penable,
@@ -96,6 +101,10 @@ module gd_top #(
   wire [N-1:0] ch_cfr_en;
   wire [N-1:0] ch_dpd_en;
   wire [N-1:0] ch_adapt_en;
+  wire [N-1:0] ch_temp_en;
+  wire [`GD_TEMP_W-1:0] temp_base;
+  wire [`GD_TEMP_STEP_W-1:0] temp_step;
+  wire [`GD_TEMP_W-1:0] temp_hyst;
   wire [3*N-1:0] ch_shift;
   wire [6*N-1:0] ch_nbr_a;
   wire [6*N-1:0] ch_nbr_b;
@@ -113,7 +122,8 @@ module gd_top #(
   wire [31:0] solve_coef_bound;
   wire cmd_valid;
   wire [CHAIN_W-1:0] cmd_chain;
-  wire [3:0] cmd_bits;
+  wire [`GD_CMD_W-1:0] cmd_bits;
+  wire [`GD_TEMP_POINT_W-1:0] cmd_point;
   wire init_ready;
   wire [N-1:0] fault_vec;
 
@@ -242,7 +252,10 @@ module gd_top #(
   wire [NUM_OBS-1:0] obs_renew;
   wire [NUM_OBS-1:0] obs_renew_ovr;
   wire [CHAIN_W*NUM_OBS-1:0] obs_event_chain;
+  wire [NUM_OBS-1:0] cap_start;
+  wire [CHAIN_W*NUM_OBS-1:0] cap_chain;
   wire [NUM_OBS-1:0] cap_done;
+  wire [N-1:0] step_block;
   wire [NUM_OBS-1:0] vrd_valid;
   wire [CHAIN_W*NUM_OBS-1:0] vrd_chain;
   wire [GEN_W*NUM_OBS-1:0] vrd_gen;
@@ -309,9 +322,10 @@ module gd_top #(
       .m_dpd_live     (dpd_live),
       .m_in_flight    (in_flight),
       .m_faulted      (obs_faulted),
+      .s_step_block   (step_block),
       .s_cmd_valid    (cmd_valid),
       .s_cmd_chain    (cmd_chain),
-      .s_cmd_bits     (cmd_bits),
+      .s_cmd_bits     (cmd_bits[3:0]),
       .s_res_valid    (res_valid),
       .s_res_chain    (res_chain),
       .s_res_code     (res_code),
@@ -319,6 +333,8 @@ module gd_top #(
       .s_job_chain    (job_chain),
       .s_job_kind     (job_kind),
       .s_job_ok       (job_ok),
+      .m_cap_start    (cap_start),
+      .m_cap_chain    (cap_chain),
       .m_cap_done     (cap_done),
       .m_obs_abort    (obs_abort),
       .m_obs_ovr_fault(obs_ovr_fault),
@@ -353,24 +369,80 @@ module gd_top #(
   );
 
   // solver and lut builder
-  wire                       img_valid;
-  wire                       img_ready;
-  wire [        CHAIN_W-1:0] img_chain;
-  wire [`GD_COEF_CPLX_W-1:0] img_coef;
-  wire                       img_last;
+  wire                        img_valid;
+  wire                        img_ready;
+  wire [         CHAIN_W-1:0] img_chain;
+  wire [ `GD_COEF_CPLX_W-1:0] img_coef;
+  wire                        img_last;
 
-  // temperature interpolation, not yet wired to the register file and dma
-  wire                       unused_save_busy;
-  wire                       unused_tld_ready;
-  wire                       unused_tex_ready;
-  wire                       unused_tex_valid;
-  wire [`GD_COEF_CPLX_W-1:0] unused_tex_coef;
-  wire                       unused_tex_last;
-  wire                       unused_tex_point_valid;
-  wire [  32*NUM_CHAINS-1:0] unused_ch_temp;
-  wire [  32*NUM_CHAINS-1:0] unused_ch_tstat;
-  wire                       unused_hold_event;
-  wire [     NUM_CHAINS-1:0] unused_step_block;
+  // temperature table
+  wire                        save_busy;
+  wire                        xfer_valid;
+  wire [         CHAIN_W-1:0] xfer_chain;
+  wire                        tld_valid;
+  wire                        tld_ready;
+  wire [         CHAIN_W-1:0] tld_chain;
+  wire [`GD_TEMP_POINT_W-1:0] tld_point;
+  wire [ `GD_COEF_CPLX_W-1:0] tld_coef;
+  wire                        tld_last;
+  wire                        tex_req_valid;
+  wire                        tex_req_ready;
+  wire [         CHAIN_W-1:0] tex_req_chain;
+  wire [`GD_TEMP_POINT_W-1:0] tex_req_point;
+  wire                        tex_valid;
+  wire [ `GD_COEF_CPLX_W-1:0] tex_coef;
+  wire                        tex_last;
+  wire                        tex_point_valid;
+  wire [   32*NUM_CHAINS-1:0] ch_temp;
+  wire [   32*NUM_CHAINS-1:0] ch_tstat;
+  wire                        hold_event;
+
+  // temperature port, registered once, nothing taken in reset
+  reg                         temp_valid_reg;
+  reg  [         CHAIN_W-1:0] temp_chain_reg;
+  reg  [      `GD_TEMP_W-1:0] temp_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      temp_valid_reg <= 1'b0;
+    end else begin
+      temp_valid_reg <= s_temp_valid;
+    end
+    temp_chain_reg <= s_temp_chain;
+    temp_value_reg <= s_temp_value;
+  end
+
+  // settings for the table, registered once on their way because they fan out to every chain
+  reg     [     `GD_TEMP_W-1:0] temp_base_reg;
+  reg     [`GD_TEMP_STEP_W-1:0] temp_step_reg;
+  reg     [     `GD_TEMP_W-1:0] temp_hyst_reg;
+  reg     [              N-1:0] temp_en_reg;
+  reg     [              N-1:0] adapt_en_reg;
+  reg     [              N-1:0] active_valid;
+  integer                       state_chain;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      temp_base_reg <= `GD_TEMP_BASE_RESET;
+      temp_step_reg <= `GD_TEMP_STEP_RESET;
+      temp_hyst_reg <= `GD_TEMP_HYST_RESET;
+      temp_en_reg   <= {N{1'b0}};
+      adapt_en_reg  <= {N{1'b0}};
+    end else begin
+      temp_base_reg <= temp_base;
+      temp_step_reg <= temp_step;
+      temp_hyst_reg <= temp_hyst;
+      temp_en_reg   <= ch_temp_en;
+      adapt_en_reg  <= ch_adapt_en;
+    end
+  end
+
+  // bank state arrives unregistered, at the timing of the generation that the solver takes
+  always @* begin
+    for (state_chain = 0; state_chain < N; state_chain = state_chain + 1) begin
+      active_valid[state_chain] = role_valid[3*state_chain];
+    end
+  end
 
   gd_top_update #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -405,7 +477,7 @@ module gd_top #(
       .s_img_chain      (img_chain),
       .s_img_coef       (img_coef),
       .s_img_last       (img_last),
-      .s_init_valid     (cmd_valid & cmd_bits[0]),
+      .s_init_valid     (cmd_valid & cmd_bits[`GD_CMD_INIT]),
       .s_init_ready     (init_ready),
       .s_init_chain     (cmd_chain),
       .s_roles          (roles),
@@ -420,48 +492,48 @@ module gd_top #(
       .m_wr_entry       (bld_wr_entry),
       .m_wr_data        (bld_wr_data),
       .m_bld_done       (bld_done),
-      .s_temp_valid     (1'b0),
-      .s_temp_chain     ({CHAIN_W{1'b0}}),
-      .s_temp_value     (`GD_TEMP_NONE),
-      .s_temp_base      (`GD_TEMP_BASE_RESET),
-      .s_temp_step      (`GD_TEMP_STEP_RESET),
-      .s_temp_hyst      (`GD_TEMP_HYST_RESET),
-      .s_ch_temp_en     ({NUM_CHAINS{1'b0}}),
-      .s_ch_adapt_en    ({NUM_CHAINS{1'b0}}),
-      .s_ch_env_changed ({NUM_CHAINS{1'b0}}),
-      .s_ch_active_valid({NUM_CHAINS{1'b0}}),
-      .s_ch_judged      ({NUM_CHAINS{1'b0}}),
-      .s_ch_rb_pending  ({NUM_CHAINS{1'b0}}),
-      .s_ch_blocked     ({NUM_CHAINS{1'b0}}),
-      .s_ch_rollback    ({NUM_CHAINS{1'b0}}),
-      .s_cap_start      ({NUM_OBS{1'b0}}),
-      .s_cap_chain      ({CHAIN_W * NUM_OBS{1'b0}}),
-      .s_save_valid     (1'b0),
-      .s_save_chain     ({CHAIN_W{1'b0}}),
-      .s_save_point     (3'd0),
-      .m_save_busy      (unused_save_busy),
-      .s_clear_valid    (1'b0),
-      .s_clear_chain    ({CHAIN_W{1'b0}}),
-      .s_xfer_valid     (1'b0),
-      .s_xfer_chain     ({CHAIN_W{1'b0}}),
-      .s_tld_valid      (1'b0),
-      .s_tld_ready      (unused_tld_ready),
-      .s_tld_chain      ({CHAIN_W{1'b0}}),
-      .s_tld_point      (3'd0),
-      .s_tld_coef       ({`GD_COEF_CPLX_W{1'b0}}),
-      .s_tld_last       (1'b0),
-      .s_tex_valid      (1'b0),
-      .s_tex_ready      (unused_tex_ready),
-      .s_tex_chain      ({CHAIN_W{1'b0}}),
-      .s_tex_point      (3'd0),
-      .m_tex_valid      (unused_tex_valid),
-      .m_tex_coef       (unused_tex_coef),
-      .m_tex_last       (unused_tex_last),
-      .m_tex_point_valid(unused_tex_point_valid),
-      .m_ch_temp        (unused_ch_temp),
-      .m_ch_tstat       (unused_ch_tstat),
-      .m_hold_event     (unused_hold_event),
-      .m_step_block     (unused_step_block),
+      .s_temp_valid     (temp_valid_reg),
+      .s_temp_chain     (temp_chain_reg),
+      .s_temp_value     (temp_value_reg),
+      .s_temp_base      (temp_base_reg),
+      .s_temp_step      (temp_step_reg),
+      .s_temp_hyst      (temp_hyst_reg),
+      .s_ch_temp_en     (temp_en_reg),
+      .s_ch_adapt_en    (adapt_en_reg),
+      .s_ch_env_changed (ch_env_changed),
+      .s_ch_active_valid(active_valid),
+      .s_ch_judged      (judged),
+      .s_ch_rb_pending  (rb_pending),
+      .s_ch_blocked     (fault_vec),
+      .s_ch_rollback    (rollback_done),
+      .s_cap_start      (cap_start),
+      .s_cap_chain      (cap_chain),
+      .s_save_valid     (cmd_valid & cmd_bits[`GD_CMD_SAVE]),
+      .s_save_chain     (cmd_chain),
+      .s_save_point     (cmd_point),
+      .m_save_busy      (save_busy),
+      .s_clear_valid    (cmd_valid & cmd_bits[`GD_CMD_TEMP_CLEAR]),
+      .s_clear_chain    (cmd_chain),
+      .s_xfer_valid     (xfer_valid),
+      .s_xfer_chain     (xfer_chain),
+      .s_tld_valid      (tld_valid),
+      .s_tld_ready      (tld_ready),
+      .s_tld_chain      (tld_chain),
+      .s_tld_point      (tld_point),
+      .s_tld_coef       (tld_coef),
+      .s_tld_last       (tld_last),
+      .s_tex_valid      (tex_req_valid),
+      .s_tex_ready      (tex_req_ready),
+      .s_tex_chain      (tex_req_chain),
+      .s_tex_point      (tex_req_point),
+      .m_tex_valid      (tex_valid),
+      .m_tex_coef       (tex_coef),
+      .m_tex_last       (tex_last),
+      .m_tex_point_valid(tex_point_valid),
+      .m_ch_temp        (ch_temp),
+      .m_ch_tstat       (ch_tstat),
+      .m_hold_event     (hold_event),
+      .m_step_block     (step_block),
       .m_res_valid      (res_valid),
       .m_res_chain      (res_chain),
       .m_res_code       (res_code),
@@ -536,10 +608,14 @@ module gd_top #(
       .m_clip_level      (clip_level),
       .m_pulse1          (pulse1),
       .m_pulse2          (pulse2),
+      .m_temp_base       (temp_base),
+      .m_temp_step       (temp_step),
+      .m_temp_hyst       (temp_hyst),
       .m_ch_enable       (ch_enable),
       .m_ch_cfr_en       (ch_cfr_en),
       .m_ch_dpd_en       (ch_dpd_en),
       .m_ch_adapt_en     (ch_adapt_en),
+      .m_ch_temp_en      (ch_temp_en),
       .m_ch_shift        (ch_shift),
       .m_ch_nbr_a        (ch_nbr_a),
       .m_ch_nbr_b        (ch_nbr_b),
@@ -558,12 +634,33 @@ module gd_top #(
       .m_cmd_valid       (cmd_valid),
       .m_cmd_chain       (cmd_chain),
       .m_cmd_bits        (cmd_bits),
+      .m_cmd_point       (cmd_point),
       .s_cmd_init_ready  (init_ready),
+      .s_save_busy       (save_busy),
+      .s_ch_temp         (ch_temp),
+      .s_ch_tstat        (ch_tstat),
+      .s_hold_event      (hold_event),
       .m_img_valid       (img_valid),
       .m_img_ready       (img_ready),
       .m_img_chain       (img_chain),
       .m_img_coef        (img_coef),
       .m_img_last        (img_last),
+      .m_xfer_valid      (xfer_valid),
+      .m_xfer_chain      (xfer_chain),
+      .m_tld_valid       (tld_valid),
+      .m_tld_ready       (tld_ready),
+      .m_tld_chain       (tld_chain),
+      .m_tld_point       (tld_point),
+      .m_tld_coef        (tld_coef),
+      .m_tld_last        (tld_last),
+      .m_tex_valid       (tex_req_valid),
+      .m_tex_ready       (tex_req_ready),
+      .m_tex_chain       (tex_req_chain),
+      .m_tex_point       (tex_req_point),
+      .s_tex_valid       (tex_valid),
+      .s_tex_coef        (tex_coef),
+      .s_tex_last        (tex_last),
+      .s_tex_point_valid (tex_point_valid),
       .m_exp_lock        (exp_lock),
       .s_exp_granted     (exp_granted),
       .m_exp_rd_en       (exp_rd_en),

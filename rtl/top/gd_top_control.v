@@ -75,11 +75,17 @@ module gd_top_control #(
     output wire [`GD_PULSE_BITS-1:0] m_pulse1,
     output wire [`GD_PULSE_BITS-1:0] m_pulse2,
 
+    // active temperature settings
+    output wire [     `GD_TEMP_W-1:0] m_temp_base,
+    output wire [`GD_TEMP_STEP_W-1:0] m_temp_step,
+    output wire [     `GD_TEMP_W-1:0] m_temp_hyst,
+
     // active chain settings
     output wire [  NUM_CHAINS-1:0] m_ch_enable,
     output wire [  NUM_CHAINS-1:0] m_ch_cfr_en,
     output wire [  NUM_CHAINS-1:0] m_ch_dpd_en,
     output wire [  NUM_CHAINS-1:0] m_ch_adapt_en,
+    output wire [  NUM_CHAINS-1:0] m_ch_temp_en,
     output wire [3*NUM_CHAINS-1:0] m_ch_shift,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_a,
     output wire [6*NUM_CHAINS-1:0] m_ch_nbr_b,
@@ -99,10 +105,17 @@ module gd_top_control #(
     output wire [         31:0] m_solve_coef_bound,
 
     // chain commands
-    output wire                   m_cmd_valid,
-    output wire [`GD_CHAIN_W-1:0] m_cmd_chain,
-    output wire [            3:0] m_cmd_bits,
-    input  wire                   s_cmd_init_ready,
+    output wire                        m_cmd_valid,
+    output wire [     `GD_CHAIN_W-1:0] m_cmd_chain,
+    output wire [       `GD_CMD_W-1:0] m_cmd_bits,
+    output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
+    input  wire                        s_cmd_init_ready,
+
+    // temperature table state
+    input wire                     s_save_busy,
+    input wire [32*NUM_CHAINS-1:0] s_ch_temp,
+    input wire [32*NUM_CHAINS-1:0] s_ch_tstat,
+    input wire                     s_hold_event,
 
     // image loads to the builder
     output wire                       m_img_valid,
@@ -110,6 +123,24 @@ module gd_top_control #(
     output wire [    `GD_CHAIN_W-1:0] m_img_chain,
     output wire [`GD_COEF_CPLX_W-1:0] m_img_coef,
     output wire                       m_img_last,
+
+    // table loads and exports
+    output wire                        m_xfer_valid,
+    output wire [     `GD_CHAIN_W-1:0] m_xfer_chain,
+    output wire                        m_tld_valid,
+    input  wire                        m_tld_ready,
+    output wire [     `GD_CHAIN_W-1:0] m_tld_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_tld_point,
+    output wire [ `GD_COEF_CPLX_W-1:0] m_tld_coef,
+    output wire                        m_tld_last,
+    output wire                        m_tex_valid,
+    input  wire                        m_tex_ready,
+    output wire [     `GD_CHAIN_W-1:0] m_tex_chain,
+    output wire [`GD_TEMP_POINT_W-1:0] m_tex_point,
+    input  wire                        s_tex_valid,
+    input  wire [ `GD_COEF_CPLX_W-1:0] s_tex_coef,
+    input  wire                        s_tex_last,
+    input  wire                        s_tex_point_valid,
 
     // capture export
     output wire [           NUM_OBS-1:0] m_exp_lock,
@@ -193,8 +224,9 @@ module gd_top_control #(
   wire [15:0] guard_sat_limit;
   wire [15:0] guard_clip_limit;
   wire dma_cmd_valid;
-  wire [1:0] dma_cmd_kind;
+  wire [`GD_DMA_KIND_W-1:0] dma_cmd_kind;
   wire [CHAIN_W-1:0] dma_cmd_chain;
+  wire [`GD_TEMP_POINT_W-1:0] dma_cmd_point;
   wire [31:0] dma_cmd_addr;
   wire [23:0] dma_cmd_len;
   wire [2:0] dma_level;
@@ -215,8 +247,25 @@ module gd_top_control #(
   wire [127:0] met_data;
   wire [`GD_IRQ_W-1:0] guard_irq_event;
   wire [`GD_IRQ_W-1:0] irq_event;
+  reg [`GD_IRQ_W-1:0] local_irq_event;
+  reg [NUM_CHAINS-1:0] ch_active_valid;
+  integer chain;
 
-  assign irq_event = guard_irq_event | {5'd0, dma_irq_error, dma_irq_done, 1'b0};
+  always @* begin
+    local_irq_event                    = {`GD_IRQ_W{1'b0}};
+    local_irq_event[`GD_IRQ_DMA_DONE]  = dma_irq_done;
+    local_irq_event[`GD_IRQ_DMA_ERROR] = dma_irq_error;
+    local_irq_event[`GD_IRQ_TEMP_HOLD] = s_hold_event;
+  end
+
+  assign irq_event = guard_irq_event | local_irq_event;
+
+  // valid bit of each chain's active bank
+  always @* begin
+    for (chain = 0; chain < NUM_CHAINS; chain = chain + 1) begin
+      ch_active_valid[chain] = s_role_valid[3*chain];
+    end
+  end
 
   // register file
   gd_regs #(
@@ -246,10 +295,14 @@ module gd_top_control #(
       .m_clip_level      (m_clip_level),
       .m_pulse1          (m_pulse1),
       .m_pulse2          (m_pulse2),
+      .m_temp_base       (m_temp_base),
+      .m_temp_step       (m_temp_step),
+      .m_temp_hyst       (m_temp_hyst),
       .m_ch_enable       (m_ch_enable),
       .m_ch_cfr_en       (m_ch_cfr_en),
       .m_ch_dpd_en       (m_ch_dpd_en),
       .m_ch_adapt_en     (m_ch_adapt_en),
+      .m_ch_temp_en      (m_ch_temp_en),
       .m_ch_shift        (m_ch_shift),
       .m_ch_nbr_a        (m_ch_nbr_a),
       .m_ch_nbr_b        (m_ch_nbr_b),
@@ -272,10 +325,15 @@ module gd_top_control #(
       .m_cmd_valid       (m_cmd_valid),
       .m_cmd_chain       (m_cmd_chain),
       .m_cmd_bits        (m_cmd_bits),
+      .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_save_busy       (s_save_busy),
+      .s_ch_active_valid (ch_active_valid),
+      .s_ch_judged       (s_judged),
       .m_dma_valid       (dma_cmd_valid),
       .m_dma_kind        (dma_cmd_kind),
       .m_dma_chain       (dma_cmd_chain),
+      .m_dma_point       (dma_cmd_point),
       .m_dma_addr        (dma_cmd_addr),
       .m_dma_len         (dma_cmd_len),
       .s_dma_level       (dma_level),
@@ -288,6 +346,8 @@ module gd_top_control #(
       .m_stat_word       (stat_word),
       .s_stat_ack        (stat_ack),
       .s_stat_data       (stat_data),
+      .s_ch_temp         (s_ch_temp),
+      .s_ch_tstat        (s_ch_tstat),
       .s_irq_event       (irq_event),
       .s_fault_vec       (m_fault_vec),
       .irq               (irq)
@@ -345,7 +405,7 @@ module gd_top_control #(
       .s_job_ok       (s_job_ok),
       .s_cmd_valid    (m_cmd_valid),
       .s_cmd_chain    (m_cmd_chain),
-      .s_cmd_bits     (m_cmd_bits),
+      .s_cmd_bits     (m_cmd_bits[3:0]),
       .m_mute         (m_mute),
       .m_rollback_req (m_rollback_req),
       .m_judge        (m_judge),
@@ -374,71 +434,88 @@ module gd_top_control #(
       .NUM_OBS   (NUM_OBS),
       .EXP_RD_LAT(1)
   ) u_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_cmd_valid  (dma_cmd_valid),
-      .s_cmd_ready  (dma_cmd_ready),
-      .s_cmd_kind   (dma_cmd_kind),
-      .s_cmd_chain  (dma_cmd_chain),
-      .s_cmd_addr   (dma_cmd_addr),
-      .s_cmd_len    (dma_cmd_len),
-      .m_level      (dma_level),
-      .m_busy       (dma_busy),
-      .m_error      (dma_error),
-      .m_done_count (dma_done_count),
-      .m_irq_done   (dma_irq_done),
-      .m_irq_error  (dma_irq_error),
-      .m_img_valid  (m_img_valid),
-      .m_img_ready  (m_img_ready),
-      .m_img_chain  (m_img_chain),
-      .m_img_coef   (m_img_coef),
-      .m_img_last   (m_img_last),
-      .m_exp_lock   (m_exp_lock),
-      .s_exp_granted(s_exp_granted),
-      .m_exp_rd_en  (m_exp_rd_en),
-      .m_exp_addr   (m_exp_addr),
-      .s_exp_data   (s_exp_data),
-      .m_met_req    (met_req),
-      .m_met_chain  (met_chain),
-      .s_met_ack    (met_ack),
-      .s_met_data   (met_data),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arqos  (m_axi_arqos),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_cmd_valid      (dma_cmd_valid),
+      .s_cmd_ready      (dma_cmd_ready),
+      .s_cmd_kind       (dma_cmd_kind),
+      .s_cmd_chain      (dma_cmd_chain),
+      .s_cmd_point      (dma_cmd_point),
+      .s_cmd_addr       (dma_cmd_addr),
+      .s_cmd_len        (dma_cmd_len),
+      .m_level          (dma_level),
+      .m_busy           (dma_busy),
+      .m_error          (dma_error),
+      .m_done_count     (dma_done_count),
+      .m_irq_done       (dma_irq_done),
+      .m_irq_error      (dma_irq_error),
+      .m_img_valid      (m_img_valid),
+      .m_img_ready      (m_img_ready),
+      .m_img_chain      (m_img_chain),
+      .m_img_coef       (m_img_coef),
+      .m_img_last       (m_img_last),
+      .m_xfer_valid     (m_xfer_valid),
+      .m_xfer_chain     (m_xfer_chain),
+      .m_tld_valid      (m_tld_valid),
+      .m_tld_ready      (m_tld_ready),
+      .m_tld_chain      (m_tld_chain),
+      .m_tld_point      (m_tld_point),
+      .m_tld_coef       (m_tld_coef),
+      .m_tld_last       (m_tld_last),
+      .m_tex_valid      (m_tex_valid),
+      .m_tex_ready      (m_tex_ready),
+      .m_tex_chain      (m_tex_chain),
+      .m_tex_point      (m_tex_point),
+      .s_tex_valid      (s_tex_valid),
+      .s_tex_coef       (s_tex_coef),
+      .s_tex_last       (s_tex_last),
+      .s_tex_point_valid(s_tex_point_valid),
+      .m_exp_lock       (m_exp_lock),
+      .s_exp_granted    (s_exp_granted),
+      .m_exp_rd_en      (m_exp_rd_en),
+      .m_exp_addr       (m_exp_addr),
+      .s_exp_data       (s_exp_data),
+      .m_met_req        (met_req),
+      .m_met_chain      (met_chain),
+      .s_met_ack        (met_ack),
+      .s_met_data       (met_data),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arlock     (m_axi_arlock),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_arqos      (m_axi_arqos),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready)
   );
 
 endmodule

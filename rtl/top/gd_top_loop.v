@@ -52,6 +52,9 @@ module gd_top_loop #(
     output wire [NUM_CHAINS-1:0] m_in_flight,
     output wire [NUM_CHAINS-1:0] m_faulted,
 
+    // chains whose step is building or ready
+    input wire [NUM_CHAINS-1:0] s_step_block,
+
     // software commands
     input wire                   s_cmd_valid,
     input wire [`GD_CHAIN_W-1:0] s_cmd_chain,
@@ -70,6 +73,8 @@ module gd_top_loop #(
     input wire                   s_job_ok,
 
     // observation events
+    output wire [            NUM_OBS-1:0] m_cap_start,
+    output wire [`GD_CHAIN_W*NUM_OBS-1:0] m_cap_chain,
     output wire [            NUM_OBS-1:0] m_cap_done,
     output wire [            NUM_OBS-1:0] m_obs_abort,
     output wire [            NUM_OBS-1:0] m_obs_ovr_fault,
@@ -121,6 +126,7 @@ module gd_top_loop #(
   reg [N-1:0] nbr_a_live_reg;
   reg [N-1:0] nbr_b_live_reg;
   reg [N-1:0] elig_reg;
+  reg [N-1:0] step_block_reg;
   wire [N-1:0] dpd_live;
   integer state_chain;
 
@@ -137,6 +143,7 @@ module gd_top_loop #(
       nbr_a_live_reg <= {N{1'b0}};
       nbr_b_live_reg <= {N{1'b0}};
       elig_reg       <= {N{1'b0}};
+      step_block_reg <= {N{1'b0}};
     end else begin
       live_all_reg <= s_enable_out & ~s_mute;
       for (state_chain = 0; state_chain < N; state_chain = state_chain + 1) begin
@@ -144,6 +151,7 @@ module gd_top_loop #(
         nbr_b_live_reg[state_chain] <= live_all_reg[s_ch_nbr_b[6*state_chain+:IDX_W]];
       end
       elig_reg <= s_ch_enable & s_ch_dpd_en & s_ch_adapt_en & dpd_live & ~s_mute & ~s_fault_vec;
+      step_block_reg <= s_step_block;
     end
   end
 
@@ -313,6 +321,7 @@ module gd_top_loop #(
           .s_force           (force_vec),
           .s_release         (loop_release_reg),
           .s_clear_fault     (clear_fault_vec),
+          .s_step_block      (step_block_reg),
           .s_dl_gate         (s_dl_gate),
           .s_obs_data        (s_obs_data[IQ*obs+:IQ]),
           .s_cap_live        (cap_live_reg),
@@ -335,7 +344,9 @@ module gd_top_loop #(
           .m_event_chain     (m_obs_chain[CHAIN_W*obs+:CHAIN_W])
       );
 
-      assign m_obs_sel[CHAIN_W*obs+:CHAIN_W] = sel;
+      assign m_obs_sel[CHAIN_W*obs+:CHAIN_W]   = sel;
+      assign m_cap_start[obs]                  = cap_start;
+      assign m_cap_chain[CHAIN_W*obs+:CHAIN_W] = cap_chain;
 
       wire [CHAIN_W-1:0] held_chain;
       wire [GEN_W-1:0] held_gen;
