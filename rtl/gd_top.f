@@ -34,6 +34,10 @@ rtl/lutb/gd_lutb_acc.v
 rtl/lutb/gd_lutb_eval.v
 rtl/lutb/gd_lutb_lane.v
 rtl/lutb/gd_power_table.v
+rtl/temp/gd_temp_grid.v
+rtl/temp/gd_temp_interp.v
+rtl/temp/gd_temp_table.v
+rtl/temp/gd_temp_sched.v
 rtl/temp/gd_temp.v
 rtl/obs/gd_obs.v
 rtl/obs/gd_obs_tree.v

@@ -48,6 +48,7 @@ module gd_solve #(
     output wire [`GD_COEF_CPLX_W-1:0] m_upd_coef,
     output wire                       m_upd_last,
     output wire [      `GD_ACQ_W-1:0] m_upd_count,
+    output wire [ `GD_BANK_GEN_W-1:0] m_upd_gen,
 
     // result
     output wire                   m_res_valid,
@@ -588,6 +589,7 @@ module gd_solve #(
 
   assign m_upd_chain = job_chain_reg;
   assign m_upd_count = job_count_reg;
+  assign m_upd_gen   = job_gen_reg;
 
   // factorization sequence and its result
   reg       fact_res_valid;

@@ -132,6 +132,10 @@ module gd_top_update #(
   wire [`GD_COEF_CPLX_W-1:0] upd_coef;
   wire                       upd_last;
   wire [      `GD_ACQ_W-1:0] upd_count;
+  wire [ `GD_BANK_GEN_W-1:0] upd_gen;
+  wire                       solve_res_valid;
+  wire [    `GD_CHAIN_W-1:0] solve_res_chain;
+  wire [                2:0] solve_res_code;
 
   gd_solve #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -173,55 +177,160 @@ module gd_top_update #(
       .m_upd_coef   (upd_coef),
       .m_upd_last   (upd_last),
       .m_upd_count  (upd_count),
-      .m_res_valid  (m_res_valid),
-      .m_res_chain  (m_res_chain),
-      .m_res_code   (m_res_code),
+      .m_upd_gen    (upd_gen),
+      .m_res_valid  (solve_res_valid),
+      .m_res_chain  (solve_res_chain),
+      .m_res_code   (solve_res_code),
       .m_busy_acc   (busy_acc),
       .m_busy_fact  (busy_fact)
   );
 
+  // step jobs, the step's store accesses and the sets' temperatures
+  wire                             step_valid;
+  wire                             step_ready;
+  wire [          `GD_CHAIN_W-1:0] step_chain;
+  wire [       `GD_BANK_GEN_W-1:0] step_gen;
+  wire [           NUM_CHAINS-1:0] step_elig;
+  wire                             step_go;
+  wire [          `GD_CHAIN_W-1:0] step_go_chain;
+  wire                             step_done;
+  wire                             step_fail;
+  wire                             step_none;
+  wire [           `GD_TEMP_W-1:0] step_temp;
+  wire                             step_end;
+  wire [          `GD_CHAIN_W-1:0] step_end_chain;
+  wire [                      2:0] step_result;
+  wire                             sst_req;
+  wire                             sst_grant;
+  wire                             sst_rd_en;
+  wire                             sst_wr_en;
+  wire [       `GD_COEF_IDX_W-1:0] sst_col;
+  wire [      `GD_COEF_CPLX_W-1:0] sst_wdata;
+  wire [      `GD_COEF_CPLX_W-1:0] sst_rdata;
+  wire                             crd_hold;
+  wire                             save_req;
+  wire [          `GD_CHAIN_W-1:0] save_chain;
+  wire                             save_valid;
+  wire [      `GD_COEF_CPLX_W-1:0] save_coef;
+  wire                             save_last;
+  wire [`GD_TEMP_W*NUM_CHAINS-1:0] ch_temp;
+  wire [`GD_TEMP_W*NUM_CHAINS-1:0] cap_temp;
+  wire [`GD_TEMP_W*NUM_CHAINS-1:0] set_temp;
+  wire [           NUM_CHAINS-1:0] lg_step;
+  wire [`GD_TEMP_W*NUM_CHAINS-1:0] lg_temp;
+  wire [           NUM_CHAINS-1:0] ch_busy;
+  wire [           NUM_CHAINS-1:0] ch_ready;
+  wire                             stale_valid;
+  wire [          `GD_CHAIN_W-1:0] stale_chain;
+
   gd_lutb #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_lutb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_upd_valid  (upd_valid),
-      .s_upd_ready  (upd_ready),
-      .s_upd_chain  (upd_chain),
-      .s_upd_coef   (upd_coef),
-      .s_upd_last   (upd_last),
-      .s_upd_count  (upd_count),
-      .s_img_valid  (s_img_valid),
-      .s_img_ready  (s_img_ready),
-      .s_img_chain  (s_img_chain),
-      .s_img_coef   (s_img_coef),
-      .s_img_last   (s_img_last),
-      .s_init_valid (s_init_valid),
-      .s_init_ready (s_init_ready),
-      .s_init_chain (s_init_chain),
-      .s_crd_req    (crd_req),
-      .s_crd_chain  (crd_chain),
-      .m_crd_valid  (crd_valid),
-      .m_crd_coef   (crd_coef),
-      .m_crd_last   (crd_last),
-      .m_crd_count  (crd_count),
-      .s_roles      (s_roles),
-      .s_swap       (s_swap),
-      .m_bld_start  (m_bld_start),
-      .m_bld_chain  (m_bld_chain),
-      .s_bld_started(s_bld_started),
-      .s_bld_refused(s_bld_refused),
-      .s_bld_abort  (s_bld_abort),
-      .m_wr_en      (m_wr_en),
-      .m_wr_branch  (m_wr_branch),
-      .m_wr_entry   (m_wr_entry),
-      .m_wr_data    (m_wr_data),
-      .m_bld_done   (m_bld_done),
-      .m_job_valid  (m_job_valid),
-      .m_job_chain  (m_job_chain),
-      .m_job_kind   (m_job_kind),
-      .m_job_ok     (m_job_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_upd_valid      (upd_valid),
+      .s_upd_ready      (upd_ready),
+      .s_upd_chain      (upd_chain),
+      .s_upd_coef       (upd_coef),
+      .s_upd_last       (upd_last),
+      .s_upd_count      (upd_count),
+      .s_upd_gen        (upd_gen),
+      .s_img_valid      (s_img_valid),
+      .s_img_ready      (s_img_ready),
+      .s_img_chain      (s_img_chain),
+      .s_img_coef       (s_img_coef),
+      .s_img_last       (s_img_last),
+      .s_init_valid     (s_init_valid),
+      .s_init_ready     (s_init_ready),
+      .s_init_chain     (s_init_chain),
+      .s_step_valid     (step_valid),
+      .s_step_ready     (step_ready),
+      .s_step_chain     (step_chain),
+      .s_step_gen       (step_gen),
+      .s_step_elig      (step_elig),
+      .m_step_go        (step_go),
+      .m_step_go_chain  (step_go_chain),
+      .s_step_done      (step_done),
+      .s_step_fail      (step_fail),
+      .s_step_none      (step_none),
+      .s_step_temp      (step_temp),
+      .m_step_end       (step_end),
+      .m_step_end_chain (step_end_chain),
+      .m_step_result    (step_result),
+      .s_sst_req        (sst_req),
+      .m_sst_grant      (sst_grant),
+      .s_sst_rd_en      (sst_rd_en),
+      .s_sst_wr_en      (sst_wr_en),
+      .s_sst_col        (sst_col),
+      .s_sst_wdata      (sst_wdata),
+      .m_sst_rdata      (sst_rdata),
+      .s_crd_hold       (crd_hold),
+      .s_save_req       (save_req),
+      .s_save_chain     (save_chain),
+      .m_save_valid     (save_valid),
+      .m_save_coef      (save_coef),
+      .m_save_last      (save_last),
+      .s_ch_gen         (s_ch_gen),
+      .s_ch_rb_pending  (s_ch_rb_pending),
+      .s_ch_active_valid(s_ch_active_valid),
+      .s_ch_rollback    (s_ch_rollback),
+      .s_ch_env_changed (s_ch_env_changed),
+      .s_ch_temp        (ch_temp),
+      .s_cap_temp       (cap_temp),
+      .m_set_temp       (set_temp),
+      .m_lg_step        (lg_step),
+      .m_lg_temp        (lg_temp),
+      .m_ch_busy        (ch_busy),
+      .m_ch_ready       (ch_ready),
+      .s_crd_req        (crd_req),
+      .s_crd_chain      (crd_chain),
+      .m_crd_valid      (crd_valid),
+      .m_crd_coef       (crd_coef),
+      .m_crd_last       (crd_last),
+      .m_crd_count      (crd_count),
+      .s_roles          (s_roles),
+      .s_swap           (s_swap),
+      .m_bld_start      (m_bld_start),
+      .m_bld_chain      (m_bld_chain),
+      .s_bld_started    (s_bld_started),
+      .s_bld_refused    (s_bld_refused),
+      .s_bld_abort      (s_bld_abort),
+      .m_wr_en          (m_wr_en),
+      .m_wr_branch      (m_wr_branch),
+      .m_wr_entry       (m_wr_entry),
+      .m_wr_data        (m_wr_data),
+      .m_bld_done       (m_bld_done),
+      .m_job_valid      (m_job_valid),
+      .m_job_chain      (m_job_chain),
+      .m_job_kind       (m_job_kind),
+      .m_job_ok         (m_job_ok),
+      .m_stale_valid    (stale_valid),
+      .m_stale_chain    (stale_chain)
   );
+
+  // a stale update dropped by the builder joins the solver's results, one cycle later if both meet
+  reg                   stale_wait_reg;
+  reg [`GD_CHAIN_W-1:0] stale_wait_chain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_wait_reg       <= 1'b0;
+      stale_wait_chain_reg <= {`GD_CHAIN_W{1'b0}};
+    end else if (stale_valid && (solve_res_valid || stale_wait_reg)) begin
+      stale_wait_reg       <= 1'b1;
+      stale_wait_chain_reg <= stale_chain;
+    end else if (!solve_res_valid) begin
+      stale_wait_reg <= 1'b0;
+    end
+  end
+
+  wire stale_now = stale_valid && !solve_res_valid && !stale_wait_reg;
+  wire stale_late = stale_wait_reg && !solve_res_valid;
+
+  assign m_res_valid = solve_res_valid || stale_now || stale_late;
+  assign m_res_chain = solve_res_valid ? solve_res_chain : stale_late ? stale_wait_chain_reg :
+      stale_chain;
+  assign m_res_code = solve_res_valid ? solve_res_code : `GD_RES_STALE;
 
   gd_temp #(
       .NUM_CHAINS(NUM_CHAINS),
@@ -271,7 +380,42 @@ module gd_top_update #(
       .m_ch_temp        (m_ch_temp),
       .m_ch_tstat       (m_ch_tstat),
       .m_hold_event     (m_hold_event),
-      .m_step_block     (m_step_block)
+      .m_step_block     (m_step_block),
+      .m_step_valid     (step_valid),
+      .m_step_ready     (step_ready),
+      .m_step_chain     (step_chain),
+      .m_step_gen       (step_gen),
+      .m_elig           (step_elig),
+      .s_go             (step_go),
+      .s_go_chain       (step_go_chain),
+      .s_end            (step_end),
+      .s_end_chain      (step_end_chain),
+      .s_end_result     (step_result),
+      .m_done           (step_done),
+      .m_fail           (step_fail),
+      .m_none           (step_none),
+      .m_step_temp      (step_temp),
+      .s_bound          (s_coef_bound),
+      .m_store_req      (sst_req),
+      .s_store_grant    (sst_grant),
+      .m_store_rd_en    (sst_rd_en),
+      .m_store_wr_en    (sst_wr_en),
+      .m_store_col      (sst_col),
+      .m_store_wdata    (sst_wdata),
+      .s_store_rdata    (sst_rdata),
+      .m_crd_hold       (crd_hold),
+      .m_save_rd_req    (save_req),
+      .m_save_rd_chain  (save_chain),
+      .s_save_rd_valid  (save_valid),
+      .s_save_rd_coef   (save_coef),
+      .s_save_rd_last   (save_last),
+      .s_set_temp       (set_temp),
+      .s_lg_step        (lg_step),
+      .s_lg_temp        (lg_temp),
+      .s_ch_busy        (ch_busy),
+      .s_ch_ready       (ch_ready),
+      .m_temp           (ch_temp),
+      .m_cap_temp       (cap_temp)
   );
 
 endmodule

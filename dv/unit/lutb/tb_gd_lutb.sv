@@ -13,92 +13,184 @@ module tb_gd_lutb;
   localparam int KIND_UPDATE = 0;
   localparam int KIND_INIT = 1;
   localparam int KIND_IMAGE = 2;
+  localparam int KIND_STEP = 3;
+
+  localparam int STEP_BUILT = 1;
+  localparam int STEP_BOUND = 2;
+  localparam int STEP_STALE = 3;
+  localparam int STEP_DROPPED = 4;
+  localparam int STEP_ABORTED = 5;
+  localparam logic [11:0] TEMP_NONE = 12'h800;
 
   typedef logic [63:0] coef_set_t[NUM_COEF];
 
-  logic                    clk = 1'b0;
-  logic                    rst_n;
+  logic                     clk = 1'b0;
+  logic                     rst_n;
 
-  logic                    s_upd_valid;
-  logic                    s_upd_ready;
-  logic [             5:0] s_upd_chain;
-  logic [            63:0] s_upd_coef;
-  logic                    s_upd_last;
-  logic [             2:0] s_upd_count;
-  logic                    s_img_valid;
-  logic                    s_img_ready;
-  logic [             5:0] s_img_chain;
-  logic [            63:0] s_img_coef;
-  logic                    s_img_last;
-  logic                    s_init_valid;
-  logic                    s_init_ready;
-  logic [             5:0] s_init_chain;
-  logic                    s_crd_req;
-  logic [             5:0] s_crd_chain;
-  logic                    m_crd_valid;
-  logic [            63:0] m_crd_coef;
-  logic                    m_crd_last;
-  logic [             2:0] m_crd_count;
-  logic [6*NUM_CHAINS-1:0] s_roles;
-  logic [  NUM_CHAINS-1:0] s_swap;
-  logic                    m_bld_start;
-  logic [             5:0] m_bld_chain;
-  logic                    s_bld_started;
-  logic                    s_bld_refused;
-  logic [  NUM_CHAINS-1:0] s_bld_abort;
-  logic                    m_wr_en;
-  logic [             3:0] m_wr_branch;
-  logic [             5:0] m_wr_entry;
-  logic [            63:0] m_wr_data;
-  logic                    m_bld_done;
-  logic                    m_job_valid;
-  logic [             5:0] m_job_chain;
-  logic [             1:0] m_job_kind;
-  logic                    m_job_ok;
+  logic                     s_upd_valid;
+  logic                     s_upd_ready;
+  logic [              5:0] s_upd_chain;
+  logic [             63:0] s_upd_coef;
+  logic                     s_upd_last;
+  logic [              2:0] s_upd_count;
+  logic                     s_img_valid;
+  logic                     s_img_ready;
+  logic [              5:0] s_img_chain;
+  logic [             63:0] s_img_coef;
+  logic                     s_img_last;
+  logic                     s_init_valid;
+  logic                     s_init_ready;
+  logic [              5:0] s_init_chain;
+  logic                     s_crd_req;
+  logic [              5:0] s_crd_chain;
+  logic                     m_crd_valid;
+  logic [             63:0] m_crd_coef;
+  logic                     m_crd_last;
+  logic [              2:0] m_crd_count;
+  logic [ 6*NUM_CHAINS-1:0] s_roles;
+  logic [   NUM_CHAINS-1:0] s_swap;
+  logic                     m_bld_start;
+  logic [              5:0] m_bld_chain;
+  logic                     s_bld_started;
+  logic                     s_bld_refused;
+  logic [   NUM_CHAINS-1:0] s_bld_abort;
+  logic                     m_wr_en;
+  logic [              3:0] m_wr_branch;
+  logic [              5:0] m_wr_entry;
+  logic [             63:0] m_wr_data;
+  logic                     m_bld_done;
+  logic                     m_job_valid;
+  logic [              5:0] m_job_chain;
+  logic [              1:0] m_job_kind;
+  logic                     m_job_ok;
+  logic [              7:0] s_upd_gen;
+  logic                     s_step_valid;
+  logic                     s_step_ready;
+  logic [              5:0] s_step_chain;
+  logic [              7:0] s_step_gen;
+  logic [   NUM_CHAINS-1:0] s_step_elig;
+  logic                     m_step_go;
+  logic [              5:0] m_step_go_chain;
+  logic                     s_step_done;
+  logic                     s_step_fail;
+  logic                     s_step_none;
+  logic [             11:0] s_step_temp;
+  logic                     m_step_end;
+  logic [              5:0] m_step_end_chain;
+  logic [              2:0] m_step_result;
+  logic                     s_sst_req;
+  logic                     m_sst_grant;
+  logic                     s_sst_rd_en;
+  logic                     s_sst_wr_en;
+  logic [              5:0] s_sst_col;
+  logic [             63:0] s_sst_wdata;
+  logic [             63:0] m_sst_rdata;
+  logic                     s_crd_hold;
+  logic                     s_save_req;
+  logic [              5:0] s_save_chain;
+  logic                     m_save_valid;
+  logic [             63:0] m_save_coef;
+  logic                     m_save_last;
+  logic [ 8*NUM_CHAINS-1:0] s_ch_gen;
+  logic [   NUM_CHAINS-1:0] s_ch_rb_pending;
+  logic [   NUM_CHAINS-1:0] s_ch_active_valid;
+  logic [   NUM_CHAINS-1:0] s_ch_rollback;
+  logic [   NUM_CHAINS-1:0] s_ch_env_changed;
+  logic [12*NUM_CHAINS-1:0] s_ch_temp;
+  logic [12*NUM_CHAINS-1:0] s_cap_temp;
+  logic [12*NUM_CHAINS-1:0] m_set_temp;
+  logic [   NUM_CHAINS-1:0] m_lg_step;
+  logic [12*NUM_CHAINS-1:0] m_lg_temp;
+  logic [   NUM_CHAINS-1:0] m_ch_busy;
+  logic [   NUM_CHAINS-1:0] m_ch_ready;
+  logic                     m_stale_valid;
+  logic [              5:0] m_stale_chain;
 
   always #5 clk = ~clk;
 
   gd_lutb #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_upd_valid  (s_upd_valid),
-      .s_upd_ready  (s_upd_ready),
-      .s_upd_chain  (s_upd_chain),
-      .s_upd_coef   (s_upd_coef),
-      .s_upd_last   (s_upd_last),
-      .s_upd_count  (s_upd_count),
-      .s_img_valid  (s_img_valid),
-      .s_img_ready  (s_img_ready),
-      .s_img_chain  (s_img_chain),
-      .s_img_coef   (s_img_coef),
-      .s_img_last   (s_img_last),
-      .s_init_valid (s_init_valid),
-      .s_init_ready (s_init_ready),
-      .s_init_chain (s_init_chain),
-      .s_crd_req    (s_crd_req),
-      .s_crd_chain  (s_crd_chain),
-      .m_crd_valid  (m_crd_valid),
-      .m_crd_coef   (m_crd_coef),
-      .m_crd_last   (m_crd_last),
-      .m_crd_count  (m_crd_count),
-      .s_roles      (s_roles),
-      .s_swap       (s_swap),
-      .m_bld_start  (m_bld_start),
-      .m_bld_chain  (m_bld_chain),
-      .s_bld_started(s_bld_started),
-      .s_bld_refused(s_bld_refused),
-      .s_bld_abort  (s_bld_abort),
-      .m_wr_en      (m_wr_en),
-      .m_wr_branch  (m_wr_branch),
-      .m_wr_entry   (m_wr_entry),
-      .m_wr_data    (m_wr_data),
-      .m_bld_done   (m_bld_done),
-      .m_job_valid  (m_job_valid),
-      .m_job_chain  (m_job_chain),
-      .m_job_kind   (m_job_kind),
-      .m_job_ok     (m_job_ok)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_upd_valid      (s_upd_valid),
+      .s_upd_ready      (s_upd_ready),
+      .s_upd_chain      (s_upd_chain),
+      .s_upd_coef       (s_upd_coef),
+      .s_upd_last       (s_upd_last),
+      .s_upd_count      (s_upd_count),
+      .s_upd_gen        (s_upd_gen),
+      .s_step_valid     (s_step_valid),
+      .s_step_ready     (s_step_ready),
+      .s_step_chain     (s_step_chain),
+      .s_step_gen       (s_step_gen),
+      .s_step_elig      (s_step_elig),
+      .m_step_go        (m_step_go),
+      .m_step_go_chain  (m_step_go_chain),
+      .s_step_done      (s_step_done),
+      .s_step_fail      (s_step_fail),
+      .s_step_none      (s_step_none),
+      .s_step_temp      (s_step_temp),
+      .m_step_end       (m_step_end),
+      .m_step_end_chain (m_step_end_chain),
+      .m_step_result    (m_step_result),
+      .s_sst_req        (s_sst_req),
+      .m_sst_grant      (m_sst_grant),
+      .s_sst_rd_en      (s_sst_rd_en),
+      .s_sst_wr_en      (s_sst_wr_en),
+      .s_sst_col        (s_sst_col),
+      .s_sst_wdata      (s_sst_wdata),
+      .m_sst_rdata      (m_sst_rdata),
+      .s_crd_hold       (s_crd_hold),
+      .s_save_req       (s_save_req),
+      .s_save_chain     (s_save_chain),
+      .m_save_valid     (m_save_valid),
+      .m_save_coef      (m_save_coef),
+      .m_save_last      (m_save_last),
+      .s_ch_gen         (s_ch_gen),
+      .s_ch_rb_pending  (s_ch_rb_pending),
+      .s_ch_active_valid(s_ch_active_valid),
+      .s_ch_rollback    (s_ch_rollback),
+      .s_ch_env_changed (s_ch_env_changed),
+      .s_ch_temp        (s_ch_temp),
+      .s_cap_temp       (s_cap_temp),
+      .m_set_temp       (m_set_temp),
+      .m_lg_step        (m_lg_step),
+      .m_lg_temp        (m_lg_temp),
+      .m_ch_busy        (m_ch_busy),
+      .m_ch_ready       (m_ch_ready),
+      .m_stale_valid    (m_stale_valid),
+      .m_stale_chain    (m_stale_chain),
+      .s_img_valid      (s_img_valid),
+      .s_img_ready      (s_img_ready),
+      .s_img_chain      (s_img_chain),
+      .s_img_coef       (s_img_coef),
+      .s_img_last       (s_img_last),
+      .s_init_valid     (s_init_valid),
+      .s_init_ready     (s_init_ready),
+      .s_init_chain     (s_init_chain),
+      .s_crd_req        (s_crd_req),
+      .s_crd_chain      (s_crd_chain),
+      .m_crd_valid      (m_crd_valid),
+      .m_crd_coef       (m_crd_coef),
+      .m_crd_last       (m_crd_last),
+      .m_crd_count      (m_crd_count),
+      .s_roles          (s_roles),
+      .s_swap           (s_swap),
+      .m_bld_start      (m_bld_start),
+      .m_bld_chain      (m_bld_chain),
+      .s_bld_started    (s_bld_started),
+      .s_bld_refused    (s_bld_refused),
+      .s_bld_abort      (s_bld_abort),
+      .m_wr_en          (m_wr_en),
+      .m_wr_branch      (m_wr_branch),
+      .m_wr_entry       (m_wr_entry),
+      .m_wr_data        (m_wr_data),
+      .m_bld_done       (m_bld_done),
+      .m_job_valid      (m_job_valid),
+      .m_job_chain      (m_job_chain),
+      .m_job_kind       (m_job_kind),
+      .m_job_ok         (m_job_ok)
   );
 
   int errors = 0;
@@ -884,27 +976,322 @@ module tb_gd_lutb;
     check_read(after, upd_count, "read after reset");
   endtask
 
+  // step outcomes and stale update drops
+  typedef struct {
+    int chain;
+    int result;
+  } step_end_t;
+
+  step_end_t step_log[$];
+  int stale_log[$];
+  int step_go_count = 0;
+  int bld_start_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && m_step_end)
+      step_log.push_back('{chain: m_step_end_chain, result: m_step_result});
+    if (rst_n && m_stale_valid) stale_log.push_back(m_stale_chain);
+    if (rst_n && m_step_go) step_go_count++;
+    if (rst_n && m_bld_start) bld_start_count++;
+  end
+
+  task automatic expect_step_end(int chain, int result, string label, int limit = 20000);
+    int waited = 0;
+    step_end_t entry;
+    while (step_log.size() == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (step_log.size() == 0) begin
+      $error("%s: no step outcome", label);
+      errors++;
+      return;
+    end
+    entry = step_log.pop_front();
+    if (entry.chain != chain || entry.result != result) begin
+      $error("%s: step outcome chain %0d result %0d, expected chain %0d result %0d", label,
+             entry.chain, entry.result, chain, result);
+      errors++;
+    end
+  endtask
+
+  task automatic offer_step(int chain, int gen);
+    @(negedge clk);
+    s_step_valid = 1'b1;
+    s_step_chain = 6'(chain);
+    s_step_gen   = 8'(gen);
+    #1;
+    while (!s_step_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
+    s_step_valid = 1'b0;
+  endtask
+
+  // what the temperature unit does between the step's start and its end
+  task automatic step_datapath(int chain, coef_set_t active_set, coef_set_t result, bit fail,
+                               bit none, logic [11:0] temp, string label, bit hold_rb = 1'b0);
+    int waited = 0;
+    while (!(m_step_go && m_step_go_chain == chain) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) begin
+      $error("%s: no step start", label);
+      errors++;
+      return;
+    end
+    @(negedge clk);
+    s_step_temp = temp;
+    s_sst_req   = 1'b1;
+    #1;
+    while (!m_sst_grant) begin
+      @(negedge clk);
+      #1;
+    end
+    if (!none) begin
+      for (int c = 0; c < NUM_COEF; c++) begin
+        s_sst_rd_en = 1'b1;
+        s_sst_col   = 6'(c);
+        @(posedge clk);
+        #1;
+        if (m_sst_rdata !== active_set[c]) begin
+          $error("%s: active column %0d read %h, expected %h", label, c, m_sst_rdata,
+                 active_set[c]);
+          errors++;
+        end
+        @(negedge clk);
+      end
+      s_sst_rd_en = 1'b0;
+      for (int c = 0; c < NUM_COEF; c++) begin
+        s_sst_wr_en = 1'b1;
+        s_sst_col   = 6'(c);
+        s_sst_wdata = result[c];
+        @(negedge clk);
+      end
+      s_sst_wr_en = 1'b0;
+    end
+    if (hold_rb) s_ch_rb_pending[chain] = 1'b1;
+    s_step_done = 1'b1;
+    s_step_fail = fail;
+    s_step_none = none;
+    @(negedge clk);
+    s_step_done = 1'b0;
+    s_step_fail = 1'b0;
+    s_step_none = 1'b0;
+    s_sst_req   = 1'b0;
+  endtask
+
+  task automatic test_steps();
+    int chain = 2;
+    int active;
+    int starts;
+    coef_set_t result = random_set(0);
+    coef_set_t other = random_set(1);
+    coef_set_t active_set;
+
+    // a known active set with count 3
+    run_build(KIND_INIT, chain, identity_set(), "init before the steps");
+    swap_chain(chain);
+    for (int n = 1; n <= 3; n++) begin
+      coef_set_t set = random_set(0);
+      upd_count = next_count(chain);
+      run_build(KIND_UPDATE, chain, set, $sformatf("update %0d before the steps", n));
+      swap_chain(chain);
+    end
+    active = role_active[chain];
+    active_set = store_model[chain][active];
+
+    // written into the shadow's set and built like an image, keeping the count
+    begin
+      int bank = role_shadow[chain];
+      fork
+        offer_step(chain, s_ch_gen[8*chain+:8]);
+        step_datapath(chain, active_set, result, 1'b0, 1'b0, 12'h123, "built step");
+      join
+      expect_step_end(chain, STEP_BUILT, "built step");
+      wait_jobs(1);
+      expect_job(chain, KIND_STEP, 1'b1);
+      check_bank(chain, bank, result, "built step");
+      note_built(chain, bank, result, 3);
+      swap_chain(chain);
+      #1;
+      if (m_set_temp[12*chain+:12] !== 12'h123) begin
+        $error("step set carries %h", m_set_temp[12*chain+:12]);
+        errors++;
+      end
+      request_read(chain);
+      check_read(result, 3, "read of the step's set");
+    end
+
+    // a failed bound check asks for no build
+    starts = bld_start_count;
+    fork
+      offer_step(chain, s_ch_gen[8*chain+:8]);
+      step_datapath(chain, result, other, 1'b1, 1'b0, 12'h140, "failed step");
+    join
+    expect_step_end(chain, STEP_BOUND, "failed step");
+    if (bld_start_count != starts || shadow_state[chain] != SHADOW_EMPTY) begin
+      $error("failed step asked for a build");
+      errors++;
+    end
+
+    // no valid point at the start of the reads
+    fork
+      offer_step(chain, s_ch_gen[8*chain+:8]);
+      step_datapath(chain, result, other, 1'b0, 1'b1, 12'h140, "step without points");
+    join
+    expect_step_end(chain, STEP_DROPPED, "step without points");
+
+    // stale and no longer eligible at the start
+    starts = step_go_count;
+    offer_step(chain, s_ch_gen[8*chain+:8] + 8'd1);
+    expect_step_end(chain, STEP_STALE, "stale step");
+    s_step_elig[chain] = 1'b0;
+    offer_step(chain, s_ch_gen[8*chain+:8]);
+    expect_step_end(chain, STEP_DROPPED, "step no longer eligible");
+    s_step_elig[chain] = 1'b1;
+    s_ch_rb_pending[chain] = 1'b1;
+    offer_step(chain, s_ch_gen[8*chain+:8]);
+    expect_step_end(chain, STEP_DROPPED, "step with a rollback pending");
+    s_ch_rb_pending[chain] = 1'b0;
+    if (step_go_count != starts) begin
+      $error("a dropped step started");
+      errors++;
+    end
+
+    // a rollback accepted while the step computes ends it without a build
+    starts = bld_start_count;
+    fork
+      offer_step(chain, s_ch_gen[8*chain+:8]);
+      step_datapath(chain, result, other, 1'b0, 1'b0, 12'h150, "step meeting a rollback", 1'b1);
+    join
+    expect_step_end(chain, STEP_ABORTED, "step meeting a rollback");
+    s_ch_rb_pending[chain] = 1'b0;
+    if (bld_start_count != starts) begin
+      $error("step asked for a build with a rollback pending");
+      errors++;
+    end
+
+    // an init accepted while the step waits drops it, and the init is served
+    fork
+      send_update(0, other);
+      begin
+        @(posedge m_bld_start);
+        offer_step(chain, s_ch_gen[8*chain+:8]);
+        send_init(chain);
+      end
+    join
+    expect_step_end(chain, STEP_DROPPED, "step behind an init");
+    wait_jobs(2, 40000);
+    expect_job(0, KIND_UPDATE, 1'b1);
+    expect_job(chain, KIND_INIT, 1'b1);
+    note_built(0, role_shadow[0], other, upd_count);
+    note_built(chain, role_shadow[chain], identity_set(), 0);
+    swap_chain(0);
+    swap_chain(chain);
+    if (step_log.size() != 0) begin
+      $error("%0d unexpected step outcomes", step_log.size());
+      errors++;
+    end
+  endtask
+
+  // an update that waits while a rollback of its chain takes effect is dropped as stale
+  task automatic test_stale_update();
+    int chain = 1;
+    int writes;
+    coef_set_t busy = random_set(0);
+    coef_set_t set = random_set(1);
+    s_upd_gen = s_ch_gen[8*chain+:8];
+    fork
+      send_image(0, busy);
+      begin
+        @(posedge m_bld_start);
+        send_update(chain, set);
+      end
+      begin
+        @(posedge m_bld_start);
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        s_ch_rb_pending[chain] = 1'b1;
+        repeat (4) @(negedge clk);
+        begin
+          int old_active = role_active[chain];
+          role_active[chain] = role_last[chain];
+          role_last[chain]   = old_active;
+        end
+        s_ch_gen[8*chain+:8]   = s_ch_gen[8*chain+:8] + 8'd1;
+        s_ch_rb_pending[chain] = 1'b0;
+      end
+    join
+    wait_jobs(2, 40000);
+    expect_job(0, KIND_IMAGE, 1'b1);
+    note_built(0, role_shadow[0], busy, 7);
+    writes = build_writes;
+    expect_job(chain, KIND_UPDATE, 1'b0);
+    repeat (10) @(posedge clk);
+    if (stale_log.size() != 1 || stale_log[0] != chain) begin
+      $error("stale update: %0d stale results", stale_log.size());
+      errors++;
+    end
+    stale_log.delete();
+    if (shadow_state[chain] != SHADOW_EMPTY || build_writes != writes) begin
+      $error("stale update was built");
+      errors++;
+    end
+    swap_chain(0);
+    s_upd_gen = '0;
+    s_ch_gen[8*chain+:8] = '0;
+    set_roles(chain, 0, 1, 2);
+  endtask
+
   initial begin
     build_tables();
-    rst_n          = 1'b0;
-    s_upd_valid    = 1'b0;
-    s_upd_chain    = '0;
-    s_upd_count    = '0;
-    s_upd_coef     = '0;
-    s_upd_last     = 1'b0;
-    s_img_valid    = 1'b0;
-    s_img_chain    = '0;
-    s_img_coef     = '0;
-    s_img_last     = 1'b0;
-    s_init_valid   = 1'b0;
-    s_init_chain   = '0;
-    s_crd_req      = 1'b0;
-    s_crd_chain    = '0;
-    s_swap         = '0;
-    s_bld_abort    = '0;
-    answer_count   = 0;
-    crd_sets_done  = 0;
-    bank_delay_pct = 50;
+    rst_n             = 1'b0;
+    s_upd_valid       = 1'b0;
+    s_upd_chain       = '0;
+    s_upd_count       = '0;
+    s_upd_coef        = '0;
+    s_upd_last        = 1'b0;
+    s_img_valid       = 1'b0;
+    s_img_chain       = '0;
+    s_img_coef        = '0;
+    s_img_last        = 1'b0;
+    s_init_valid      = 1'b0;
+    s_init_chain      = '0;
+    s_crd_req         = 1'b0;
+    s_crd_chain       = '0;
+    s_swap            = '0;
+    s_bld_abort       = '0;
+    s_upd_gen         = '0;
+    s_step_valid      = 1'b0;
+    s_step_chain      = '0;
+    s_step_gen        = '0;
+    s_step_elig       = '1;
+    s_step_done       = 1'b0;
+    s_step_fail       = 1'b0;
+    s_step_none       = 1'b0;
+    s_step_temp       = TEMP_NONE;
+    s_sst_req         = 1'b0;
+    s_sst_rd_en       = 1'b0;
+    s_sst_wr_en       = 1'b0;
+    s_sst_col         = '0;
+    s_sst_wdata       = '0;
+    s_crd_hold        = 1'b0;
+    s_save_req        = 1'b0;
+    s_save_chain      = '0;
+    s_ch_gen          = '0;
+    s_ch_rb_pending   = '0;
+    s_ch_active_valid = '1;
+    s_ch_rollback     = '0;
+    s_ch_env_changed  = '0;
+    s_ch_temp         = {NUM_CHAINS{TEMP_NONE}};
+    s_cap_temp        = {NUM_CHAINS{TEMP_NONE}};
+    answer_count      = 0;
+    crd_sets_done     = 0;
+    bank_delay_pct    = 50;
     for (int c = 0; c < NUM_CHAINS; c++) begin
       role_active[c]  = 0;
       role_shadow[c]  = 1;
@@ -938,6 +1325,10 @@ module tb_gd_lutb;
     test_read_during_build();
     $display("%0d: counts", cycle);
     test_counts();
+    $display("%0d: steps", cycle);
+    test_steps();
+    $display("%0d: stale update", cycle);
+    test_stale_update();
     $display("%0d: reset in build", cycle);
     test_reset_in_build();
 
