@@ -1,21 +1,24 @@
 module gd_lutb_sva #(
     parameter int NUM_CHAINS = 64
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  m_bld_start,
-    input logic [           5:0] m_bld_chain,
-    input logic                  s_bld_started,
-    input logic                  s_bld_refused,
-    input logic [NUM_CHAINS-1:0] s_bld_abort,
-    input logic                  m_wr_en,
-    input logic                  m_bld_done,
-    input logic                  m_job_valid,
-    input logic                  s_crd_req,
-    input logic                  crd_fifo_ready,
-    input logic                  m_crd_valid,
-    input logic                  m_crd_last,
-    input logic [           2:0] m_crd_count
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    m_bld_start,
+    input logic [             5:0] m_bld_chain,
+    input logic                    s_bld_started,
+    input logic                    s_bld_refused,
+    input logic [  NUM_CHAINS-1:0] s_bld_abort,
+    input logic                    m_wr_en,
+    input logic                    m_bld_done,
+    input logic                    m_job_valid,
+    input logic                    s_crd_req,
+    input logic                    crd_fifo_ready,
+    input logic                    m_crd_valid,
+    input logic                    m_crd_last,
+    input logic [             2:0] m_crd_count,
+    input logic [             1:0] job_kind_reg,
+    input logic [             7:0] job_gen_reg,
+    input logic [8*NUM_CHAINS-1:0] s_ch_gen
 );
 
   logic abort_now;
@@ -83,6 +86,23 @@ module gd_lutb_sva #(
       m_crd_count
   ));
 
+  // updates and steps carry a generation, and one that is stale is never built
+  logic       tagged_job;
+  logic [7:0] chain_gen;
+
+  assign tagged_job = job_kind_reg == 2'd0 || job_kind_reg == 2'd3;
+  assign chain_gen  = (m_bld_chain < NUM_CHAINS) ? s_ch_gen[8*m_bld_chain+:8] : 8'd0;
+
+  a_no_stale_start :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_bld_start && tagged_job |-> job_gen_reg == $past(
+      chain_gen
+  ));
+
+  a_no_stale_build :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_bld_done && tagged_job |-> job_gen_reg == chain_gen);
+
 endmodule
 
 bind gd_lutb gd_lutb_sva #(
@@ -102,5 +122,8 @@ bind gd_lutb gd_lutb_sva #(
     .crd_fifo_ready(crd_fifo_ready),
     .m_crd_valid   (m_crd_valid),
     .m_crd_last    (m_crd_last),
-    .m_crd_count   (m_crd_count)
+    .m_crd_count   (m_crd_count),
+    .job_kind_reg  (job_kind_reg),
+    .job_gen_reg   (job_gen_reg),
+    .s_ch_gen      (s_ch_gen)
 );

@@ -6,6 +6,8 @@ dv/sva/gd_bank_monitor.sv
 dv/sva/gd_chain_gen_monitor.sv
 dv/sva/gd_bank_sva.sv
 dv/sva/gd_lutb_sva.sv
+dv/sva/gd_temp_table_sva.sv
+dv/sva/gd_temp_sva.sv
 dv/sva/gd_obs_monitor.sv
 dv/sva/gd_obs_sva.sv
 dv/sva/gd_cap_sva.sv

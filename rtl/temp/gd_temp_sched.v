@@ -160,7 +160,7 @@ module gd_temp_sched #(
     pick_gen  = {GEN_W{1'b0}};
     for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
       if (pick_chain_reg == chain_index[CHAIN_W-1:0]) begin
-        pick_due = due_reg[chain_index];
+        pick_due = due_reg[chain_index] && elig[chain_index];
         pick_free = !s_ch_busy[chain_index] && !s_ch_rb_pending[chain_index] &&
             !(s_xfer_valid && s_xfer_chain == pick_chain_reg);
         pick_gen = s_ch_gen[chain_index*GEN_W+:GEN_W];
