@@ -327,10 +327,11 @@ address of its burst has been accepted.
 A table load runs like an image through ``gd_dma_rd`` and its staging buffer,
 and the 40 words go to ``gd_temp`` on ``m_tld_*`` instead of to the builder,
 so a load that ends with an error hands over nothing. ``m_xfer_valid`` with
-``m_xfer_chain`` is high for an image or table load from the cycle the command
-leaves the queue until the read engine has ended it, after its last word was
-taken or after an error. A load that waits in the queue behind another
-command is therefore not yet reported, because the port names one chain.
+``m_xfer_chain`` reports an image or table load from two cycles after its
+``DMA_CMD`` write, when it enters the queue, to the end of its command, after
+its last word was taken or after an error. ``gd_dma`` keeps the kind and chain
+of every queued command for this. The port names one chain, so when loads of
+several chains wait, the oldest of them is reported.
 
 A table export is fed by ``gd_dma_table``. It asks ``gd_temp`` for one point at
 a time, writes the 40 words, which come without a stall, into a buffer of 20

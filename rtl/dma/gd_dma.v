@@ -158,7 +158,6 @@ module gd_dma #(
   reg [KIND_W-1:0] kind_reg;
   reg [POINT_W-1:0] point_reg;
   reg [`GD_CHAIN_W-1:0] chain_reg;
-  reg xfer_reg;
   reg [BEAT_ADDR_W-1:0] addr_reg;
   reg [COUNT_W-1:0] beats_reg;
   reg [NUM_OBS-1:0] lock_reg;
@@ -326,6 +325,66 @@ module gd_dma #(
 
   wire granted = |(s_exp_granted & lock_reg);
 
+  // Image and table loads from their entry into the queue to the end of their command. The
+  // port names one chain, so the oldest load is shown when loads of several chains wait.
+  localparam TRACK = CMD_DEPTH + 1;
+
+  reg [TRACK-1:0] track_load_reg;
+  reg [`GD_CHAIN_W*TRACK-1:0] track_chain_reg;
+  reg [CMD_LEVEL_W-1:0] track_count_reg;
+  reg [TRACK-1:0] track_load_next;
+  reg [`GD_CHAIN_W*TRACK-1:0] track_chain_next;
+  reg [CMD_LEVEL_W-1:0] track_count_next;
+  reg xfer_valid_next;
+  reg [`GD_CHAIN_W-1:0] xfer_chain_next;
+  reg xfer_valid_reg;
+  reg [`GD_CHAIN_W-1:0] xfer_chain_reg;
+  integer slot;
+
+  wire track_push = s_cmd_valid && s_cmd_ready;
+  wire track_load = s_cmd_kind == `GD_DMA_IMAGE || s_cmd_kind == `GD_DMA_TABLE_LOAD;
+
+  always @* begin
+    track_load_next  = track_load_reg;
+    track_chain_next = track_chain_reg;
+    track_count_next = track_count_reg;
+    if (state_reg == STATE_FINISH) begin
+      track_load_next  = track_load_next >> 1;
+      track_chain_next = track_chain_next >> `GD_CHAIN_W;
+      track_count_next = track_count_next - 1'b1;
+    end
+    if (track_push) begin
+      track_load_next[track_count_next] = track_load;
+      track_chain_next[`GD_CHAIN_W*track_count_next+:`GD_CHAIN_W] = s_cmd_chain;
+      track_count_next = track_count_next + 1'b1;
+    end
+
+    xfer_valid_next = 1'b0;
+    xfer_chain_next = {`GD_CHAIN_W{1'b0}};
+    for (slot = TRACK - 1; slot >= 0; slot = slot - 1) begin
+      if (track_load_next[slot]) begin
+        xfer_valid_next = 1'b1;
+        xfer_chain_next = track_chain_next[`GD_CHAIN_W*slot+:`GD_CHAIN_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      track_load_reg  <= {TRACK{1'b0}};
+      track_chain_reg <= {(`GD_CHAIN_W * TRACK) {1'b0}};
+      track_count_reg <= {CMD_LEVEL_W{1'b0}};
+      xfer_valid_reg  <= 1'b0;
+      xfer_chain_reg  <= {`GD_CHAIN_W{1'b0}};
+    end else begin
+      track_load_reg  <= track_load_next;
+      track_chain_reg <= track_chain_next;
+      track_count_reg <= track_count_next;
+      xfer_valid_reg  <= xfer_valid_next;
+      xfer_chain_reg  <= xfer_chain_next;
+    end
+  end
+
   // command sequence
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -333,7 +392,6 @@ module gd_dma #(
       kind_reg       <= {KIND_W{1'b0}};
       point_reg      <= {POINT_W{1'b0}};
       chain_reg      <= {`GD_CHAIN_W{1'b0}};
-      xfer_reg       <= 1'b0;
       addr_reg       <= {BEAT_ADDR_W{1'b0}};
       beats_reg      <= {COUNT_W{1'b0}};
       lock_reg       <= {NUM_OBS{1'b0}};
@@ -356,7 +414,6 @@ module gd_dma #(
             kind_reg  <= cmd_kind;
             point_reg <= cmd_point;
             chain_reg <= cmd_chain;
-            xfer_reg  <= cmd_kind == `GD_DMA_IMAGE || cmd_kind == `GD_DMA_TABLE_LOAD;
             addr_reg  <= cmd_beat_addr;
             case (cmd_kind)
               `GD_DMA_METRICS: beats_reg <= METRIC_BEATS;
@@ -394,7 +451,6 @@ module gd_dma #(
         STATE_IMAGE: begin
           if (rd_done) begin
             fail_reg  <= rd_error;
-            xfer_reg  <= 1'b0;
             state_reg <= STATE_FINISH;
           end
         end
@@ -439,8 +495,8 @@ module gd_dma #(
   assign m_irq_done    = irq_done_reg;
   assign m_irq_error   = irq_error_reg;
   assign m_exp_lock    = lock_reg;
-  assign m_xfer_valid  = xfer_reg;
-  assign m_xfer_chain  = chain_reg;
+  assign m_xfer_valid  = xfer_valid_reg;
+  assign m_xfer_chain  = xfer_chain_reg;
 
   // handshake outputs are held low from the first reset cycle on
   assign m_axi_awvalid = aw_valid && rst_n;

@@ -1005,6 +1005,48 @@ module tb_gd_dma #(
     aw_log.delete();
   endtask
 
+  // a load is in transfer from its entry into the queue, shown for the oldest of them
+  task automatic test_xfer_queued();
+    int ready_before = ready_pct;
+    fill_image(32'hb00);
+    fill_image(32'hb40);
+    ready_pct = 10;
+    send_command(KIND_METRICS, 0, 32'h0005_0000, 0);
+    send_command(KIND_TABLE_LOAD, 2, 32'hb00 * 16, 0, 1);
+    repeat (2) @(posedge clk);
+    #1;
+    if (!m_xfer_valid || m_xfer_chain != 6'd2 || kind_in_service != KIND_METRICS) begin
+      $error("queued table load: in transfer %0d chain %0d during kind %0d", m_xfer_valid,
+             m_xfer_chain, kind_in_service);
+      errors++;
+    end
+    send_command(KIND_IMAGE, 5, 32'hb40 * 16, 0);
+    repeat (2) @(posedge clk);
+    #1;
+    if (!m_xfer_valid || m_xfer_chain != 6'd2) begin
+      $error("two queued loads: in transfer %0d chain %0d, expected the oldest", m_xfer_valid,
+             m_xfer_chain);
+      errors++;
+    end
+    ready_pct = ready_before;
+    wait_idle();
+    commands_done += 3;
+    if (m_xfer_valid || tld_coefs.size() != IMAGE_COEFS) begin
+      $error("queued loads: in transfer %0d at the end, %0d point words", m_xfer_valid,
+             tld_coefs.size());
+      errors++;
+    end
+    if (!xfer_cycles.exists(5)) begin
+      $error("queued loads: image chain never shown in transfer");
+      errors++;
+    end
+    tld_coefs.delete();
+    check_image(32'hb40, 5, "image behind a table load");
+    ar_log.delete();
+    aw_log.delete();
+    expect_status(1'b0, commands_done, "queued loads");
+  endtask
+
   // kinds 0, 6 and 7 are refused by the register file; one that reached the queue would move
   // nothing
   task automatic test_other_kinds();
@@ -1200,6 +1242,8 @@ module tb_gd_dma #(
     test_table_export_error();
     test_table_export(7, 8'hff, 32'h4_2000, "table export after an error");
     test_other_kinds();
+    xfer_cycles.delete();
+    test_xfer_queued();
 
     $display("%0d: metrics and queue", cycle);
     test_metrics(32'h7000);
