@@ -149,8 +149,9 @@ gd_act and gd_bank
 gd_lutb
 ~~~~~~~
 
-* Jobs come from the solver (40 coefficients), the DMA (40 coefficients) and
-  the init command, and run one at a time in arrival order.
+* Jobs come from the solver (40 coefficients), the DMA (40 coefficients),
+  the init command and ``gd_temp`` (a step), and run one at a time in arrival
+  order.
 * A job writes its set into the coefficient store at the chain's shadow bank,
   starts the build with the chain's bank, writes the 16 by 64 words and ends
   with ``m_bld_done``. ``m_job_valid`` reports each finished or dropped job.
@@ -163,6 +164,14 @@ gd_lutb
   each physical bank is kept beside the coefficient store and written when a
   build starts on the bank: 0 for an init, 7 for an image and ``s_upd_count``
   for an update. A rollback therefore brings back the count of last-good.
+  The set's temperature and whether a step built it are kept the same way.
+* An update carries ``s_upd_gen``, the generation of its capture, and a step
+  the generation of its hand-over. The builder compares it with the chain's
+  generation in the cycle it picks the job. A stale update is drained without
+  a build and reported with ``m_job_ok`` low and on ``m_stale_valid``, which
+  ``gd_top_update`` merges into ``m_res_*`` with code 5. The bank's start
+  follows the pick by two or three cycles, and a generation change inside
+  that window is not caught.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,7 +308,8 @@ gd_lutb and gd_dma
 A build takes 1,751 cycles from start to done and evaluates two columns per
 step. The coefficient store is one one-port RAM of ``NUM_CHAINS * 120``
 words. Jobs take arrival tickets, and jobs of one cycle go update, image,
-init. The DMA keeps up to four read and four write bursts outstanding and
+init, step. A step that an init or image drops keeps its ticket and is
+reported when its turn comes. The DMA keeps up to four read and four write bursts outstanding and
 stages an image of 20 beats before it hands the set to the builder. Its
 AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
 ready in the first reset cycle. A write beat can be offered before the
@@ -399,6 +409,48 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
      - N
      - a started step of the chain is building or ready; ``gd_obs`` does not
        pick the chain while it is high
+
+``gd_temp`` has four parts. ``gd_temp_sched`` holds the readings, the
+temperature at each capture start, the eligibility, hold and step state of
+every chain, the round-robin pick and the ``CH_TEMP`` and ``CH_TSTAT`` words.
+``gd_temp_table`` holds the table, the point valid bits and the port.
+``gd_temp_interp`` runs a step, and its two ``gd_temp_grid`` find the lower
+and upper point and the weight ``f`` for ``T`` and for ``T_set`` in four
+stages.
+
+The table is one ``gd_ram_1rw`` of ``NUM_CHAINS * 320`` words of 64 bits,
+addressed as ``chain * 320 + point * 40 + coefficient``. At 64 chains the
+wrapper builds it from 20 macros of 2048 by 39 bits, and at 4 chains from 10
+macros of 128 by 64 bits. The valid bits are flops.
+
+A step runs in the builder's order. When the builder picks it, the step is
+checked against the chain's generation, its eligibility and a pending
+rollback. The builder then waits for any active-set read in flight, holds
+back further reads of the solver, and hands the start to ``gd_temp``, which
+takes ``T`` and ``T_set`` in that cycle. The step's table operation reads
+four words per coefficient (``lo`` and ``hi`` for ``T``, then for ``T_set``)
+and reads the active coefficient through the builder's store port in the
+fourth slot. One interpolation pipeline serves both pairs. Its stages are
+the difference ``p_hi - p_lo``, the two partial products of ``f`` with the
+low 16 and the high 17 bits of the difference, their rounded sum, and
+``p_lo`` plus the product with saturation. The delta sum, its saturation
+with the bound check, and the store write follow. The new coefficient is
+written into the shadow's set 12 cycles after its first read, in the first
+slot of a later coefficient, so reads and writes of the store never meet.
+A step takes 176
+cycles from its start to the last word written when the port is free (160
+reads, the grid lookup and the pipeline), and the build of 1,751 cycles
+follows. A failed bound check, a stale generation or a pending rollback at
+that point ends the step before the bank is asked to build.
+
+A save copy takes the table port and then reads the active set through the
+builder's active-set read, whose words go to the table instead of the
+solver. While a save waits or runs, and from a step's start to its end, the
+solver's active-set reads wait in their queue. The longest operations on
+the port are then a step (166 cycles), a save (at most 89 cycles with an
+active-set read in flight), an export and a table load (40 cycles each), so
+a waiting operation is served within 300 cycles when the DMA hands a table
+load over without gaps.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -999,6 +999,13 @@ Outcome where requests meet
      - the step is dropped at its start (result 3 or 4); no hold
    * - rollback accepted while a step of the chain is started
      - the build is aborted in that cycle, result 5; no hold
+   * - rollback accepted while a started step computes its set, before its
+       build starts
+     - the step ends without a build when its set is written, result 5; no
+       hold
+   * - every point of the chain cleared after a step started and before its
+       first table read
+     - the step finds no valid point and ends without a build, result 4
    * - rollback that removes an active set built by a step, any cause
      - the chain is held with the temperature of that step
    * - ``CH_CMD.INIT`` or an image load accepted by the builder while a step

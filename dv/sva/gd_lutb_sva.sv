@@ -87,17 +87,21 @@ module gd_lutb_sva #(
   ));
 
   // updates and steps carry a generation, and one that is stale is never built
-  logic       tagged_job;
-  logic [7:0] chain_gen;
+  logic                    tagged_job;
+  logic [             7:0] chain_gen;
+  logic [             7:0] decided_gen;
+  logic [8*NUM_CHAINS-1:0] gen_before_reg;
 
-  assign tagged_job = job_kind_reg == 2'd0 || job_kind_reg == 2'd3;
-  assign chain_gen  = (m_bld_chain < NUM_CHAINS) ? s_ch_gen[8*m_bld_chain+:8] : 8'd0;
+  // the start goes out a cycle after the pick, which saw the generations of that cycle
+  always_ff @(posedge clk) gen_before_reg <= s_ch_gen;
+
+  assign tagged_job  = job_kind_reg == 2'd0 || job_kind_reg == 2'd3;
+  assign chain_gen   = (m_bld_chain < NUM_CHAINS) ? s_ch_gen[8*m_bld_chain+:8] : 8'd0;
+  assign decided_gen = (m_bld_chain < NUM_CHAINS) ? gen_before_reg[8*m_bld_chain+:8] : 8'd0;
 
   a_no_stale_start :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_bld_start && tagged_job |-> job_gen_reg == $past(
-      chain_gen
-  ));
+      m_bld_start && tagged_job |-> job_gen_reg == decided_gen);
 
   a_no_stale_build :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)

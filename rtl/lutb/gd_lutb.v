@@ -533,10 +533,14 @@ module gd_lutb #(
           end
         end
 
+        // an active-set read in flight ends first, so the step never holds the table port
+        // waiting for the store
         JOB_STEP_BANK: begin
           job_bank_reg    <= job_shadow;
           step_active_reg <= job_active;
-          job_state_reg   <= JOB_STEP_BASE;
+          if (crd_state_reg == CRD_IDLE) begin
+            job_state_reg <= JOB_STEP_BASE;
+          end
         end
 
         JOB_STEP_BASE: begin

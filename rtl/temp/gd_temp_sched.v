@@ -95,6 +95,7 @@ module gd_temp_sched #(
   reg [NUM_CHAINS-1:0] hold_reg;
   reg [NUM_CHAINS-1:0] held_reg;
   reg [NUM_CHAINS-1:0] due_reg;
+  reg [NUM_CHAINS-1:0] elig_reg;
   reg [NUM_CHAINS-1:0] queued_reg;
   reg [NUM_CHAINS-1:0] started_reg;
   reg [NUM_CHAINS-1:0] built_reg;
@@ -160,7 +161,7 @@ module gd_temp_sched #(
     pick_gen  = {GEN_W{1'b0}};
     for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
       if (pick_chain_reg == chain_index[CHAIN_W-1:0]) begin
-        pick_due = due_reg[chain_index] && elig[chain_index];
+        pick_due = due_reg[chain_index] && s_ch_temp_en[chain_index] && !s_ch_adapt_en[chain_index];
         pick_free = !s_ch_busy[chain_index] && !s_ch_rb_pending[chain_index] &&
             !(s_xfer_valid && s_xfer_chain == pick_chain_reg);
         pick_gen = s_ch_gen[chain_index*GEN_W+:GEN_W];
@@ -220,6 +221,7 @@ module gd_temp_sched #(
       hold_reg       <= {NUM_CHAINS{1'b0}};
       held_reg       <= {NUM_CHAINS{1'b0}};
       due_reg        <= {NUM_CHAINS{1'b0}};
+      elig_reg       <= {NUM_CHAINS{1'b0}};
       queued_reg     <= {NUM_CHAINS{1'b0}};
       started_reg    <= {NUM_CHAINS{1'b0}};
       built_reg      <= {NUM_CHAINS{1'b0}};
@@ -240,6 +242,7 @@ module gd_temp_sched #(
         tset_reg[chain_index*TEMP_W+:TEMP_W] <= s_ch_active_valid[chain_index] ?
             s_set_temp[chain_index*TEMP_W+:TEMP_W] : TEMP_NONE;
 
+        elig_reg[chain_index] <= elig[chain_index];
         due_reg[chain_index] <= elig[chain_index] && !queued_reg[chain_index] &&
             !started_reg[chain_index] &&
             !(handover && pick_chain_reg == chain_index[CHAIN_W-1:0]);
@@ -314,7 +317,8 @@ module gd_temp_sched #(
   assign m_step_valid = step_valid_reg;
   assign m_step_chain = step_chain_reg;
   assign m_step_gen   = step_gen_reg;
-  assign m_elig       = elig;
+  // the registered check is a cycle old, so the settings that drop a step are also taken live
+  assign m_elig       = elig_reg & s_ch_temp_en & ~s_ch_adapt_en;
   assign m_temp       = temp_reg;
   assign m_tset       = tset_reg;
   assign m_cap_temp   = cap_temp_reg;

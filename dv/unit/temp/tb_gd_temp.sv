@@ -304,6 +304,9 @@ module tb_gd_temp;
 
   // the builder's side of a step
   int        step_starts;
+  int        step_cycles_max = 0;
+  int        step_cycles_min = 1000000;
+  int        go_cycle;
   int        step_checks;
   bit        go_hold;
   int        go_delay;
@@ -316,7 +319,7 @@ module tb_gd_temp;
   coef_set_t written_set;
   int        written_count;
   int        go_temp;
-  int        last_result   [NUM_CHAINS];
+  int        last_result               [NUM_CHAINS];
   bit        grant_enable;
 
   assign s_store_grant = m_store_req && grant_enable;
@@ -372,8 +375,11 @@ module tb_gd_temp;
     @(negedge clk);
     s_go = 1'b0;
     step_starts++;
+    go_cycle = cycle;
 
     while (!m_done) @(negedge clk);
+    if (cycle - go_cycle > step_cycles_max) step_cycles_max = cycle - go_cycle;
+    if (cycle - go_cycle < step_cycles_min) step_cycles_min = cycle - go_cycle;
     step_checks++;
     if (m_none != expect_none) begin
       $error("step of chain %0d: no-point flag %0d, expected %0d", chain, m_none, expect_none);
@@ -978,7 +984,8 @@ module tb_gd_temp;
     test_arbitration();
 
     repeat (20) @(negedge clk);
-    $display("%0d steps checked", step_checks);
+    $display("%0d steps checked, %0d to %0d cycles from start to the set written", step_checks,
+             step_cycles_min, step_cycles_max);
     if (errors == 0) begin
       $display("PASS");
     end else begin
