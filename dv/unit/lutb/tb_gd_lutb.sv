@@ -1092,9 +1092,19 @@ module tb_gd_lutb;
     coef_set_t other = random_set(1);
     coef_set_t active_set;
 
-    // a known active set with count 3
+    // a known active set with count 3, and the temperatures that sets carry
+    s_cap_temp[12*chain+:12] = 12'h0f0;
+    s_ch_temp[0+:12] = 12'h077;
+    run_build(KIND_IMAGE, 0, other, "image with a temperature");
+    swap_chain(0);
     run_build(KIND_INIT, chain, identity_set(), "init before the steps");
     swap_chain(chain);
+    #1;
+    if (m_set_temp[0+:12] !== 12'h077 || m_set_temp[12*chain+:12] !== TEMP_NONE) begin
+      $error("set temperatures %h after an image, %h after an init", m_set_temp[0+:12],
+             m_set_temp[12*chain+:12]);
+      errors++;
+    end
     for (int n = 1; n <= 3; n++) begin
       coef_set_t set = random_set(0);
       upd_count = next_count(chain);
@@ -1103,6 +1113,11 @@ module tb_gd_lutb;
     end
     active = role_active[chain];
     active_set = store_model[chain][active];
+    #1;
+    if (m_set_temp[12*chain+:12] !== 12'h0f0) begin
+      $error("update set carries %h, expected the capture's temperature", m_set_temp[12*chain+:12]);
+      errors++;
+    end
 
     // written into the shadow's set and built like an image, keeping the count
     begin
@@ -1124,6 +1139,26 @@ module tb_gd_lutb;
       end
       request_read(chain);
       check_read(result, 3, "read of the step's set");
+
+      // a rollback moves the step's set to last-good, where the hold looks for it
+      begin
+        int step_bank = role_active[chain];
+        int shadow_bank = role_shadow[chain];
+        int last_bank = role_last[chain];
+        set_roles(chain, last_bank, shadow_bank, step_bank);
+        #1;
+        if (m_lg_step[chain] !== 1'b1 || m_lg_temp[12*chain+:12] !== 12'h123) begin
+          $error("last-good after a rollback: step %b, temperature %h", m_lg_step[chain],
+                 m_lg_temp[12*chain+:12]);
+          errors++;
+        end
+        set_roles(chain, step_bank, shadow_bank, last_bank);
+        #1;
+        if (m_lg_step[chain] !== 1'b0) begin
+          $error("last-good built by an update marked as a step's");
+          errors++;
+        end
+      end
     end
 
     // a failed bound check asks for no build
