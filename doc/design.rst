@@ -447,10 +447,10 @@ A save copy takes the table port and then reads the active set through the
 builder's active-set read, whose words go to the table instead of the
 solver. While a save waits or runs, and from a step's start to its end, the
 solver's active-set reads wait in their queue. The longest operations on
-the port are then a step (166 cycles), a save (at most 89 cycles with an
-active-set read in flight), an export and a table load (40 cycles each), so
-a waiting operation is served within 300 cycles when the DMA hands a table
-load over without gaps.
+the port are then a step (167 cycles), a save (at most 89 cycles with an
+active-set read in flight), an export and a table load (40 cycles each).
+With the idle cycle between operations, a waiting operation is served
+within 299 cycles when the DMA hands a table load over without gaps.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
