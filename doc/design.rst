@@ -336,7 +336,10 @@ address of its burst has been accepted.
 
 A table load runs like an image through ``gd_dma_rd`` and its staging buffer,
 and the 40 words go to ``gd_temp`` on ``m_tld_*`` instead of to the builder,
-so a load that ends with an error hands over nothing. ``m_xfer_valid`` with
+so a load that ends with an error hands over nothing. The staging buffer
+reads the next beat while the low word of a beat is offered, so the words of
+a set or a point leave one per cycle while they are taken, and a table load
+holds the table port for 40 cycles. ``m_xfer_valid`` with
 ``m_xfer_chain`` reports an image or table load from two cycles after its
 ``DMA_CMD`` write, when it enters the queue, to the end of its command, after
 its last word was taken or after an error. ``gd_dma`` keeps the kind and chain

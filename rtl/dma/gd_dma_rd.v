@@ -82,9 +82,14 @@ module gd_dma_rd (
   wire fetch_over = state_reg == STATE_FETCH && !ar_valid_reg && outstanding_reg == {OUT_W{1'b0}} &&
       (left_reg == {BEAT_W{1'b0}} || error_reg);
 
-  // staging buffer, written by the read data and read back for the builder
+  // Staging buffer, written by the read data and read back for the builder. The next beat is
+  // read while the low word of a beat is offered, so the words leave one per cycle. A stalled
+  // low word reads the same beat again, and the read data holds while the high word waits.
+  wire send_more = send_beat_reg != LAST_BEAT;
   wire stage_write = r_take && received_reg != IMAGE_BEATS[BEAT_W-1:0];
-  wire stage_read = state_reg == STATE_READ;
+  wire stage_read = state_reg == STATE_READ || (state_reg == STATE_SEND_LOW && send_more);
+  wire [BEAT_W-1:0] stage_read_beat = (state_reg == STATE_READ) ? send_beat_reg :
+      send_beat_reg + 1'b1;
   wire [`GD_AXI_DATA_W-1:0] stage_rdata;
 
   gd_ram_1rw #(
@@ -95,7 +100,7 @@ module gd_dma_rd (
       .clk    (clk),
       .s_en   (stage_write || stage_read),
       .s_we   (stage_write),
-      .s_addr (stage_write ? received_reg : send_beat_reg),
+      .s_addr (stage_write ? received_reg : stage_read_beat),
       .s_wdata(m_rdata),
       .m_rdata(stage_rdata)
   );
@@ -175,7 +180,7 @@ module gd_dma_rd (
             state_reg <= STATE_DONE;
           end else if (send_take) begin
             send_beat_reg <= send_beat_reg + 1'b1;
-            state_reg     <= STATE_READ;
+            state_reg     <= STATE_SEND_LOW;
           end
         end
         default: begin
@@ -187,7 +192,7 @@ module gd_dma_rd (
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_LOAD) begin
+    if (state_reg == STATE_LOAD || (send_take && state_reg == STATE_SEND_HIGH)) begin
       beat_reg <= stage_rdata;
     end
   end

@@ -116,88 +116,88 @@ module tb_gd_dma #(
       .NUM_CHAINS(NUM_CHAINS),
       .EXP_RD_LAT(EXP_RD_LAT)
   ) u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_cmd_valid  (s_cmd_valid),
-      .s_cmd_ready  (s_cmd_ready),
-      .s_cmd_kind   (s_cmd_kind),
-      .s_cmd_chain  (s_cmd_chain),
-      .s_cmd_point  (s_cmd_point),
-      .s_cmd_addr   (s_cmd_addr),
-      .s_cmd_len    (s_cmd_len),
-      .m_level      (m_level),
-      .m_busy       (m_busy),
-      .m_error      (m_error),
-      .m_done_count (m_done_count),
-      .m_irq_done   (m_irq_done),
-      .m_irq_error  (m_irq_error),
-      .m_img_valid  (m_img_valid),
-      .m_img_ready  (m_img_ready),
-      .m_img_chain  (m_img_chain),
-      .m_img_coef   (m_img_coef),
-      .m_img_last   (m_img_last),
-      .m_xfer_valid (m_xfer_valid),
-      .m_xfer_chain (m_xfer_chain),
-      .m_tld_valid  (m_tld_valid),
-      .m_tld_ready  (m_tld_ready),
-      .m_tld_chain  (m_tld_chain),
-      .m_tld_point  (m_tld_point),
-      .m_tld_coef   (m_tld_coef),
-      .m_tld_last   (m_tld_last),
-      .m_tex_valid  (m_tex_valid),
-      .m_tex_ready  (m_tex_ready),
-      .m_tex_chain  (m_tex_chain),
-      .m_tex_point  (m_tex_point),
-      .s_tex_valid  (s_tex_valid),
-      .s_tex_coef   (s_tex_coef),
-      .s_tex_last   (s_tex_last),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_cmd_valid      (s_cmd_valid),
+      .s_cmd_ready      (s_cmd_ready),
+      .s_cmd_kind       (s_cmd_kind),
+      .s_cmd_chain      (s_cmd_chain),
+      .s_cmd_point      (s_cmd_point),
+      .s_cmd_addr       (s_cmd_addr),
+      .s_cmd_len        (s_cmd_len),
+      .m_level          (m_level),
+      .m_busy           (m_busy),
+      .m_error          (m_error),
+      .m_done_count     (m_done_count),
+      .m_irq_done       (m_irq_done),
+      .m_irq_error      (m_irq_error),
+      .m_img_valid      (m_img_valid),
+      .m_img_ready      (m_img_ready),
+      .m_img_chain      (m_img_chain),
+      .m_img_coef       (m_img_coef),
+      .m_img_last       (m_img_last),
+      .m_xfer_valid     (m_xfer_valid),
+      .m_xfer_chain     (m_xfer_chain),
+      .m_tld_valid      (m_tld_valid),
+      .m_tld_ready      (m_tld_ready),
+      .m_tld_chain      (m_tld_chain),
+      .m_tld_point      (m_tld_point),
+      .m_tld_coef       (m_tld_coef),
+      .m_tld_last       (m_tld_last),
+      .m_tex_valid      (m_tex_valid),
+      .m_tex_ready      (m_tex_ready),
+      .m_tex_chain      (m_tex_chain),
+      .m_tex_point      (m_tex_point),
+      .s_tex_valid      (s_tex_valid),
+      .s_tex_coef       (s_tex_coef),
+      .s_tex_last       (s_tex_last),
       .s_tex_point_valid(s_tex_point_valid),
-      .m_exp_lock   (m_exp_lock),
-      .s_exp_granted(s_exp_granted),
-      .m_exp_rd_en  (m_exp_rd_en),
-      .m_exp_addr   (m_exp_addr),
-      .s_exp_data   (s_exp_data),
-      .m_met_req    (m_met_req),
-      .m_met_chain  (m_met_chain),
-      .s_met_ack    (s_met_ack),
-      .s_met_data   (s_met_data),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arqos  (m_axi_arqos),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_exp_lock       (m_exp_lock),
+      .s_exp_granted    (s_exp_granted),
+      .m_exp_rd_en      (m_exp_rd_en),
+      .m_exp_addr       (m_exp_addr),
+      .s_exp_data       (s_exp_data),
+      .m_met_req        (m_met_req),
+      .m_met_chain      (m_met_chain),
+      .s_met_ack        (s_met_ack),
+      .s_met_data       (s_met_data),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awlock     (m_axi_awlock),
+      .m_axi_awcache    (m_axi_awcache),
+      .m_axi_awprot     (m_axi_awprot),
+      .m_axi_awqos      (m_axi_awqos),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .m_axi_arid       (m_axi_arid),
+      .m_axi_araddr     (m_axi_araddr),
+      .m_axi_arlen      (m_axi_arlen),
+      .m_axi_arsize     (m_axi_arsize),
+      .m_axi_arburst    (m_axi_arburst),
+      .m_axi_arlock     (m_axi_arlock),
+      .m_axi_arcache    (m_axi_arcache),
+      .m_axi_arprot     (m_axi_arprot),
+      .m_axi_arqos      (m_axi_arqos),
+      .m_axi_arvalid    (m_axi_arvalid),
+      .m_axi_arready    (m_axi_arready),
+      .m_axi_rid        (m_axi_rid),
+      .m_axi_rdata      (m_axi_rdata),
+      .m_axi_rresp      (m_axi_rresp),
+      .m_axi_rlast      (m_axi_rlast),
+      .m_axi_rvalid     (m_axi_rvalid),
+      .m_axi_rready     (m_axi_rready)
   );
 
   int errors = 0;
@@ -534,6 +534,7 @@ module tb_gd_dma #(
 
   // table point load sink
   logic [63:0] tld_coefs          [$];
+  int          tld_cycles         [$];
   int          tld_chain_seen;
   int          tld_point_seen;
   int          tld_ready_pct = 60;
@@ -541,6 +542,7 @@ module tb_gd_dma #(
   always @(posedge clk) begin
     if (rst_n && m_tld_valid && m_tld_ready) begin
       tld_coefs.push_back(m_tld_coef);
+      tld_cycles.push_back(cycle);
       tld_chain_seen = m_tld_chain;
       tld_point_seen = m_tld_point;
       if (m_tld_last != (tld_coefs.size() == IMAGE_COEFS)) begin
@@ -548,7 +550,7 @@ module tb_gd_dma #(
         errors++;
       end
     end
-    m_tld_ready <= $urandom_range(0, 99) < tld_ready_pct;
+    m_tld_ready <= tld_ready_pct >= 100 || $urandom_range(0, 99) < tld_ready_pct;
   end
 
   // a point load never reaches the builder and an image never reaches the table; commands run
@@ -590,8 +592,8 @@ module tb_gd_dma #(
 
   // table of every chain, read one point at a time as the table unit does: a request is taken
   // when the port is free, and its 40 words follow without a stall
-  logic [63:0] table_word [int][TABLE_POINTS][IMAGE_COEFS];
-  bit          table_valid[int][TABLE_POINTS];
+  logic [63:0] table_word         [int][TABLE_POINTS] [IMAGE_COEFS];
+  bit          table_valid        [int][TABLE_POINTS];
   int          tex_ready_pct = 30;
   int          tex_delay_max = 12;
   int          tex_requests;
@@ -636,8 +638,9 @@ module tb_gd_dma #(
         if (tex_index == IMAGE_COEFS - 1) tex_busy = 1'b0;
         tex_index++;
       end
-      m_tex_ready <= !tex_busy && !(m_tex_valid && m_tex_ready) &&
-          $urandom_range(0, 99) < tex_ready_pct;
+      m_tex_ready <= !tex_busy && !(m_tex_valid && m_tex_ready) && $urandom_range(
+          0, 99
+      ) < tex_ready_pct;
     end
   end
 
@@ -918,6 +921,22 @@ module tb_gd_dma #(
     tld_coefs.delete();
     check_split(ar_log, beat, IMAGE_COEFS / 2, label);
     expect_status(1'b0, commands_done, label);
+  endtask
+
+  // The table holds its port for the whole point, so the words of a point load follow each
+  // other in consecutive cycles when the table takes them.
+  task automatic test_table_load_gapless();
+    int ready_before = tld_ready_pct;
+    tld_ready_pct = 100;
+    tld_cycles.delete();
+    test_table_load(32'hc00, 1, 6, "table load without gaps");
+    tld_ready_pct = ready_before;
+    if (tld_cycles.size() != IMAGE_COEFS ||
+        tld_cycles[IMAGE_COEFS-1] - tld_cycles[0] != IMAGE_COEFS - 1) begin
+      $error("table load without gaps: %0d words over %0d cycles", tld_cycles.size(),
+             tld_cycles.size() > 0 ? tld_cycles[$] - tld_cycles[0] + 1 : 0);
+      errors++;
+    end
   endtask
 
   // an error on a middle beat leaves the point as it was: no word is handed over
@@ -1234,6 +1253,7 @@ module tb_gd_dma #(
     $display("%0d: table loads and exports", cycle);
     test_table_load(32'h900, 3, 5, "table load");
     test_table_load(32'h9f6, 7, 0, "table load across 4 KiB");
+    test_table_load_gapless();
     test_table_load_error(32'ha00, 32'ha0a, "table load error on beat 10");
     test_table_load_error(32'ha40, 32'ha40, "table load error on beat 0");
     test_image(32'ha80, 4, "image after a table load error");
