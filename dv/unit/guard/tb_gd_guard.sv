@@ -101,7 +101,7 @@ module tb_gd_guard;
   wire  [   NUM_CHAINS-1:0] m_flag;
   wire  [   NUM_CHAINS-1:0] m_release;
   wire  [   NUM_CHAINS-1:0] m_probation;
-  wire  [              7:0] m_irq_event;
+  wire  [    `GD_IRQ_W-1:0] m_irq_event;
   wire  [   NUM_CHAINS-1:0] m_fault_vec;
   logic                     s_stat_req;
   logic                     s_stat_clear;
@@ -305,7 +305,7 @@ module tb_gd_guard;
       if (m_irq_event[IRQ_SWAP]) swap_events++;
       if (m_irq_event[IRQ_WITHHELD]) withheld_events++;
       if (m_irq_event[IRQ_RENEWED]) renewed_events++;
-      if (m_irq_event[1] || m_irq_event[2] || m_irq_event[4]) foreign_events++;
+      if (m_irq_event[1] || m_irq_event[2] || m_irq_event[4] || m_irq_event[8]) foreign_events++;
     end
   end
 
@@ -1290,7 +1290,7 @@ module tb_gd_guard;
     check_renewal();
     check_overrange_limits();
     check_new_set();
-    if (foreign_events != 0) fail("dma or commit event bits driven");
+    if (foreign_events != 0) fail("dma, commit or hold event bits driven");
     tick(4);
 
     if (errors == 0) begin

@@ -918,8 +918,9 @@ module tb_gd_obs #(
     step(2);
     enable = 1'b1;
     wait_pick(chain);
-    if (chain != BASE + first) fail($sformatf("unblocked chain %0d not picked, %0d was", BASE + first, chain));
-    flag = '0;
+    if (chain != BASE + first)
+      fail($sformatf("unblocked chain %0d not picked, %0d was", BASE + first, chain));
+    flag  = '0;
     share = 5'd16;
     wait_start();
     wait_idle();
