@@ -1227,10 +1227,71 @@ module tb_gd_lutb;
     note_built(chain, role_shadow[chain], identity_set(), 0);
     swap_chain(0);
     swap_chain(chain);
+
+    // and so does an image load
+    fork
+      send_update(0, other);
+      begin
+        @(posedge m_bld_start);
+        offer_step(chain, s_ch_gen[8*chain+:8]);
+        send_image(chain, result);
+      end
+    join
+    expect_step_end(chain, STEP_DROPPED, "step behind an image");
+    wait_jobs(2, 40000);
+    expect_job(0, KIND_UPDATE, 1'b1);
+    expect_job(chain, KIND_IMAGE, 1'b1);
+    note_built(0, role_shadow[0], other, upd_count);
+    note_built(chain, role_shadow[chain], result, 7);
+    swap_chain(0);
+    swap_chain(chain);
     if (step_log.size() != 0) begin
       $error("%0d unexpected step outcomes", step_log.size());
       errors++;
     end
+  endtask
+
+  // a save copy takes the active-set read, and the solver's reads wait while it is held
+  task automatic test_save_copy();
+    int chain = 3;
+    int words = 0;
+    int solver_words = 0;
+    coef_set_t expected = store_model[chain][role_active[chain]];
+    @(negedge clk);
+    s_crd_hold  = 1'b1;
+    s_crd_req   = 1'b1;
+    s_crd_chain = 6'd0;
+    @(negedge clk);
+    s_crd_req = 1'b0;
+    s_save_req = 1'b1;
+    s_save_chain = 6'(chain);
+    @(negedge clk);
+    s_save_req = 1'b0;
+    while (words < NUM_COEF) begin
+      @(posedge clk);
+      #1;
+      if (m_crd_valid) solver_words++;
+      if (m_save_valid) begin
+        if (m_save_coef !== expected[words]) begin
+          $error("save copy: word %0d %h, expected %h", words, m_save_coef, expected[words]);
+          errors++;
+        end
+        if (m_save_last != (words == NUM_COEF - 1)) begin
+          $error("save copy: last flag at word %0d", words);
+          errors++;
+        end
+        words++;
+      end
+    end
+    repeat (60) @(posedge clk);
+    if (solver_words != 0 || crd_beats.size() != 0) begin
+      $error("solver read served while held");
+      errors++;
+    end
+    @(negedge clk);
+    s_crd_hold = 1'b0;
+    check_read(store_model[0][role_active[0]], store_count[0][role_active[0]],
+               "solver read after the hold");
   endtask
 
   // an update that waits while a rollback of its chain takes effect is dropped as stale
@@ -1362,6 +1423,8 @@ module tb_gd_lutb;
     test_counts();
     $display("%0d: steps", cycle);
     test_steps();
+    $display("%0d: save copy", cycle);
+    test_save_copy();
     $display("%0d: stale update", cycle);
     test_stale_update();
     $display("%0d: reset in build", cycle);
