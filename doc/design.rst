@@ -431,13 +431,12 @@ takes ``T`` and ``T_set`` in that cycle. The step's table operation reads
 four words per coefficient (``lo`` and ``hi`` for ``T``, then for ``T_set``)
 and reads the active coefficient through the builder's store port in the
 fourth slot. One interpolation pipeline serves both pairs. Its stages are
-the difference ``p_hi - p_lo``, the two partial products of ``f`` with the
-low 16 and the high 17 bits of the difference, their rounded sum, and
-``p_lo`` plus the product with saturation. The delta sum, its saturation
-with the bound check, and the store write follow. The new coefficient is
-written into the shadow's set 12 cycles after its first read, in the first
-slot of a later coefficient, so reads and writes of the store never meet.
-A step takes 176
+the difference ``p_hi - p_lo``, three partial products of ``f`` with 11-bit
+slices of the difference, their rounded sum, ``p_lo`` plus the product, and
+the saturation. The delta sum, its saturation with the bound check, and the
+store write follow. The new coefficient is written into the shadow's set 13
+cycles after its first read, in the second slot of a later coefficient, so
+reads and writes of the store never meet. A step takes 177
 cycles from its start to the last word written when the port is free (160
 reads, the grid lookup and the pipeline), and the build of 1,751 cycles
 follows. A failed bound check, a stale generation or a pending rollback at
@@ -447,10 +446,11 @@ A save copy takes the table port and then reads the active set through the
 builder's active-set read, whose words go to the table instead of the
 solver. While a save waits or runs, and from a step's start to its end, the
 solver's active-set reads wait in their queue. The longest operations on
-the port are then a step (167 cycles), a save (at most 89 cycles with an
-active-set read in flight), an export and a table load (40 cycles each).
-With the idle cycle between operations, a waiting operation is served
-within 299 cycles when the DMA hands a table load over without gaps.
+the port are then a step (about 168 cycles), a save (up to about 89 cycles
+with an active-set read in flight), an export and a table load (40 cycles
+each, when the DMA hands the load over without gaps). With the idle cycle
+between operations, the longest wait comes to about 300 cycles, at the
+limit that the interface states.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -51,9 +51,10 @@ module gd_temp_interp (
   localparam CNT_W = COEF_W + 2;
   localparam [CNT_W-1:0] LAST_READ = {LAST_COEF, 2'b11};
   localparam DIFF_W = 33;
-  localparam PP_LO_W = FRAC_W + 16;
-  localparam PP_HI_W = FRAC_W + 1 + DIFF_W - 16;
-  localparam PROD_W = PP_HI_W + 16;
+  localparam SLICE_W = 11;
+  localparam PP_W = FRAC_W + SLICE_W;
+  localparam PP_HI_W = FRAC_W + 1 + DIFF_W - 2 * SLICE_W;
+  localparam PROD_W = PP_HI_W + 2 * SLICE_W;
   localparam SUM_W = 34;
 
   localparam STATE_W = 3;
@@ -265,9 +266,11 @@ module gd_temp_interp (
   reg e2_valid_reg;
   reg e2_set_reg;
   reg [WORD_W-1:0] e2_lo_reg;
-  reg [PP_LO_W-1:0] e2_pp_lo_i_reg;
+  reg [PP_W-1:0] e2_pp_lo_i_reg;
+  reg [PP_W-1:0] e2_pp_mid_i_reg;
   reg [PP_HI_W-1:0] e2_pp_hi_i_reg;
-  reg [PP_LO_W-1:0] e2_pp_lo_q_reg;
+  reg [PP_W-1:0] e2_pp_lo_q_reg;
+  reg [PP_W-1:0] e2_pp_mid_q_reg;
   reg [PP_HI_W-1:0] e2_pp_hi_q_reg;
 
   // e3: product, rounded
@@ -280,7 +283,13 @@ module gd_temp_interp (
   // e4: table value
   reg e4_valid_reg;
   reg e4_set_reg;
-  reg [WORD_W-1:0] e4_coef_reg;
+  reg [SUM_W+1:0] e4_sum_i_reg;
+  reg [SUM_W+1:0] e4_sum_q_reg;
+
+  // e5: saturated
+  reg e5_valid_reg;
+  reg e5_set_reg;
+  reg [WORD_W-1:0] e5_coef_reg;
 
   // f: new coefficient
   reg [WORD_W-1:0] table_coef_reg;
@@ -304,33 +313,26 @@ module gd_temp_interp (
       {e0_lo_reg[63], e0_lo_reg[63:32]}
   );
 
+  // the difference is cut in three 11-bit slices, so each multiply is 17 by 11 bits
   wire signed [PP_HI_W-1:0] pp_hi_i = $signed(
       {1'b0, e1_frac_reg}
   ) * $signed(
-      e1_diff_i_reg[DIFF_W-1:16]
+      e1_diff_i_reg[DIFF_W-1:2*SLICE_W]
   );
   wire signed [PP_HI_W-1:0] pp_hi_q = $signed(
       {1'b0, e1_frac_reg}
   ) * $signed(
-      e1_diff_q_reg[DIFF_W-1:16]
+      e1_diff_q_reg[DIFF_W-1:2*SLICE_W]
   );
 
   localparam [PROD_W-1:0] ROUND_HALF = 1 << 15;
 
-  wire signed [PROD_W-1:0] prod_i = $signed(
-      {e2_pp_hi_i_reg, 16'd0}
-  ) + $signed(
-      {{(PROD_W - PP_LO_W) {1'b0}}, e2_pp_lo_i_reg}
-  ) + $signed(
-      ROUND_HALF
-  );
-  wire signed [PROD_W-1:0] prod_q = $signed(
-      {e2_pp_hi_q_reg, 16'd0}
-  ) + $signed(
-      {{(PROD_W - PP_LO_W) {1'b0}}, e2_pp_lo_q_reg}
-  ) + $signed(
-      ROUND_HALF
-  );
+  wire [PROD_W-1:0] prod_i = {e2_pp_hi_i_reg, {(2 * SLICE_W) {1'b0}}} +
+      {{(PROD_W - PP_W - SLICE_W) {1'b0}}, e2_pp_mid_i_reg, {SLICE_W{1'b0}}} +
+      {{(PROD_W - PP_W) {1'b0}}, e2_pp_lo_i_reg} + ROUND_HALF;
+  wire [PROD_W-1:0] prod_q = {e2_pp_hi_q_reg, {(2 * SLICE_W) {1'b0}}} +
+      {{(PROD_W - PP_W - SLICE_W) {1'b0}}, e2_pp_mid_q_reg, {SLICE_W{1'b0}}} +
+      {{(PROD_W - PP_W) {1'b0}}, e2_pp_lo_q_reg} + ROUND_HALF;
 
   wire signed [SUM_W+1:0] interp_i = $signed(
       {{4{e3_lo_reg[31]}}, e3_lo_reg[31:0]}
@@ -348,14 +350,14 @@ module gd_temp_interp (
   ) + $signed(
       {{2{table_coef_reg[31]}}, table_coef_reg[31:0]}
   ) - $signed(
-      {{2{e4_coef_reg[31]}}, e4_coef_reg[31:0]}
+      {{2{e5_coef_reg[31]}}, e5_coef_reg[31:0]}
   );
   wire signed [SUM_W-1:0] delta_q = $signed(
       {{2{active_hold_reg[63]}}, active_hold_reg[63:32]}
   ) + $signed(
       {{2{table_coef_reg[63]}}, table_coef_reg[63:32]}
   ) - $signed(
-      {{2{e4_coef_reg[63]}}, e4_coef_reg[63:32]}
+      {{2{e5_coef_reg[63]}}, e5_coef_reg[63:32]}
   );
 
   always @(posedge clk) begin
@@ -366,6 +368,7 @@ module gd_temp_interp (
       e2_valid_reg <= 1'b0;
       e3_valid_reg <= 1'b0;
       e4_valid_reg <= 1'b0;
+      e5_valid_reg <= 1'b0;
       f1_valid_reg <= 1'b0;
       f2_valid_reg <= 1'b0;
       wr_valid_reg <= 1'b0;
@@ -376,7 +379,8 @@ module gd_temp_interp (
       e2_valid_reg <= e1_valid_reg;
       e3_valid_reg <= e2_valid_reg;
       e4_valid_reg <= e3_valid_reg;
-      f1_valid_reg <= e4_valid_reg && e4_set_reg;
+      e5_valid_reg <= e4_valid_reg;
+      f1_valid_reg <= e5_valid_reg && e5_set_reg;
       f2_valid_reg <= f1_valid_reg;
       wr_valid_reg <= f2_valid_reg;
     end
@@ -394,35 +398,41 @@ module gd_temp_interp (
       active_reg <= s_store_rdata;
     end
 
-    e0_set_reg     <= rd_slot_reg[1];
-    e0_lo_reg      <= rd_slot_reg[1] ? set_lo_word_reg : lo_word_reg;
-    e0_hi_reg      <= s_tab_rdata;
-    e0_frac_reg    <= rd_slot_reg[1] ? frac_set : frac_temp;
+    e0_set_reg      <= rd_slot_reg[1];
+    e0_lo_reg       <= rd_slot_reg[1] ? set_lo_word_reg : lo_word_reg;
+    e0_hi_reg       <= s_tab_rdata;
+    e0_frac_reg     <= rd_slot_reg[1] ? frac_set : frac_temp;
 
-    e1_set_reg     <= e0_set_reg;
-    e1_lo_reg      <= e0_lo_reg;
-    e1_diff_i_reg  <= diff_i;
-    e1_diff_q_reg  <= diff_q;
-    e1_frac_reg    <= e0_frac_reg;
+    e1_set_reg      <= e0_set_reg;
+    e1_lo_reg       <= e0_lo_reg;
+    e1_diff_i_reg   <= diff_i;
+    e1_diff_q_reg   <= diff_q;
+    e1_frac_reg     <= e0_frac_reg;
 
-    e2_set_reg     <= e1_set_reg;
-    e2_lo_reg      <= e1_lo_reg;
-    e2_pp_lo_i_reg <= e1_frac_reg * e1_diff_i_reg[15:0];
-    e2_pp_hi_i_reg <= pp_hi_i;
-    e2_pp_lo_q_reg <= e1_frac_reg * e1_diff_q_reg[15:0];
-    e2_pp_hi_q_reg <= pp_hi_q;
+    e2_set_reg      <= e1_set_reg;
+    e2_lo_reg       <= e1_lo_reg;
+    e2_pp_lo_i_reg  <= e1_frac_reg * e1_diff_i_reg[SLICE_W-1:0];
+    e2_pp_mid_i_reg <= e1_frac_reg * e1_diff_i_reg[2*SLICE_W-1:SLICE_W];
+    e2_pp_hi_i_reg  <= pp_hi_i;
+    e2_pp_lo_q_reg  <= e1_frac_reg * e1_diff_q_reg[SLICE_W-1:0];
+    e2_pp_mid_q_reg <= e1_frac_reg * e1_diff_q_reg[2*SLICE_W-1:SLICE_W];
+    e2_pp_hi_q_reg  <= pp_hi_q;
 
-    e3_set_reg     <= e2_set_reg;
-    e3_lo_reg      <= e2_lo_reg;
-    e3_prod_i_reg  <= prod_i;
-    e3_prod_q_reg  <= prod_q;
+    e3_set_reg      <= e2_set_reg;
+    e3_lo_reg       <= e2_lo_reg;
+    e3_prod_i_reg   <= prod_i;
+    e3_prod_q_reg   <= prod_q;
 
-    e4_set_reg     <= e3_set_reg;
-    e4_coef_reg    <= {sat32(interp_q), sat32(interp_i)};
+    e4_set_reg      <= e3_set_reg;
+    e4_sum_i_reg    <= interp_i;
+    e4_sum_q_reg    <= interp_q;
+
+    e5_set_reg      <= e4_set_reg;
+    e5_coef_reg     <= {sat32(e4_sum_q_reg), sat32(e4_sum_i_reg)};
 
     // the active word of a coefficient lands after its pair for T, so it is held with c(T)
-    if (e4_valid_reg && !e4_set_reg) begin
-      table_coef_reg  <= e4_coef_reg;
+    if (e5_valid_reg && !e5_set_reg) begin
+      table_coef_reg  <= e5_coef_reg;
       active_hold_reg <= active_reg;
     end
 
@@ -459,7 +469,7 @@ module gd_temp_interp (
 
   assign write_last = wr_valid_reg && wr_col_reg == LAST_COEF;
 
-  // store reads in slot 3 and writes in slot 0 of a later coefficient never meet
+  // store reads in slot 3 and writes in slot 1 of a later coefficient never meet
   assign m_tab_req = state_reg == STATE_REQ;
   assign m_tab_chain = chain_reg;
   assign m_tab_rd_en = running;
