@@ -309,8 +309,8 @@ A build takes 1,751 cycles from start to done and evaluates two columns per
 step. The coefficient store is one one-port RAM of ``NUM_CHAINS * 120``
 words. Jobs take arrival tickets, and jobs of one cycle go update, image,
 init, step. A step that an init or image drops keeps its ticket and is
-reported when its turn comes. The DMA keeps up to four read and four write bursts outstanding and
-stages an image of 20 beats before it hands the set to the builder. Its
+reported when its turn comes. The DMA keeps up to four read and four write
+bursts outstanding and stages an image of 20 beats before it hands the set to the builder. Its
 AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
 ready in the first reset cycle. A write beat can be offered before the
 address of its burst has been accepted.
