@@ -71,16 +71,32 @@ gd_regs
 * ``m_ch_env_changed`` pulses with ``m_commit`` for each chain whose shift or
   offsets changed.
 * ``m_ch_nbr_a`` and ``m_ch_nbr_b`` are resolved chain indices, not offsets.
-* ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain and
-  bits. A write with INIT is refused when ``s_cmd_init_ready`` is low.
-* ``m_dma_valid`` pulses for each accepted ``DMA_CMD`` write. The write is
-  refused when the four-entry queue is full, counted as ``s_dma_level`` plus a
-  command still on its way. The queue's own ready is not used, because it is
-  low in the first cycle after reset.
+* ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain, all
+  six command bits and ``m_cmd_point``. A write with INIT is refused when
+  ``s_cmd_init_ready`` is low. The top hands SAVE and TEMP_CLEAR to ``gd_temp``
+  and the other bits to their units as before.
+* A write with SAVE is refused while ``s_save_busy`` is high, when the chain's
+  active bank is not both valid and judged, and for 8 cycles after an accepted
+  SAVE. The busy flag, the valid bits and the judged bits are registered in
+  ``gd_regs``, and the 8 cycles cover the trip of the command to ``gd_temp`` and
+  of ``m_save_busy`` back, so ``gd_temp`` must raise it within 5 cycles of
+  ``s_save_valid``.
+* ``m_dma_valid`` pulses for each accepted ``DMA_CMD`` write with its kind,
+  chain and point. The write is refused when KIND is 0, 6 or 7 and when the
+  four-entry queue is full, counted as ``s_dma_level`` plus a command still on
+  its way. The queue's own ready is not used, because it is low in the first
+  cycle after reset.
 * A read of chain words 3 to 10 (``CH_STATUS`` to ``CH_OBS``) raises
   ``m_stat_req`` for one cycle with the chain and word index, and the access
   completes when ``s_stat_ack`` pulses with ``s_stat_data``. A write to a
   clearable word raises ``m_stat_clear`` in the same way.
+* ``CH_TEMP`` and ``CH_TSTAT`` are answered inside ``gd_regs`` from the words
+  ``s_ch_temp`` and ``s_ch_tstat`` of ``gd_temp`` through a select in two
+  registered steps (``gd_regs_temp_read``), with three wait states. They never
+  reach the status port.
+* The temperature settings and ``m_ch_temp_en`` change with ``m_commit`` like
+  every other active output. ``m_temp_hyst`` shows a written 0 as 1, and a read
+  of ``TEMP_HYST`` returns the 0.
 * ``s_irq_event`` carries one-cycle event pulses for the ``IRQ_STATUS`` bits.
   The COMMIT bit is made inside the register file.
 * ``s_apb_pready`` is the ready flop ANDed with ``rst_n``, so it is low from
@@ -149,8 +165,9 @@ gd_act and gd_bank
 gd_lutb
 ~~~~~~~
 
-* Jobs come from the solver (40 coefficients), the DMA (40 coefficients) and
-  the init command, and run one at a time in arrival order.
+* Jobs come from the solver (40 coefficients), the DMA (40 coefficients),
+  the init command and ``gd_temp`` (a step), and run one at a time in arrival
+  order.
 * A job writes its set into the coefficient store at the chain's shadow bank,
   starts the build with the chain's bank, writes the 16 by 64 words and ends
   with ``m_bld_done``. ``m_job_valid`` reports each finished or dropped job.
@@ -163,12 +180,23 @@ gd_lutb
   each physical bank is kept beside the coefficient store and written when a
   build starts on the bank: 0 for an init, 7 for an image and ``s_upd_count``
   for an update. A rollback therefore brings back the count of last-good.
+  The set's temperature and whether a step built it are kept the same way.
+* An update carries ``s_upd_gen``, the generation of its capture, and a step
+  the generation of its hand-over. The builder compares it with the chain's
+  generation in the cycle it picks the job. A stale update is drained without
+  a build and reported with ``m_job_ok`` low and on ``m_stale_valid``, which
+  ``gd_top_update`` merges into ``m_res_*`` with code 5. The bank's start
+  follows the pick by two or three cycles, and a generation change inside
+  that window is not caught.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * ``s_elig`` has every eligibility condition except in-flight, which
-  ``gd_obs`` keeps. ``s_release`` pulses end in-flight.
+  ``gd_obs`` keeps, and the step block. ``s_release`` pulses end in-flight.
+* A chain whose ``s_step_block`` bit is high is left out of the candidates
+  like one that is not eligible. The top registers ``m_step_block`` of
+  ``gd_temp`` once on its way.
 * ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
   which sets ``CH_STATUS.RENEWED``, raises ``IRQ_STATUS.RENEWED`` and, on
   ``m_renew_ovr``, treats a chain on probation as failed.
@@ -308,11 +336,33 @@ gd_lutb and gd_dma
 A build takes 1,751 cycles from start to done and evaluates two columns per
 step. The coefficient store is one one-port RAM of ``NUM_CHAINS * 120``
 words. Jobs take arrival tickets, and jobs of one cycle go update, image,
-init. The DMA keeps up to four read and four write bursts outstanding and
-stages an image of 20 beats before it hands the set to the builder. Its
+init, step. A step that an init or image drops keeps its ticket and is
+reported when its turn comes. The DMA keeps up to four read and four write
+bursts outstanding and stages an image of 20 beats before it hands the set to the builder. Its
 AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
 ready in the first reset cycle. A write beat can be offered before the
 address of its burst has been accepted.
+
+A table load runs like an image through ``gd_dma_rd`` and its staging buffer,
+and the 40 words go to ``gd_temp`` on ``m_tld_*`` instead of to the builder,
+so a load that ends with an error hands over nothing. The staging buffer
+reads the next beat while the low word of a beat is offered, so the words of
+a set or a point leave one per cycle while they are taken, and a table load
+holds the table port for 40 cycles. ``m_xfer_valid`` with
+``m_xfer_chain`` reports an image or table load from two cycles after its
+``DMA_CMD`` write, when it enters the queue, to the end of its command, after
+its last word was taken or after an error. ``gd_dma`` keeps the kind and chain
+of every queued command for this. The port names one chain, so when loads of
+several chains wait, the oldest of them is reported.
+
+A table export is fed by ``gd_dma_table``. It asks ``gd_temp`` for one point at
+a time, writes the 40 words, which come without a stall, into a buffer of 20
+beats, and offers the beats to the write engine, followed after the eighth
+point by the trailer. A request is never withdrawn. After a write error the
+command ends only once the words of a point read in progress have arrived, so
+no word of it reaches a later command. The capture exporter is started with
+no beats during a table export, which stops an export that an earlier write
+error left unfinished from reading on while the table's bursts are granted.
 
 A capture export reads the buffer in four passes: the reference words, the
 observation words, the observation words again for the clip hits, and one
@@ -408,6 +458,54 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
      - N
      - a started step of the chain is building or ready; ``gd_obs`` does not
        pick the chain while it is high
+
+The temperature settings, ``TEMP_EN`` and ``ADAPT_EN`` are registered once in
+``gd_top`` on their way to ``gd_top_update``, so they change one cycle after
+the active copies in ``gd_regs``. The bank state, the rollback pulse, the
+invalidation pulse, the capture start and the commands arrive unregistered,
+with the timing of ``s_ch_gen`` that the solver takes.
+
+``gd_temp`` has four parts. ``gd_temp_sched`` holds the readings, the
+temperature at each capture start, the eligibility, hold and step state of
+every chain, the round-robin pick and the ``CH_TEMP`` and ``CH_TSTAT`` words.
+``gd_temp_table`` holds the table, the point valid bits and the port.
+``gd_temp_interp`` runs a step, and its two ``gd_temp_grid`` find the lower
+and upper point and the weight ``f`` for ``T`` and for ``T_set`` in four
+stages.
+
+The table is one ``gd_ram_1rw`` of ``NUM_CHAINS * 320`` words of 64 bits,
+addressed as ``chain * 320 + point * 40 + coefficient``. At 64 chains the
+wrapper builds it from 20 macros of 2048 by 39 bits, and at 4 chains from 10
+macros of 128 by 64 bits. The valid bits are flops.
+
+A step runs in the builder's order. When the builder picks it, the step is
+checked against the chain's generation, its eligibility and a pending
+rollback. The builder then waits for any active-set read in flight, holds
+back further reads of the solver, and hands the start to ``gd_temp``, which
+takes ``T`` and ``T_set`` in that cycle. The step's table operation reads
+four words per coefficient (``lo`` and ``hi`` for ``T``, then for ``T_set``)
+and reads the active coefficient through the builder's store port in the
+fourth slot. One interpolation pipeline serves both pairs. Its stages are
+the difference ``p_hi - p_lo``, three partial products of ``f`` with 11-bit
+slices of the difference, their rounded sum, ``p_lo`` plus the product, and
+the saturation. The delta sum, its saturation with the bound check, and the
+store write follow. The new coefficient is written into the shadow's set 13
+cycles after its first read, in the second slot of a later coefficient, so
+reads and writes of the store never meet. A step takes 177
+cycles from its start to the last word written when the port is free (160
+reads, the grid lookup and the pipeline), and the build of 1,751 cycles
+follows. A failed bound check, a stale generation or a pending rollback at
+that point ends the step before the bank is asked to build.
+
+A save copy takes the table port and then reads the active set through the
+builder's active-set read, whose words go to the table instead of the
+solver. While a save waits or runs, and from a step's start to its end, the
+solver's active-set reads wait in their queue. The longest operations on
+the port are then a step (about 168 cycles), a save (up to about 89 cycles
+with an active-set read in flight), an export and a table load (40 cycles
+each, when the DMA hands the load over without gaps). With the idle cycle
+between operations, the longest wait comes to about 300 cycles, at the
+limit that the interface states.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
