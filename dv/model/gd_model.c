@@ -1,4 +1,5 @@
 #include "gd_model.h"
+#include "gd_model_temp.h"
 
 #include <math.h>
 #include <stdint.h>
@@ -19,6 +20,10 @@
 #define CTRL_ENABLE 0x1u
 #define CTRL_CFR_EN 0x2u
 #define CTRL_DPD_EN 0x4u
+#define CTRL_ADAPT_EN 0x8u
+#define CTRL_TEMP_EN 0x10u
+#define CTRL_FIELDS 0x1fu
+#define GRID_FIELDS 0x000f0fffu
 #define ENV_FIELDS 0x001f1f07u
 
 #define ROLE_ACT 0
@@ -54,6 +59,8 @@ typedef struct {
   int32_t pulse[2][PULSE_TAPS];
   uint32_t ch_ctrl[GD_MODEL_MAX_CHAINS];
   uint32_t ch_env[GD_MODEL_MAX_CHAINS];
+  uint32_t temp_grid;
+  uint32_t temp_hyst;
 } settings_t;
 
 typedef struct {
@@ -93,6 +100,10 @@ typedef struct {
   int32_t coef[3][NUM_COEF][2];
   int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
   int32_t build_coef[NUM_COEF][2];
+  int set_temp[3];
+  int step_set[3];
+  int build_temp;
+  int build_step;
   uint32_t swaps;
   uint32_t rollbacks;
 } bank_t;
@@ -300,6 +311,8 @@ static void reset_settings(settings_t *s) {
   s->thr[1] = 0x7fff;
   s->win = 0x5;
   s->clip = 0x7fff;
+  s->temp_grid = 0x00070ec0;
+  s->temp_hyst = 0x10;
   for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
     s->ch_ctrl[c] = 0x1;
     s->ch_env[c] = 0x001f0100;
@@ -355,6 +368,8 @@ static void bank_reset(bank_t *bank) {
   bank->role[ROLE_ACT] = 0;
   bank->role[ROLE_SHD] = 1;
   bank->role[ROLE_LG] = 2;
+  bank->set_temp[0] = bank->set_temp[1] = bank->set_temp[2] = TEMP_NONE;
+  bank->build_temp = TEMP_NONE;
 }
 
 static void build_lut(const int32_t coef[NUM_COEF][2], int16_t lut[NUM_BRANCH][LUT_ENTRIES][4]) {
@@ -385,12 +400,22 @@ static void build_lut(const int32_t coef[NUM_COEF][2], int16_t lut[NUM_BRANCH][L
   }
 }
 
+static int step_in_shadow(const bank_t *bank) {
+  if (bank->shadow == SHADOW_BUILDING) return bank->build_step;
+  if (bank->shadow == SHADOW_READY) return bank->step_set[bank->role[ROLE_SHD]];
+  return 0;
+}
+
 static void request_build(int c, const int32_t coef[NUM_COEF][2]) {
   bank_t *bank = &chains[c].bank;
+  if (step_in_shadow(bank)) temp_step_replaced(c);
+  else temp_job_arrived(c);
   memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
   bank->shadow = SHADOW_BUILDING;
   bank->valid[ROLE_SHD] = 0;
   bank->build_init = 0;
+  bank->build_temp = TEMP_NONE;
+  bank->build_step = 0;
 }
 
 static void request_init(int c) {
@@ -413,6 +438,8 @@ static int request_rollback(int c, uint32_t gen) {
     bank->rb_refused = 1;
     return 0;
   }
+  if (step_in_shadow(bank)) temp_step_aborted(c);
+  else temp_job_arrived(c);
   bank->rb_pending = 1;
   bank->shadow = SHADOW_EMPTY;
   bank->valid[ROLE_SHD] = 0;
@@ -435,6 +462,7 @@ static void bank_boundary(int c, int env_changed) {
     chains[c].snapshot_taken = 1;
   }
   if (env_changed) {
+    temp_invalidated(c, step_in_shadow(bank));
     bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
     bank->shadow = SHADOW_EMPTY;
     bank->rb_pending = 0;
@@ -444,6 +472,9 @@ static void bank_boundary(int c, int env_changed) {
     chains[c].mute_rb_wait = 0;
   }
   if (bank->rb_pending) {
+    int removed = bank->role[ROLE_ACT];
+    if (bank->valid[ROLE_ACT] && bank->step_set[removed])
+      temp_step_rolled_back(c, bank->set_temp[removed]);
     rotate_roles(bank, ROLE_LG, ROLE_SHD, ROLE_ACT);
     bank->valid[ROLE_ACT] = 1;
     bank->valid[ROLE_SHD] = 0;
@@ -456,6 +487,7 @@ static void bank_boundary(int c, int env_changed) {
     if (bank->rollbacks < 0xffff) bank->rollbacks++;
     chains[c].mute_rb_wait = 0;
   } else if (bank->shadow == SHADOW_READY) {
+    if (bank->step_set[bank->role[ROLE_SHD]]) temp_step_swapped(c);
     if (bank->valid[ROLE_ACT] && bank->judged) {
       rotate_roles(bank, ROLE_SHD, ROLE_LG, ROLE_ACT);
       bank->valid[ROLE_LG] = 1;
@@ -757,6 +789,7 @@ static void model_reset(void) {
   model.guard_sat_limit = 0xffff;
   model.guard_clip_limit = 0xffff;
   for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) bank_reset(&chains[c].bank);
+  temp_reset();
 }
 
 static int pending_now(void) { return model.commit_state != COMMIT_IDLE; }
@@ -795,7 +828,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
     case 0x060: *field_mask = 0xfffffff0u; return &model.dma_addr;
     case 0x064: *field_mask = 0x00fffff0u; return &model.dma_len;
-    case 0x074: *field_mask = 0x000000ffu; return &model.irq_enable;
+    case 0x074: *field_mask = 0x000001ffu; return &model.irq_enable;
     default: return NULL;
   }
 }
@@ -805,6 +838,8 @@ static uint32_t *shadow_global(uint32_t addr, uint32_t *field_mask) {
   if (addr == 0x014) { *field_mask = 0xffffu; return &model.shadow.thr[1]; }
   if (addr == 0x018) { *field_mask = 0xfu; return &model.shadow.win; }
   if (addr == 0x01c) { *field_mask = 0xffffu; return &model.shadow.clip; }
+  if (addr == 0x050) { *field_mask = GRID_FIELDS; return &model.shadow.temp_grid; }
+  if (addr == 0x054) { *field_mask = 0xfffu; return &model.shadow.temp_hyst; }
   return NULL;
 }
 
@@ -831,6 +866,7 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
     if ((reg = shadow_global(addr, &field_mask)) != NULL) {
       uint32_t value = merge_strobes(*reg, wdata, strb) & field_mask;
       int bad = addr == 0x018 && (((value & 3u) == 3u) || (((value >> 2) & 3u) == 3u));
+      if (addr == 0x050 && ((value >> 16) & 0xfu) > 8) bad = 1;
       *err_expected = bad ? 1 : shadow_refusal;
       refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
       if (!refused) *reg = value;
@@ -865,14 +901,15 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
       return;
     }
     if (addr == 0x068) {
-      uint32_t value = merge_strobes(0, wdata, strb);
-      *err_expected = (value & 3u) == 0 ? 1 : ERR_UNKNOWN;
+      uint32_t kind = merge_strobes(0, wdata, strb) & 7u;
+      *err_expected = kind == 0 || kind >= 6 ? 1 : ERR_UNKNOWN;
       return;
     }
     if (addr == 0x070) {
       uint32_t value = merge_strobes(0, wdata, strb);
       if (value & 0x10u) model.irq_commit = 0;
       if (value & 0x1u) model.irq_fault = 0;
+      if (value & 0x100u) temp_irq_clear();
       return;
     }
     *err_expected = 1;
@@ -888,7 +925,7 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
     ch = &chains[c];
     switch (offset) {
       case 0x00: {
-        uint32_t value = merge_strobes(model.shadow.ch_ctrl[c], wdata, strb) & 0xfu;
+        uint32_t value = merge_strobes(model.shadow.ch_ctrl[c], wdata, strb) & CTRL_FIELDS;
         *err_expected = shadow_refusal;
         refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
         if (!refused) model.shadow.ch_ctrl[c] = value;
@@ -906,13 +943,18 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
       }
       case 0x08: {
         uint32_t value = merge_strobes(0, wdata, strb);
+        int save_refused = (value & 0x10u) ? temp_save_refusal(c) : 0;
         *err_expected = (value & 1u) ? ERR_UNKNOWN : 0;
+        if (save_refused == 1) *err_expected = 1;
+        else if (save_refused) *err_expected = ERR_UNKNOWN;
         refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
         if (refused) return;
         if (value & 1u) request_init(c);
         if ((value & 2u) && ch->defer_rollback) ch->deferred = 1;
         else if (value & 2u) request_rollback(c, ch->bank.gen);
         if (value & 8u) clear_fault(c);
+        if (value & 0x10u) temp_save(c, (int)((value >> 8) & 7u));
+        if (value & 0x20u) temp_clear_hold(c);
         return;
       }
       case 0x14: ch->cnt_clip = 0; return;
@@ -964,12 +1006,16 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         return;
       case 0x068: *rdata = 0; *rmask = 0xffffffffu; return;
       case 0x06c: return;
-      case 0x070:
+      case 0x070: {
+        int hold_known;
         *rdata = ((uint32_t)model.irq_commit << 4) | (uint32_t)model.irq_fault;
+        *rdata |= (uint32_t)temp_irq_hold(&hold_known) << 8;
         *rmask = pending_changed ? 0 : 0x10u;
+        if (hold_known) *rmask |= 0x100u;
         if ((model.guard_checks & GD_MODEL_GUARD_FAULTS) && !model.obs_running && !fault_changed)
           *rmask |= 0x1u;
         return;
+      }
       case 0x078: return;
       case 0x080:
       case 0x084: {
@@ -992,7 +1038,7 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
       return;
     }
     switch (offset) {
-      case 0x00: *rdata = model.shadow.ch_ctrl[c]; *rmask = 0xfu; return;
+      case 0x00: *rdata = model.shadow.ch_ctrl[c]; *rmask = CTRL_FIELDS; return;
       case 0x04: *rdata = model.shadow.ch_env[c]; *rmask = ENV_FIELDS; return;
       case 0x08: *rdata = 0; *rmask = 0xffffffffu; return;
       case 0x20:
@@ -1000,7 +1046,7 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         if ((model.guard_checks & GD_MODEL_GUARD_POWER) && !power_changed) *rmask = 0xffffffffu;
         return;
       case 0x0c: case 0x10: case 0x14: case 0x18: case 0x1c:
-      case 0x24: case 0x28:
+      case 0x24: case 0x28: case 0x2c: case 0x30:
         return;
       default: *err_expected = 1; *rmask = 0xffffffffu; return;
     }
@@ -1010,7 +1056,8 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
 /* strobe and commit */
 
 static void strobe(void) {
-  int c;
+  int c, grid_changed;
+  uint32_t ctrl_before[GD_MODEL_MAX_CHAINS];
   int64_t b = model.t + GD_MODEL_BND_ADVANCE;
   bound_t *bound;
   int apply = model.commit_state == COMMIT_WAITING && model.commit_cycle < model.t;
@@ -1028,7 +1075,11 @@ static void strobe(void) {
 
   for (c = 0; c < model.n_chains; c++)
     bound->env_changed[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+  grid_changed = ((model.shadow.temp_grid ^ active_copy()->temp_grid) & GRID_FIELDS) != 0;
+  for (c = 0; c < model.n_chains; c++) ctrl_before[c] = active_copy()->ch_ctrl[c];
   add_epoch(b);
+  temp_grid_applied(grid_changed);
+  for (c = 0; c < model.n_chains; c++) temp_ctrl_applied(c, ctrl_before[c], active_copy()->ch_ctrl[c]);
   model.active_gen = model.commit_reg & 0xffffu;
   model.commit_state = COMMIT_APPLIED;
   model.apply_cycle = model.t;
@@ -1075,6 +1126,7 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     int held_out[GD_MODEL_MAX_CHAINS];
     memcpy(held_out, model.expected_out, sizeof(held_out));
     model_reset();
+    temp_cycle(1);
     memcpy(model.expected_out, held_out, sizeof(held_out));
     model.t++;
     return 0;
@@ -1085,6 +1137,8 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     model.pending_change = t;
     model.irq_commit = 1;
   }
+
+  temp_cycle(0);
 
   /* mute raised four cycles after its strobe and dropped two cycles after CLEAR_FAULT,
      each from the sample that leaves next */
@@ -1098,6 +1152,7 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     if (ch->mute_due && t >= ch->mute_cycle) {
       ch->mute_due = 0;
       ch->muted = 1;
+      temp_muted(c);
       model.irq_fault = 1;
       model.fault_change = t + 1;
     }
@@ -1152,6 +1207,9 @@ int gd_model_build_ready(int chain) {
   if (bank->shadow != SHADOW_BUILDING) return -1;
   memcpy(bank->coef[phys], bank->build_coef, sizeof(bank->build_coef));
   build_lut((const int32_t(*)[2])bank->build_coef, bank->lut[phys]);
+  bank->set_temp[phys] = bank->build_temp;
+  bank->step_set[phys] = bank->build_step;
+  if (bank->build_step) temp_step_built(chain);
   bank->shadow = SHADOW_READY;
   bank->valid[ROLE_SHD] = 1;
   bank->shadow_init = bank->build_init;
@@ -1165,7 +1223,13 @@ void gd_model_coef(int index, int coef_i, int coef_q) {
 
 int gd_model_image(int chain) {
   request_build(chain, (const int32_t(*)[2])model.staged_coef);
+  chains[chain].bank.build_temp = temp_now(chain);
   return 0;
+}
+
+void gd_model_staged_coef(int index, int *coef_i, int *coef_q) {
+  *coef_i = model.staged_coef[index][0];
+  *coef_q = model.staged_coef[index][1];
 }
 
 void gd_model_set_judged(int chain) {
@@ -1305,4 +1369,59 @@ int gd_model_rsqrt(int idx) {
 int gd_model_power(int order, int entry) {
   build_tables();
   return (int)power_table[order][entry];
+}
+
+int gd_model_set_temp(int chain, int role) {
+  const bank_t *bank = &chains[chain].bank;
+  return bank->set_temp[bank->role[role]];
+}
+
+int gd_model_set_coef(int chain, int role, int index, int half) {
+  const bank_t *bank = &chains[chain].bank;
+  return bank->coef[bank->role[role]][index][half & 1];
+}
+
+/* state lent to the temperature part */
+
+int64_t core_time(void) { return model.t; }
+
+int core_chains(void) { return model.n_chains; }
+
+uint32_t core_active_ctrl(int chain) { return active_copy()->ch_ctrl[chain]; }
+
+uint32_t core_active_grid(void) { return active_copy()->temp_grid; }
+
+uint32_t core_active_hyst(void) { return active_copy()->temp_hyst; }
+
+uint32_t core_coef_bound(void) { return model.solve_coef_bound; }
+
+int core_active_valid(int chain) { return chains[chain].bank.valid[ROLE_ACT]; }
+
+int core_active_judged(int chain) { return chains[chain].bank.judged; }
+
+int core_active_temp(int chain) {
+  const bank_t *bank = &chains[chain].bank;
+  return bank->set_temp[bank->role[ROLE_ACT]];
+}
+
+void core_active_coef(int chain, int32_t coef[TEMP_COEFS][2]) {
+  const bank_t *bank = &chains[chain].bank;
+  memcpy(coef, bank->coef[bank->role[ROLE_ACT]], sizeof(bank->coef[0]));
+}
+
+int core_blocked(int chain) { return chains[chain].muted || chains[chain].faulted; }
+
+int core_shadow_busy(int chain) {
+  const bank_t *bank = &chains[chain].bank;
+  return bank->shadow != SHADOW_EMPTY || bank->rb_pending;
+}
+
+void core_step_build(int chain, const int32_t coef[TEMP_COEFS][2], int temp) {
+  bank_t *bank = &chains[chain].bank;
+  memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
+  bank->shadow = SHADOW_BUILDING;
+  bank->valid[ROLE_SHD] = 0;
+  bank->build_init = 0;
+  bank->build_temp = temp;
+  bank->build_step = 1;
 }

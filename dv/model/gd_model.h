@@ -65,6 +65,22 @@ int gd_model_lut_word(int chain, int role, int branch, int entry, int half);
 int gd_model_rsqrt(int idx);
 int gd_model_power(int order, int entry);
 
+/* temperature interpolation */
+void gd_model_temp_input(int valid, int chain, int value);
+int gd_model_step_start(int chain);
+int gd_model_step_due(int chain);
+void gd_model_step_result(int chain, int result);
+void gd_model_table_pending(int chain, int point, int on);
+void gd_model_table_load(int chain, int point);
+void gd_model_staged_coef(int index, int *coef_i, int *coef_q);
+int gd_model_table_word(int chain, int point, int index, int half);
+int gd_model_point_valid(int chain, int *mask);
+int gd_model_table_set(int chain, int temp, int index, int *coef_i, int *coef_q);
+int gd_model_ch_temp(int chain, int *mask);
+int gd_model_ch_tstat(int chain, int *mask);
+int gd_model_set_temp(int chain, int role);
+int gd_model_set_coef(int chain, int role, int index, int half);
+
 #ifdef __cplusplus
 }
 #endif

@@ -527,6 +527,160 @@ static void test_loop_rollback(void) {
   check((status & 0x840004) == 0, "flags cleared by CLEAR_FAULT", status & 0x840004, 0);
 }
 
+static void reading(int chain, int value) {
+  gd_model_temp_input(1, chain, value);
+  step(0);
+  gd_model_temp_input(0, 0, 0);
+  run(3);
+}
+
+static void table_point(int chain, int point, int coef_i, int coef_q) {
+  int k;
+  for (k = 0; k < 40; k++) gd_model_coef(k, 0, 0);
+  gd_model_coef(0, coef_i, coef_q);
+  gd_model_table_load(chain, point);
+}
+
+static int set_i(int chain, int temp) {
+  int coef_i = 0x5a5a5a5a, coef_q;
+  if (!gd_model_table_set(chain, temp, 0, &coef_i, &coef_q)) return 0x5a5a5a5a;
+  return coef_i;
+}
+
+static int set_q(int chain, int temp) {
+  int coef_i, coef_q = 0x5a5a5a5a;
+  gd_model_table_set(chain, temp, 0, &coef_i, &coef_q);
+  return coef_q;
+}
+
+static int temp_field(int chain, int shift) {
+  int mask;
+  return (gd_model_ch_temp(chain, &mask) >> shift) & 0xfff;
+}
+
+/* c(T) worked by hand at the edges of the grid and between points */
+static void test_temp_interpolation(void) {
+  start();
+  check(temp_field(0, 0) == 0x800, "no temperature after reset", temp_field(0, 0), 0x800);
+  check(set_i(0, 0) == 0x5a5a5a5a, "no valid point", set_i(0, 0), 0x5a5a5a5a);
+
+  write_reg(0x050, 0x00040000);
+  commit_now(1);
+  table_point(0, 0, 0x01000000, -0x00400000);
+  table_point(0, 1, 0x02000000, 0x00400000);
+  check(set_i(0, 8) == 0x01800000, "midpoint I", set_i(0, 8), 0x01800000);
+  check(set_q(0, 8) == 0, "midpoint Q", set_q(0, 8), 0);
+  check(set_i(0, 1) == 17825792, "one above the low point", set_i(0, 1), 17825792);
+  check(set_i(0, 15) == 0x01f00000, "one below the high point", set_i(0, 15), 0x01f00000);
+  check(set_i(0, 0) == 0x01000000, "on point 0", set_i(0, 0), 0x01000000);
+  check(set_i(0, 16) == 0x02000000, "on point 1", set_i(0, 16), 0x02000000);
+  check(set_i(0, -1) == 0x01000000, "below every valid point", set_i(0, -1), 0x01000000);
+  check(set_i(0, 17) == 0x02000000, "above every valid point", set_i(0, 17), 0x02000000);
+
+  /* invalid points between two valid ones, full-range difference */
+  table_point(1, 0, (int)0x80000000u, 0);
+  table_point(1, 3, 0x7fffffff, 0);
+  check(set_i(1, 1) == -2058027008, "n 3, d 1", set_i(1, 1), -2058027008);
+  check(set_i(1, 16) == -715849728, "n 3 on an invalid point", set_i(1, 16), -715849728);
+  check(set_i(1, 47) == 2057895935, "n 3, last distance", set_i(1, 47), 2057895935);
+
+  /* top of the grid: T_1 = 2256 lies beyond the 12-bit temperature and does not wrap */
+  write_reg(0x050, 0x000807d0);
+  commit_now(2);
+  check(set_i(0, 8) == 0x5a5a5a5a, "grid change clears the points", set_i(0, 8), 0x5a5a5a5a);
+  table_point(2, 0, 0x100, 0);
+  table_point(2, 1, 0x10100, 0);
+  check(set_i(2, 2047) == 12288, "top edge", set_i(2, 2047), 12288);
+
+  /* bottom of the grid, a negative difference rounded toward minus infinity */
+  write_reg(0x050, 0x00000800);
+  commit_now(3);
+  table_point(3, 5, 100, 0);
+  table_point(3, 7, -101, 0);
+  check(set_i(3, -2042) == 0, "bottom edge, n 2", set_i(3, -2042), 0);
+  check(set_i(3, -2048) == 100, "bottom edge, below point 5", set_i(3, -2048), 100);
+  check(set_i(3, -2041) == -101, "bottom edge, on point 7", set_i(3, -2041), -101);
+}
+
+/* readings, a delta step that saturates, a bound failure and its hold */
+static void test_temp_steps(void) {
+  int coef[40], mask, tstat, result;
+  start();
+  reading(4, 100);
+  reading(0, 0x800);
+  check(temp_field(0, 0) == 0x800, "chain 4 and 0x800 ignored", temp_field(0, 0), 0x800);
+  gd_model_temp_input(1, 0, 50);
+  step_full(1, 0, 0, 0, 0, 0, 0);
+  gd_model_temp_input(0, 0, 0);
+  run(20);
+  check(temp_field(0, 0) == 0x800, "reading in reset ignored", temp_field(0, 0), 0x800);
+
+  write_reg(0x050, 0x00040000);
+  write_reg(0x038, 0x7fffffff);
+  write_reg(0x1000, 0x5);
+  commit_now(1);
+  table_point(0, 0, 0x01000000, 0);
+  table_point(0, 1, 0x01100000, 0);
+  reading(0, 4);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x7ffd0000;
+  load_image(0, coef);
+  step(1);
+  run(200);
+  check(temp_field(0, 12) == 4, "image carries T", temp_field(0, 12), 4);
+
+  write_reg(0x1000, 0x15);
+  commit_now(2);
+  reading(0, 12);
+  check(gd_model_step_due(0) == 0, "inside the hysteresis", gd_model_step_due(0), 0);
+  reading(0, 20);
+  run(20);
+  check(gd_model_step_due(0) == 1, "due at the hysteresis", gd_model_step_due(0), 1);
+  result = gd_model_step_start(0);
+  check(result == 1, "step builds", result, 1);
+  gd_model_build_ready(0);
+  check(gd_model_set_coef(0, 1, 0, 0) == 0x7fffffff, "delta saturates", gd_model_set_coef(0, 1, 0, 0),
+        0x7fffffff);
+  step(1);
+  run(200);
+  check(temp_field(0, 12) == 20, "step carries T", temp_field(0, 12), 20);
+  check(gd_model_step_due(0) == 0, "not due after the swap", gd_model_step_due(0), 0);
+
+  write_reg(0x038, 0x08000000);
+  reading(0, 40);
+  result = gd_model_step_start(0);
+  check(result == 2, "bound check fails", result, 2);
+  run(20);
+  tstat = gd_model_ch_tstat(0, &mask);
+  check((tstat & 0xffff8) == ((40 << 8) | (2 << 5) | 0x18), "hold after the bound check",
+        tstat & 0xffff8, (40 << 8) | (2 << 5) | 0x18);
+  step_full(0, 0, 1, 0, 0x070, 0, 0);
+  check(gd_model_step_due(0) == 0, "held chain not due", gd_model_step_due(0), 0);
+  reading(0, 55);
+  run(20);
+  check((gd_model_ch_tstat(0, &mask) & 0x8) != 0, "hold inside the hysteresis", 0, 1);
+  reading(0, 24);
+  run(20);
+  tstat = gd_model_ch_tstat(0, &mask);
+  check((tstat & 0x18) == 0x10, "hold ended by temperature, HELD kept", tstat & 0x18, 0x10);
+  write_reg(0x1008, 0x20);
+  run(20);
+  tstat = gd_model_ch_tstat(0, &mask);
+  check((tstat & 0x18) == 0, "TEMP_CLEAR clears HELD", tstat & 0x18, 0);
+
+  /* SAVE refused on an unjudged active bank, accepted on a judged one, refused while busy */
+  step_full(0, 0, 1, 1, 0x1008, 0x310, 0xf);
+  check(last_err == 1, "SAVE of an unjudged set", last_err, 1);
+  gd_model_set_judged(0);
+  step_full(0, 0, 1, 1, 0x1008, 0x310, 0xf);
+  check(last_err == 0, "SAVE of a judged set", last_err, 0);
+  step(0);
+  step_full(0, 0, 1, 1, 0x1008, 0x210, 0xf);
+  check(last_err == 1, "SAVE while a SAVE runs", last_err, 1);
+  check(gd_model_table_word(0, 3, 0, 0) == 0x7fffffff, "saved point", gd_model_table_word(0, 3, 0, 0),
+        0x7fffffff);
+}
+
 int gd_model_self_test(void) {
   failures = 0;
   checks = 0;
@@ -544,6 +698,8 @@ int gd_model_self_test(void) {
   test_guard();
   test_guard_probation();
   test_loop_rollback();
+  test_temp_interpolation();
+  test_temp_steps();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

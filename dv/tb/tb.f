@@ -7,3 +7,4 @@ dv/tests/gd_stress_tests.sv
 dv/tb/gd_tb_dut.sv
 dv/tb/tb_top.sv
 dv/model/gd_model.c
+dv/model/gd_model_temp.c
