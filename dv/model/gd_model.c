@@ -1381,6 +1381,13 @@ int gd_model_set_coef(int chain, int role, int index, int half) {
   return bank->coef[bank->role[role]][index][half & 1];
 }
 
+/* the temperature of the active set, settled by a test once CH_TEMP has shown which of two
+   readings a step took */
+void gd_model_settle_set_temp(int chain, int temp) {
+  bank_t *bank = &chains[chain].bank;
+  bank->set_temp[bank->role[ROLE_ACT]] = temp;
+}
+
 /* state lent to the temperature part */
 
 int64_t core_time(void) { return model.t; }

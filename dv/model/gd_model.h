@@ -80,6 +80,7 @@ int gd_model_ch_temp(int chain, int *mask);
 int gd_model_ch_tstat(int chain, int *mask);
 int gd_model_set_temp(int chain, int role);
 int gd_model_set_coef(int chain, int role, int index, int half);
+void gd_model_settle_set_temp(int chain, int temp);
 
 #ifdef __cplusplus
 }

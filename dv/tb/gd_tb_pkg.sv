@@ -69,6 +69,60 @@ package gd_tb_pkg;
     input int outcome
   );
 
+  import "DPI-C" function void gd_model_temp_input(
+    input int valid,
+    input int chain,
+    input int value
+  );
+  import "DPI-C" function int gd_model_step_start(input int chain);
+  import "DPI-C" function int gd_model_step_due(input int chain);
+  import "DPI-C" function void gd_model_step_result(
+    input int chain,
+    input int result
+  );
+  import "DPI-C" function void gd_model_table_pending(
+    input int chain,
+    input int point,
+    input int on
+  );
+  import "DPI-C" function void gd_model_table_load(
+    input int chain,
+    input int point
+  );
+  import "DPI-C" function int gd_model_table_word(
+    input int chain,
+    input int point,
+    input int index,
+    input int half
+  );
+  import "DPI-C" function int gd_model_point_valid(
+    input  int chain,
+    output int mask
+  );
+  import "DPI-C" function int gd_model_ch_temp(
+    input  int chain,
+    output int mask
+  );
+  import "DPI-C" function int gd_model_ch_tstat(
+    input  int chain,
+    output int mask
+  );
+  import "DPI-C" function int gd_model_set_temp(
+    input int chain,
+    input int role
+  );
+  import "DPI-C" function int gd_model_set_coef(
+    input int chain,
+    input int role,
+    input int index,
+    input int half
+  );
+
+  import "DPI-C" function void gd_model_settle_set_temp(
+    input int chain,
+    input int temp
+  );
+
   localparam int SlotPower = 0;
   localparam int SlotClip = 1;
   localparam int SlotSat = 2;
@@ -113,6 +167,8 @@ package gd_tb_pkg;
   localparam bit [15:0] RegIrqRaw = 16'h078;
   localparam bit [15:0] RegFaultLo = 16'h080;
   localparam bit [15:0] RegFaultHi = 16'h084;
+  localparam bit [15:0] RegTempGrid = 16'h050;
+  localparam bit [15:0] RegTempHyst = 16'h054;
   localparam bit [15:0] RegPulse1 = 16'h400;
   localparam bit [15:0] RegPulse2 = 16'h500;
 
@@ -128,16 +184,21 @@ package gd_tb_pkg;
   localparam bit [15:0] ChPower = 16'h20;
   localparam bit [15:0] ChUpdates = 16'h24;
   localparam bit [15:0] ChObs = 16'h28;
+  localparam bit [15:0] ChTemp = 16'h2c;
+  localparam bit [15:0] ChTstat = 16'h30;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlCfrEn = 32'h2;
   localparam bit [31:0] CtrlDpdEn = 32'h4;
   localparam bit [31:0] CtrlAdaptEn = 32'h8;
+  localparam bit [31:0] CtrlTempEn = 32'h10;
 
   localparam bit [31:0] CmdInit = 32'h1;
   localparam bit [31:0] CmdRollback = 32'h2;
   localparam bit [31:0] CmdForce = 32'h4;
   localparam bit [31:0] CmdClearFault = 32'h8;
+  localparam bit [31:0] CmdSave = 32'h10;
+  localparam bit [31:0] CmdTempClear = 32'h20;
 
   localparam int IrqFault = 0;
   localparam int IrqDmaDone = 1;
@@ -147,6 +208,14 @@ package gd_tb_pkg;
   localparam int IrqSwap = 5;
   localparam int IrqWithheld = 6;
   localparam int IrqRenewed = 7;
+  localparam int IrqTempHold = 8;
+
+  localparam int StepNone = 0;
+  localparam int StepBuilt = 1;
+  localparam int StepBound = 2;
+  localparam int StepStale = 3;
+  localparam int StepDropped = 4;
+  localparam int StepAborted = 5;
 
   int error_count;
 
@@ -471,6 +540,75 @@ package gd_tb_pkg;
     endtask
   endclass
 
+  class gd_temp_reading;
+    longint cycle;
+    int chain;
+    bit [11:0] value;
+  endclass
+
+  // temperature port: one reading per cycle, either at once or at a chosen cycle
+  class gd_temp_driver;
+    virtual gd_tb_if vif;
+    gd_temp_reading planned[$];
+    gd_temp_reading waiting[$];
+    longint sent;
+
+    function new(virtual gd_tb_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle();
+      vif.s_temp_valid = 0;
+      vif.s_temp_chain = 6'($urandom);
+      vif.s_temp_value = 12'($urandom);
+    endfunction
+
+    function void offer(int chain, bit [11:0] value);
+      gd_temp_reading reading = new;
+      reading.cycle = -1;
+      reading.chain = chain;
+      reading.value = value;
+      waiting.push_back(reading);
+    endfunction
+
+    function void offer_at(longint cycle, int chain, bit [11:0] value);
+      gd_temp_reading reading = new;
+      reading.cycle = cycle;
+      reading.chain = chain;
+      reading.value = value;
+      planned.push_back(reading);
+    endfunction
+
+    function bit busy();
+      return planned.size() != 0 || waiting.size() != 0;
+    endfunction
+
+    task run();
+      forever begin
+        longint k;
+        gd_temp_reading reading;
+        @(negedge vif.clk);
+        k = vif.cycle + 1;
+        reading = null;
+        foreach (planned[i])
+        if (planned[i].cycle == k) begin
+          reading = planned[i];
+          planned.delete(i);
+          break;
+        end
+        if (reading == null && waiting.size() > 0) reading = waiting.pop_front();
+        if (reading == null) begin
+          idle();
+          continue;
+        end
+        vif.s_temp_valid = 1;
+        vif.s_temp_chain = 6'(reading.chain);
+        vif.s_temp_value = reading.value;
+        sent++;
+      end
+    endtask
+  endclass
+
   class gd_dac_monitor;
     virtual gd_tb_if vif;
     bit [32*Chains-1:0] history[longint];
@@ -791,6 +929,8 @@ package gd_tb_pkg;
       if (vif.psel_s === 1'b1 && vif.penable_s !== 1'b1) apb_setup_cycle = k;
       apb_done = !in_reset && vif.psel_s === 1'b1 && vif.penable_s === 1'b1 && vif.pready_s === 1'b1;
       for (int c = 0; c < Chains; c++) gd_model_set_input(c, int'(vif.s_tx_data_s[32*c+:32]));
+      gd_model_temp_input(int'(vif.s_temp_valid_s === 1'b1), int'(vif.s_temp_chain_s),
+                          int'(vif.s_temp_value_s));
       expected_valid = gd_model_cycle(
           int'(in_reset),
           int'(vif.slot_strobe_s === 1'b1),
@@ -901,6 +1041,7 @@ package gd_tb_pkg;
     gd_obs_receiver obs;
     gd_axi_memory axi;
     gd_scoreboard scoreboard;
+    gd_temp_driver temp;
 
     function new(virtual gd_tb_if vif);
       this.vif = vif;
@@ -911,6 +1052,7 @@ package gd_tb_pkg;
       obs = new(vif);
       axi = new(vif);
       scoreboard = new(vif, dac);
+      temp = new(vif);
       source.radio = radio;
       gd_model_init(Chains, Obs);
     endfunction
@@ -925,7 +1067,9 @@ package gd_tb_pkg;
       vif.s_obs_data = '0;
       apb.idle();
       axi.clear();
+      temp.idle();
       fork
+        temp.run();
         radio.run();
         source.run();
         obs.run();

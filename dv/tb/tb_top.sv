@@ -6,6 +6,7 @@ module tb_top;
   import gd_safety_tests_pkg::*;
   import gd_corner_tests_pkg::*;
   import gd_stress_tests_pkg::*;
+  import gd_temp_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -24,6 +25,7 @@ module tb_top;
     if (test == null) test = gd_make_safety_test(name, env);
     if (test == null) test = gd_make_corner_test(name, env);
     if (test == null) test = gd_make_stress_test(name, env);
+    if (test == null) test = gd_make_temp_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();
