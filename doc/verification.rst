@@ -47,6 +47,9 @@ class depends on the order in which the simulator runs processes at an edge.
      - steps the model once per cycle, compares ``m_tx_valid`` and
        ``m_tx_data`` of every chain, checks every APB response against the
        model (PSLVERR, read data under the model's mask, wait states)
+   * - ``gd_temp_driver``
+     - temperature readings on ``s_temp_*``, one per cycle, queued or placed
+       in a chosen cycle (also inside a reset)
    * - ``gd_env``
      - builds the above, starts them, and applies resets
 
@@ -129,6 +132,12 @@ The other four are hit only by the loop tests through the plant testbench
    * - ``corner_cg``
      - the event
      - the corner cases below
+   * - ``temp_cg``
+     - every ``CH_TSTAT`` read
+     - ``STEP_RESULT``, every flag, hold crossed with the result
+   * - ``temp_corner_cg``
+     - the event
+     - the temperature cases below
 
 .. list-table:: Corner cases
    :header-rows: 1
@@ -147,6 +156,46 @@ The other four are hit only by the loop tests through the plant testbench
        chain showed the shadow building
    * - ``rank_no_update``, ``low_drive_no_update``
      - a ``CH_STATUS`` read shows ``RESULT`` rank or low drive
+
+The temperature bins take a chain's step as the last ``CH_TSTAT`` read of it
+showed it, and count a request only when that read is at most 256 cycles old.
+``make coverage`` requires every one of them, as it does the corner cases.
+
+.. list-table:: Temperature cases
+   :header-rows: 1
+
+   * - Bin
+     - Seen when
+   * - ``step_absolute``, ``step_delta``
+     - a ``CH_TSTAT`` read shows ``STEP_STARTED`` newly set, and the last
+       ``CH_TEMP`` read of the chain showed ``T_SET`` none or a temperature
+   * - ``hold_rollback``, ``hold_bound``
+     - a read shows ``HOLD`` newly set, with ``STEP_RESULT`` other than 2 or
+       equal to 2
+   * - ``rollback_step_waiting``, ``rollback_step_started``
+     - ``CH_CMD.ROLLBACK`` is accepted while the chain's step was seen queued
+       or started
+   * - ``init_or_image_step_waiting``, ``init_or_image_step_started``
+     - ``CH_CMD.INIT`` or an image load ``DMA_CMD`` for the chain is accepted
+       in the same states
+   * - ``load_while_due``
+     - a read shows ``DUE`` with no step queued or started while an image or
+       table load of the chain is in transfer
+   * - ``table_load_step``
+     - a table load of the chain is accepted while its step is queued or
+       started
+   * - ``save_step_started``
+     - ``CH_CMD.SAVE`` is accepted while the chain's step is started
+   * - ``strobe_step_waiting``, ``strobe_step_started``,
+       ``commit_step_waiting``, ``commit_step_started``
+     - a strobe without or with a commit comes while a step is queued or
+       started (mutes, invalidations, grid and ``ADAPT_EN`` commits)
+   * - ``reading_at_step_start``
+     - ``STEP_STARTED`` is newly seen while the port has carried readings of
+       the chain in each of the last 8 cycles
+   * - ``clear_in_point_write``
+     - a strobe applies a commit that changes ``TEMP_GRID`` within 400 cycles
+       of the last beat of a table load
 
 Reference model
 ---------------
@@ -196,8 +245,10 @@ access (for example pending ends between setup and completion), the model
 accepts either answer and follows the one the design gave.
 
 The model does not see some events at the ports, so the tests report them to
-it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), a
-coefficient image delivered by the DMA without error, the judged bit set by a
+it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), the
+start of a temperature step (seen as ``CH_TSTAT.STEP_STARTED``, or as ``HOLD``
+with ``STEP_RESULT`` 2 for a step that failed its bound check), a
+coefficient image or table point delivered by the DMA without error, the judged bit set by a
 passing observation (which also stores a metric), and whether the observation
 loop is running. The other outcomes of the loop are read from ``CH_STATUS``
 once the scheduler is stopped and every chain is out of flight, with the strobe
@@ -236,12 +287,33 @@ is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
 only in the tests that ask the model for them with
 ``gd_model_guard_checks``.
 
+Temperature interpolation is modeled in ``dv/model/gd_model_temp.c``. It
+keeps every chain's reading (in use two cycles after the port carries it, and
+dropped in reset, beyond ``NUM_CHAINS`` and at ``0x800``), the 8 points with
+their valid bits and clears (a grid commit at its strobe, an invalidation
+with the bank invalidation), the eligibility rule, the hold and its end by
+temperature or ``TEMP_CLEAR``, ``SAVE`` with its refusals, and ``c(T)``
+with the absolute and delta steps and the bound check, bit for bit. Every
+bank of the core model carries the temperature of its set and whether a
+step built it, so the rollback that removes a step's set starts the hold.
+The step is computed when the test reports its start, from the reading,
+table and active set of that cycle. The tests keep these still while a step
+may start, except where the specification leaves the order free. A step
+that the builder drops before it starts is not seen at the ports, so after
+such an event ``STEP_RESULT`` is not compared until the test has read and
+judged it. ``DUE`` is compared only where the model finds the chain not
+eligible, and ``STEP_QUEUED`` only while a step is started. The valid bit of
+a point is not compared while a load or ``SAVE`` of it may still write it.
+
 ``dv/model/gd_model_test.c`` is the model's own check: table entries worked
 by hand, a single cancelled peak, the clipper, the blackout edges, the ninth
 peak in a window, commit timing, the refusals, interpolation, a memory tap, a
 neighbor tap, the bank role sequence, a mute by the clip limit with its
-neighbor term, a mute on probation, a stale rollback and a rollback handed
-over from the observation loop. It runs in the simulator as the test
+neighbor term, a mute on probation, a stale rollback, a rollback handed
+over from the observation loop, ``c(T)`` worked by hand between points, on
+points, beyond the valid points and at both ends of the 13-bit grid, dropped
+readings, a saturating delta step, a bound failure with its hold, and
+``SAVE`` with its refusals. It runs in the simulator as the test
 ``model_self_test`` and builds alone with ``-DGD_MODEL_TEST_MAIN``.
 
 Plant models and target checks
@@ -379,7 +451,9 @@ table says otherwise, and a test whose name ends in ``_obs2`` builds with two
 observation inputs. Every test compares every output sample and checks every
 APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
 stop comparing the output where the model cannot tell which of two requests
-came first or cannot follow an update. The datapath tests end by comparing
+came first or cannot follow an update. ``temp_adapt`` and ``temp_meet`` stop
+comparing it while a strobe may swap an init that is still building, and
+resume after one more boundary that brings the model to the same roles. The datapath tests end by comparing
 ``CH_CLIP``, ``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the
 model after the traffic has drained, and measure the latency of every chain
 with one marker per chain after a silence, spaced so that a neighbor's marker
@@ -601,6 +675,50 @@ cannot be taken for the chain's own.
      - the revisit bound in every wait of a chain eligible by its
        ``CH_STATUS`` polls, with at least twice as many waits checked as
        there are chains
+   * - ``temp_absolute``, ``temp_absolute_obs2``
+     - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
+       absolute steps after an init with points loaded by DMA: between two
+       points, a single point, on a grid point and below every valid point,
+       then the hysteresis, an invalid point between valid ones and a reading
+       above every valid point
+     - dropped readings, every row of the ``c(T)`` table, ``CH_TEMP`` and
+       ``CH_TSTAT`` against the model
+   * - ``temp_delta``
+     - image sets loaded with and without a temperature, then ``TEMP_EN``
+       with ``ADAPT_EN`` off and readings moving
+     - no step at the image's own temperature, absolute step on a valid set
+       without one, delta steps from an image set and from a step's set
+   * - ``temp_hold``, ``temp_hold_obs2``
+     - a step on probation rolled back by ``CH_CMD.ROLLBACK``, then by a
+       mute on probation, then a step failing the bound check
+     - ``HOLD``, ``HELD``, ``HOLD_T`` and ``IRQ_STATUS.TEMP_HOLD``, no step
+       while held, the hold ended by temperature and by ``TEMP_CLEAR``
+   * - ``temp_table``
+     - table loads with SLVERR and DECERR on a middle beat, ``SAVE`` on an
+       invalid, an unjudged and a judged active bank and while another runs,
+       ``SAVE`` with ``TEMP_CLEAR`` in one write, exports of every chain and
+       one across a 4 KiB boundary
+     - a failed load leaves the point, export equal to what was loaded and
+       saved, ``POINT_VALID``, refusals with ``PSLVERR``, kinds 6 and 7
+       refused
+   * - ``temp_adapt``
+     - a commit setting ``ADAPT_EN`` while the chain's step waits behind three
+       inits, and while it builds, with the scheduler running
+     - the waiting step dropped (result 4), the building step swapped in,
+       no pick of the chain before that swap and a pick after it
+   * - ``temp_meet``
+     - each row of Outcome where requests meet that involves a step, a point
+       or a reading, from a reset each: rollback, init, image and table load,
+       ``SAVE``, mute, invalidation and grid commit against a waiting or a
+       started step, readings in every cycle around a step's start, and a
+       grid commit placed from 0 to 400 cycles after a table load's last beat
+     - the outcome of the row, or either outcome where the order is free
+   * - ``temp_revisit``, ``temp_revisit_obs2``
+     - every chain adapting with ``TEMP_EN`` set and points loaded, random
+       readings every 2,000 cycles for 240,000 cycles with the scheduler
+       running and a strobe every 30,000 cycles
+     - ``STEP_QUEUED``, ``STEP_STARTED`` and ``STEP_RESULT`` low in every
+       poll, every chain observed
 
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR

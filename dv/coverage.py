@@ -20,7 +20,13 @@ FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
 # the requirements' corner cases, each a bin that must be hit over the whole test list
 REQUIRED_BINS = [("corner_cg", "corner_cp", name) for name in (
     "commit_in_strobe", "disable_mid_capture", "uplink_mid_capture", "rollback_while_building",
-    "rank_no_update", "low_drive_no_update")]
+    "rank_no_update", "low_drive_no_update")] + [
+    ("temp_corner_cg", "temp_corner_cp", name) for name in (
+        "step_absolute", "step_delta", "hold_rollback", "hold_bound", "rollback_step_waiting",
+        "rollback_step_started", "init_or_image_step_waiting", "init_or_image_step_started",
+        "load_while_due", "table_load_step", "save_step_started", "strobe_step_waiting",
+        "strobe_step_started", "commit_step_waiting", "commit_step_started", "reading_at_step_start",
+        "clear_in_point_write")]
 
 
 def fill(template, **values):

@@ -383,6 +383,7 @@ module gd_tb_dut (
     swap_cp: coverpoint irq_read[5] {bins set = {1};}
     withheld_cp: coverpoint irq_read[6] {bins set = {1};}
     renewed_cp: coverpoint irq_read[7] {bins set = {1};}
+    temp_hold_cp: coverpoint irq_read[8] {bins set = {1};}
   endgroup
 
   covergroup corner_cg;
@@ -396,6 +397,68 @@ module gd_tb_dut (
     }
   endgroup
 
+  // temperature steps, from CH_TSTAT and CH_TEMP reads and the events around them
+  localparam int TempStepAbsolute = 0;
+  localparam int TempStepDelta = 1;
+  localparam int TempHoldRollback = 2;
+  localparam int TempHoldBound = 3;
+  localparam int TempRollbackWaiting = 4;
+  localparam int TempRollbackStarted = 5;
+  localparam int TempJobWaiting = 6;
+  localparam int TempJobStarted = 7;
+  localparam int TempLoadWhileDue = 8;
+  localparam int TempTableLoadStep = 9;
+  localparam int TempSaveStarted = 10;
+  localparam int TempStrobeWaiting = 11;
+  localparam int TempStrobeStarted = 12;
+  localparam int TempCommitWaiting = 13;
+  localparam int TempCommitStarted = 14;
+  localparam int TempReadingAtStart = 15;
+  localparam int TempClearInWrite = 16;
+  localparam longint TempRecent = 256;
+  localparam longint PointWriteWindow = 400;
+  localparam int ImageBeats = 20;
+
+  bit [2:0] step_result;
+  bit step_due;
+  bit step_queued;
+  bit step_started;
+  bit step_hold;
+  bit step_held;
+  int temp_corner;
+
+  covergroup temp_cg;
+    result_cp: coverpoint step_result {bins result[] = {[0 : 5]};}
+    due_cp: coverpoint step_due;
+    queued_cp: coverpoint step_queued;
+    started_cp: coverpoint step_started;
+    hold_cp: coverpoint step_hold;
+    held_cp: coverpoint step_held;
+    hold_result: cross hold_cp, result_cp;
+  endgroup
+
+  covergroup temp_corner_cg;
+    temp_corner_cp: coverpoint temp_corner {
+      bins step_absolute = {TempStepAbsolute};
+      bins step_delta = {TempStepDelta};
+      bins hold_rollback = {TempHoldRollback};
+      bins hold_bound = {TempHoldBound};
+      bins rollback_step_waiting = {TempRollbackWaiting};
+      bins rollback_step_started = {TempRollbackStarted};
+      bins init_or_image_step_waiting = {TempJobWaiting};
+      bins init_or_image_step_started = {TempJobStarted};
+      bins load_while_due = {TempLoadWhileDue};
+      bins table_load_step = {TempTableLoadStep};
+      bins save_step_started = {TempSaveStarted};
+      bins strobe_step_waiting = {TempStrobeWaiting};
+      bins strobe_step_started = {TempStrobeStarted};
+      bins commit_step_waiting = {TempCommitWaiting};
+      bins commit_step_started = {TempCommitStarted};
+      bins reading_at_step_start = {TempReadingAtStart};
+      bins clear_in_point_write = {TempClearInWrite};
+    }
+  endgroup
+
   apb_cg apb_cov = new;
   commit_cg commit_cov = new;
   reset_cg reset_cov = new;
@@ -406,11 +469,129 @@ module gd_tb_dut (
   status_cg status_cov = new;
   irq_cg irq_cov = new;
   corner_cg corner_cov = new;
+  temp_cg temp_cov = new;
+  temp_corner_cg temp_corner_cov = new;
 
   task automatic hit_corner(int which);
     corner = which;
     corner_cov.sample();
   endtask
+
+  task automatic hit_temp_corner(int which);
+    temp_corner = which;
+    temp_corner_cov.sample();
+  endtask
+
+  // step state of every chain as the bus last showed it
+  logic [31:0] tstat_seen[`GD_NUM_CHAINS];
+  longint tstat_cycle[`GD_NUM_CHAINS];
+  logic [11:0] set_temp_seen[`GD_NUM_CHAINS];
+  logic [`GD_NUM_CHAINS-1:0] load_waiting;
+  logic [7:0] dma_done_seen;
+  int reading_run[`GD_NUM_CHAINS];
+  logic [19:0] grid_shadow;
+  logic [19:0] grid_active;
+  bit table_beats_counting;
+  int table_beats;
+  longint point_write_end;
+
+  function automatic bit recent_tstat(int chain, int bit_index);
+    return tstat_cycle[chain] >= 0 && tb_if.cycle - tstat_cycle[chain] <= TempRecent
+        && tstat_seen[chain][bit_index];
+  endfunction
+
+  always @(posedge tb_if.clk) begin
+    if (!tb_if.rst_n) begin
+      foreach (tstat_seen[c]) begin
+        tstat_seen[c] <= '0;
+        tstat_cycle[c] <= -1;
+        set_temp_seen[c] <= 12'h800;
+        reading_run[c] <= 0;
+      end
+      load_waiting <= '0;
+      grid_shadow <= 20'h70ec0;
+      grid_active <= 20'h70ec0;
+      table_beats_counting <= 1'b0;
+      point_write_end <= -1;
+    end else begin
+      foreach (reading_run[c])
+        reading_run[c] <= tb_if.s_temp_valid && int'(tb_if.s_temp_chain) == c ? reading_run[c] + 1 : 0;
+      if (apb_accepted_write && apb_word == 16'h050)
+        grid_shadow <= 20'(merge_lanes({12'd0, grid_shadow}, tb_if.pwdata, tb_if.pstrb) & 32'h000f0fff);
+      if (tb_if.slot_strobe && commit_waiting) grid_active <= grid_shadow;
+      if (tb_if.rvalid && tb_if.rready && table_beats_counting) begin
+        table_beats <= table_beats + 1;
+        if (table_beats + 1 == ImageBeats) begin
+          table_beats_counting <= 1'b0;
+          point_write_end <= tb_if.cycle + PointWriteWindow;
+        end
+      end
+      if (apb_accepted_write && apb_word == 16'h068) begin
+        if ((tb_if.pwdata[2:0] == 3'd1 || tb_if.pwdata[2:0] == 3'd4)
+            && int'(tb_if.pwdata[13:8]) < `GD_NUM_CHAINS)
+          load_waiting[tb_if.pwdata[13:8]] <= 1'b1;
+        if (tb_if.pwdata[2:0] == 3'd4) begin
+          table_beats_counting <= 1'b1;
+          table_beats <= 0;
+        end
+      end
+      if (apb_done && !tb_if.pwrite && apb_word == 16'h06c) begin
+        if (tb_if.prdata[31:24] != dma_done_seen) load_waiting <= '0;
+        dma_done_seen <= tb_if.prdata[31:24];
+      end
+      if (apb_done && !tb_if.pwrite && apb_chain_reg && apb_offset == 6'h2c)
+        set_temp_seen[apb_chain] <= tb_if.prdata[23:12];
+      if (apb_done && !tb_if.pwrite && apb_chain_reg && apb_offset == 6'h30) begin
+        tstat_seen[apb_chain]  <= tb_if.prdata;
+        tstat_cycle[apb_chain] <= tb_if.cycle;
+      end
+    end
+  end
+
+  always @(posedge tb_if.clk) begin
+    if (apb_done && !tb_if.pwrite && apb_chain_reg && apb_offset == 6'h30) begin
+      step_due = tb_if.prdata[0];
+      step_queued = tb_if.prdata[1];
+      step_started = tb_if.prdata[2];
+      step_hold = tb_if.prdata[3];
+      step_held = tb_if.prdata[4];
+      step_result = tb_if.prdata[7:5];
+      temp_cov.sample();
+      if (step_started && !tstat_seen[apb_chain][2]) begin
+        hit_temp_corner(set_temp_seen[apb_chain] == 12'h800 ? TempStepAbsolute : TempStepDelta);
+        if (reading_run[apb_chain] >= 8) hit_temp_corner(TempReadingAtStart);
+      end
+      if (step_hold && !tstat_seen[apb_chain][3])
+        hit_temp_corner(step_result == 3'd2 ? TempHoldBound : TempHoldRollback);
+      if (step_due && !step_queued && !step_started && load_waiting[apb_chain])
+        hit_temp_corner(TempLoadWhileDue);
+    end
+    if (apb_accepted_write && apb_chain_reg && apb_offset == 6'h08) begin
+      if (tb_if.pwdata[1] && recent_tstat(apb_chain, 1)) hit_temp_corner(TempRollbackWaiting);
+      if (tb_if.pwdata[1] && recent_tstat(apb_chain, 2)) hit_temp_corner(TempRollbackStarted);
+      if (tb_if.pwdata[0] && recent_tstat(apb_chain, 1)) hit_temp_corner(TempJobWaiting);
+      if (tb_if.pwdata[0] && recent_tstat(apb_chain, 2)) hit_temp_corner(TempJobStarted);
+      if (tb_if.pwdata[4] && recent_tstat(apb_chain, 2)) hit_temp_corner(TempSaveStarted);
+    end
+    if (apb_accepted_write && apb_word == 16'h068 && tb_if.pwdata[2:0] inside {3'd1, 3'd4}) begin
+      automatic int chain = int'(tb_if.pwdata[13:8]);
+      if (chain < `GD_NUM_CHAINS) begin
+        if (tb_if.pwdata[2:0] == 3'd4 && (recent_tstat(chain, 1) || recent_tstat(chain, 2)))
+          hit_temp_corner(TempTableLoadStep);
+        if (tb_if.pwdata[2:0] == 3'd1 && recent_tstat(chain, 1)) hit_temp_corner(TempJobWaiting);
+        if (tb_if.pwdata[2:0] == 3'd1 && recent_tstat(chain, 2)) hit_temp_corner(TempJobStarted);
+      end
+    end
+    if (tb_if.rst_n && tb_if.slot_strobe) begin
+      for (int c = 0; c < `GD_NUM_CHAINS; c++) begin
+        if (recent_tstat(c, 1)) hit_temp_corner(commit_waiting ? TempCommitWaiting : TempStrobeWaiting);
+        if (recent_tstat(c, 2)) hit_temp_corner(commit_waiting ? TempCommitStarted : TempStrobeStarted);
+      end
+      if (commit_waiting && grid_shadow != grid_active && point_write_end >= 0
+          && tb_if.cycle <= point_write_end)
+        hit_temp_corner(TempClearInWrite);
+    end
+  end
 
   // registers as written
   always @(posedge tb_if.clk) begin
