@@ -524,7 +524,9 @@ package gd_top_tests_pkg;
           RegDmaAddr,
           RegDmaLen,
           RegDmaCmd,
-          RegIrqEnable
+          RegIrqEnable,
+          RegTempGrid,
+          RegTempHyst
       };
       foreach (global_regs[k]) read(global_regs[k], data);
       for (int k = 0; k < 33; k++) begin
@@ -551,6 +553,8 @@ package gd_top_tests_pkg;
       read_expect(RegCfrWin, 5, '1, "CFR_WIN reset");
       read_expect(RegObsCtrl, 32'h0004_1000, '1, "OBS_CTRL reset");
       read_expect(RegSolveCtrl, 32'h0218_1001, '1, "SOLVE_CTRL reset");
+      read_expect(RegTempGrid, 32'h0007_0ec0, '1, "TEMP_GRID reset");
+      read_expect(RegTempHyst, 32'h10, '1, "TEMP_HYST reset");
       for (int c = 0; c < Chains; c++) begin
         check_status(c, "reset");
         read_expect(chain_reg(c, ChCtrl), 1, '1, "CH_CTRL reset");
@@ -562,6 +566,8 @@ package gd_top_tests_pkg;
         read_expect(chain_reg(c, ChPower), 0, '1, "CH_POWER reset");
         read_expect(chain_reg(c, ChUpdates), 0, '1, "CH_UPDATES reset");
         read_expect(chain_reg(c, ChObs), 0, '1, "CH_OBS reset");
+        read_expect(chain_reg(c, ChTemp), 32'h0080_0800, '1, "CH_TEMP reset");
+        read_expect(chain_reg(c, ChTstat), 0, '1, "CH_TSTAT reset");
       end
     endtask
 
@@ -579,7 +585,9 @@ package gd_top_tests_pkg;
           RegCfrThr1,
           RegCfrThr2,
           RegCfrWin,
-          RegClipLevel
+          RegClipLevel,
+          RegTempGrid,
+          RegTempHyst
       };
       bit [31:0] data;
       gd_apb_item item = new;
@@ -628,6 +636,8 @@ package gd_top_tests_pkg;
       write(RegGuardSatLimit, 32'hffff);
       write(RegGuardClipLimit, 32'hffff);
       write(RegIrqEnable, 0);
+      write(RegTempGrid, 32'h0007_0ec0);
+      write(RegTempHyst, 32'h10);
       for (int k = 0; k < 33; k++) begin
         write(RegPulse1 + 16'(4 * k), 0);
         write(RegPulse2 + 16'(4 * k), 0);
@@ -640,7 +650,7 @@ package gd_top_tests_pkg;
       bit [15:0] unmapped[$] = '{
           16'h02c,
           16'h03c,
-          16'h050,
+          16'h058,
           16'h05c,
           16'h07c,
           16'h088,
@@ -663,9 +673,11 @@ package gd_top_tests_pkg;
           RegFaultHi
       };
       for (int c = 0; c < Chains; c++) begin
-        for (int offset = 16'h2c; offset < 16'h40; offset += 4)
+        for (int offset = 16'h34; offset < 16'h40; offset += 4)
         unmapped.push_back(chain_reg(c, 16'(offset)));
         read_only.push_back(chain_reg(c, ChStatus));
+        read_only.push_back(chain_reg(c, ChTemp));
+        read_only.push_back(chain_reg(c, ChTstat));
         read_only.push_back(chain_reg(c, ChErr));
         read_only.push_back(chain_reg(c, ChPower));
       end
@@ -695,6 +707,15 @@ package gd_top_tests_pkg;
       write_expect(RegSolveCtrl, 32'h011c_1003, 0, "SOLVE_CTRL MU 3");
       read_expect(RegSolveCtrl, 32'h011c_1003, 32'h071f_1f03, "SOLVE_CTRL after refusals");
       write_expect(RegDmaCmd, 32'h0000_0100, 1, "DMA_CMD KIND 0");
+      write_expect(RegDmaCmd, 32'h0000_0106, 1, "DMA_CMD KIND 6");
+      write_expect(RegDmaCmd, 32'h0000_0107, 1, "DMA_CMD KIND 7");
+      write_expect(RegTempGrid, 32'h0009_0000, 1, "TEMP_GRID step 9");
+      write_expect(RegTempGrid, 32'h000f_0fff, 1, "TEMP_GRID step 15");
+      write_expect(RegTempGrid, 32'h0008_0800, 0, "TEMP_GRID step 8");
+      read_expect(RegTempGrid, 32'h0008_0800, '1, "TEMP_GRID after refusals");
+      write_expect(RegTempGrid, 32'h0000_0000, 0, "TEMP_GRID lane 2 keeps the step", 4'b0011);
+      read_expect(RegTempGrid, 32'h0008_0000, '1, "TEMP_GRID after a lane write");
+      write(RegTempGrid, 32'h0007_0ec0);
     endtask
 
     task env_rules();
@@ -733,6 +754,8 @@ package gd_top_tests_pkg;
       write_expect(RegCfrThr2, 32'h1111, 1, "CFR_THR2 while pending");
       write_expect(RegCfrWin, 32'h0, 1, "CFR_WIN while pending");
       write_expect(RegClipLevel, 32'h1111, 1, "CLIP_LEVEL while pending");
+      write_expect(RegTempGrid, 32'h0004_0000, 1, "TEMP_GRID while pending");
+      write_expect(RegTempHyst, 32'h20, 1, "TEMP_HYST while pending");
       for (int k = 0; k < 33; k += 4) begin
         write_expect(RegPulse1 + 16'(4 * k), 32'h1111, 1, "PULSE1 while pending");
         write_expect(RegPulse2 + 16'(4 * k), 32'h1111, 1, "PULSE2 while pending");
