@@ -16,6 +16,7 @@ rtl/regs/gd_regs_decode.v
 rtl/regs/gd_regs_env_check.v
 rtl/regs/gd_regs_global.v
 rtl/regs/gd_regs_pulse.v
+rtl/regs/gd_regs_temp_read.v
 rtl/cfr/gd_cfr.v
 rtl/cfr/gd_cfr_alloc.v
 rtl/cfr/gd_cfr_clip.v
@@ -34,6 +35,11 @@ rtl/lutb/gd_lutb_acc.v
 rtl/lutb/gd_lutb_eval.v
 rtl/lutb/gd_lutb_lane.v
 rtl/lutb/gd_power_table.v
+rtl/temp/gd_temp_grid.v
+rtl/temp/gd_temp_interp.v
+rtl/temp/gd_temp_table.v
+rtl/temp/gd_temp_sched.v
+rtl/temp/gd_temp.v
 rtl/obs/gd_obs.v
 rtl/obs/gd_obs_tree.v
 rtl/cap/gd_cap.v
@@ -71,6 +77,7 @@ rtl/dma/gd_dma.v
 rtl/dma/gd_dma_burst.v
 rtl/dma/gd_dma_exp.v
 rtl/dma/gd_dma_rd.v
+rtl/dma/gd_dma_table.v
 rtl/dma/gd_dma_wr.v
 rtl/top/gd_top.v
 rtl/top/gd_top_array.v
