@@ -78,11 +78,6 @@ interface gd_tb_if;
 
   logic irq;
 
-  // temperature readings
-  logic s_temp_valid;
-  logic [5:0] s_temp_chain;
-  logic [11:0] s_temp_value;
-
   // values at the last rising edge, read by the classes at the falling edge
   longint cycle = -1;
   longint budget = 1000000;
@@ -126,9 +121,6 @@ interface gd_tb_if;
   logic rvalid_s;
   logic rready_s;
   logic irq_s;
-  logic s_temp_valid_s;
-  logic [5:0] s_temp_chain_s;
-  logic [11:0] s_temp_value_s;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -172,8 +164,5 @@ interface gd_tb_if;
     rvalid_s <= rvalid;
     rready_s <= rready;
     irq_s <= irq;
-    s_temp_valid_s <= s_temp_valid;
-    s_temp_chain_s <= s_temp_chain;
-    s_temp_value_s <= s_temp_value;
   end
 endinterface
