@@ -133,6 +133,8 @@ package gd_temp_tests_pkg;
           else if (tstat[3] && tstat[7:5] == 3'(StepBound) && !modeled[3]) seen = 2;
           else continue;
           outcome = gd_model_step_start(c);
+          $display("%s: chain %0d %s in cycle %0d", where, c,
+                   seen == 1 ? "started a step" : "failed the bound check", vif.cycle);
           if (outcome != seen)
             report_error($sformatf(
                          "%s: chain %0d %s, the model %s (CH_TSTAT 0x%08h)",
@@ -143,7 +145,10 @@ package gd_temp_tests_pkg;
                              outcome == -1 ? "has no step due" : "has its shadow taken",
                          tstat
                          ));
-          if (outcome == 1 && seen == 1) wait_ready(c);
+          if (outcome == 1 && seen == 1) begin
+            wait_ready(c);
+            $display("%s: chain %0d shadow ready in cycle %0d", where, c, vif.cycle);
+          end
           done[c] = 1;
         end
         if (done != chains) env.wait_cycles(16);
@@ -471,7 +476,9 @@ package gd_temp_tests_pkg;
 
     task run();
       int points[$] = '{3, 4};
-      start_temp(-320, 7, 16, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      start_temp(-320, 7, 16, CtrlEnable | CtrlDpdEn);
+      set_ctrl(0, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
       init_chains();
       swap("identity swapped in");
       judge_chains(1);
@@ -516,6 +523,7 @@ package gd_temp_tests_pkg;
 
       // bound failure: nothing built, the chain held at the step's temperature
       write(RegSolveCoefBound, 32'h0080_0000);
+      env.wait_cycles(2000);
       reading(0, 100 - 2 * hyst);
       follow_steps(1, "bound failure");
       check_status(0, "bound failure");
@@ -613,7 +621,8 @@ package gd_temp_tests_pkg;
       set_ctrl(0, CtrlEnable | CtrlDpdEn | CtrlTempEn);
       commit_held();
       set_ctrl(0, CtrlEnable | CtrlDpdEn | CtrlTempEn | CtrlAdaptEn);
-      load_points(0, points);
+      random_set();
+      table_load(0, 5, table_address());
       step_started(0, "step before ADAPT_EN");
       commit();
       single_strobe(4);
