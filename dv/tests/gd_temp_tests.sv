@@ -980,6 +980,38 @@ package gd_temp_tests_pkg;
     endtask
   endclass
 
+  // absolute steps at the edge of the coefficient bound, one point per chain
+  class gd_temp_bound extends gd_temp_test;
+    function new(gd_env env);
+      super.new(env, "temp_bound");
+    endfunction
+
+    task run();
+      start_temp(-320, 7, 16, CtrlEnable | CtrlDpdEn | CtrlTempEn);
+      init_chains();
+      swap("identity swapped in");
+      write(RegSolveCoefBound, 32'h0080_0000);
+      for (int c = 0; c < Chains; c++) begin
+        set.identity();
+        set.coef_i[0] = 32'h0080_0000;
+        case (c % 4)
+          0: set.coef_i[0] = 32'h0100_0000;
+          1: set.coef_i[0] = 32'h0080_0001;
+          2: set.coef_q[5] = -32'sh0080_0000;
+          default: set.coef_q[5] = -32'sh0080_0001;
+        endcase
+        table_load(c, 3, table_address());
+      end
+      for (int c = 0; c < Chains; c++) reading(c, 100);
+      follow_steps('1, "steps at the bound");
+      for (int c = 0; c < Chains; c++) expect_result(c, c % 4 == 2 ? StepBuilt : StepBound, "bound edge");
+      check_temp_all("steps at the bound");
+      irq_hold_expect(1, "holds at the bound");
+      swap("step within the bound swapped in");
+      check_counters_quiet();
+    endtask
+  endclass
+
   // adapting chains with readings moving: the loop goes on and no step is queued
   class gd_temp_revisit extends gd_temp_test;
     function new(gd_env env);
@@ -1048,6 +1080,10 @@ package gd_temp_tests_pkg;
       end
       "temp_meet": begin
         gd_temp_meet test = new(env);
+        return test;
+      end
+      "temp_bound": begin
+        gd_temp_bound test = new(env);
         return test;
       end
       "temp_revisit": begin
