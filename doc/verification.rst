@@ -693,6 +693,12 @@ cannot be taken for the chain's own.
        mute on probation, then a step failing the bound check
      - ``HOLD``, ``HELD``, ``HOLD_T`` and ``IRQ_STATUS.TEMP_HOLD``, no step
        while held, the hold ended by temperature and by ``TEMP_CLEAR``
+   * - ``temp_bound``
+     - one point per chain with a coefficient at the bound, just above it
+       (I and Q, positive and negative) or well above it, and
+       ``SOLVE_COEF_BOUND`` of 0.5
+     - a coefficient equal to the bound builds, every other step fails with
+       ``HOLD`` and nothing built
    * - ``temp_table``
      - table loads with SLVERR and DECERR on a middle beat, ``SAVE`` on an
        invalid, an unjudged and a judged active bank and while another runs,

@@ -1041,6 +1041,9 @@ package gd_tb_pkg;
     gd_obs_receiver obs;
     gd_axi_memory axi;
     gd_scoreboard scoreboard;
+
+    // made and started only by the tests that drive readings, so that the random sequences
+    // of the other tests stay as they were
     gd_temp_driver temp;
 
     function new(virtual gd_tb_if vif);
@@ -1052,7 +1055,6 @@ package gd_tb_pkg;
       obs = new(vif);
       axi = new(vif);
       scoreboard = new(vif, dac);
-      temp = new(vif);
       source.radio = radio;
       gd_model_init(Chains, Obs);
     endfunction
@@ -1067,9 +1069,7 @@ package gd_tb_pkg;
       vif.s_obs_data = '0;
       apb.idle();
       axi.clear();
-      temp.idle();
       fork
-        temp.run();
         radio.run();
         source.run();
         obs.run();

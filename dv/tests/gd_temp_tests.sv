@@ -20,7 +20,16 @@ package gd_temp_tests_pkg;
 
     function new(gd_env env, string name);
       super.new(env, name);
+      if (env.temp == null) env.temp = new(env.vif);
     endfunction
+
+    task bring_up(int reset_cycles = 4);
+      env.temp.idle();
+      fork
+        env.temp.run();
+      join_none
+      super.bring_up(reset_cycles);
+    endtask
 
     function int grid_point(int k);
       return grid_base + (k << grid_step);
@@ -129,7 +138,7 @@ package gd_temp_tests_pkg;
           if (!chains[c] || done[c]) continue;
           tstat_of(c, tstat);
           modeled = gd_model_ch_tstat(c, mask);
-          if (tstat[2] && !modeled[2]) seen = 1;
+          if (tstat[2] && !modeled[2]) step_outcome(c, seen);
           else if (tstat[3] && tstat[7:5] == 3'(StepBound) && !modeled[3]) seen = 2;
           else continue;
           outcome = gd_model_step_start(c);
@@ -146,7 +155,8 @@ package gd_temp_tests_pkg;
                          tstat
                          ));
           if (outcome == 1 && seen == 1) begin
-            wait_ready(c);
+            if (gd_model_build_ready(c) != 0)
+              report_error($sformatf("%s: chain %0d ready without a build in the model", where, c));
             $display("%s: chain %0d shadow ready in cycle %0d", where, c, vif.cycle);
           end
           done[c] = 1;
@@ -167,6 +177,28 @@ package gd_temp_tests_pkg;
                      )
                      ));
       end
+    endtask
+
+    // a started step ends in a ready shadow (1) or a failed bound check (2); the design shows it
+    // started while it reads and computes, before either
+    task step_outcome(int chain, output int seen, input int limit = 20000);
+      bit [31:0] tstat, status;
+      longint start = vif.cycle;
+      seen = 0;
+      do begin
+        tstat_of(chain, tstat);
+        if (tstat[3] && tstat[7:5] == 3'(StepBound) && !tstat[2]) seen = 2;
+        read(chain_reg(chain, ChStatus), status);
+        if (status[7:6] == 2'd2) seen = 1;
+      end while (seen == 0 && vif.cycle - start < limit);
+      if (seen == 0)
+        report_error($sformatf(
+                     "chain %0d: step neither ready nor failed in %0d cycles, CH_TSTAT 0x%08h, CH_STATUS 0x%08h",
+                     chain,
+                     limit,
+                     tstat,
+                     status
+                     ));
     endtask
 
     // no step of the chains given is queued or started over the cycles given
@@ -420,6 +452,14 @@ package gd_temp_tests_pkg;
       reading(3, grid_point(7) + 40);
       follow_steps(4'hc, "invalid point between, above the last");
       swap("steps of chains 2 and 3 swapped in");
+
+      // a hysteresis of 0 is taken as 1
+      write_expect(RegTempHyst, 32'h0, 0, "TEMP_HYST 0");
+      commit_held();
+      hyst = 1;
+      reading(1, -299);
+      follow_steps(2, "step one LSB away with TEMP_HYST 0");
+      swap("step one LSB away swapped in");
       check_counters_quiet();
     endtask
   endclass
@@ -698,6 +738,7 @@ package gd_temp_tests_pkg;
     endtask
 
     task row_rollback_started();
+      bit [31:0] tstat;
       fresh("rollback with a step started", 1);
       install_image(0, set, 32'h0010_0000);
       swap("image swapped in");
@@ -707,6 +748,9 @@ package gd_temp_tests_pkg;
       env.wait_cycles(50);
       check_status(0, "rollback with a step started");
       check_temp(0, "rollback with a step started: result 5, no hold");
+      env.wait_cycles(2000);
+      tstat_of(0, tstat);
+      $display("rollback with a step started: CH_TSTAT 0x%08h 2,000 cycles later", tstat);
       swap("rollback with a step started, boundary");
       follow_steps(1, "step after the rollback");
       swap("step after the rollback swapped in");
@@ -768,6 +812,18 @@ package gd_temp_tests_pkg;
       expect_no_step(1, 2000, "image ready", 1);
       swap("image swapped in");
       expect_no_step(1, 2000, "image set carries T");
+
+      // a table load that ends with an error lets the waiting step go
+      env.axi.stall = 1;
+      random_set();
+      dma_count(count);
+      table_load(0, 6, table_address(), 7, 2'b10, 0);
+      reading(0, 100 + 6 * hyst, 0);
+      expect_no_step(1, 3000, "table load with an error in transfer", 1);
+      env.axi.stall = 0;
+      table_load_end(0, 6, count + 1, 1);
+      follow_steps(1, "step after a table load with an error");
+      swap("step after a table load with an error swapped in");
     endtask
 
     task row_point_read();
