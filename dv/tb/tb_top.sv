@@ -7,6 +7,7 @@ module tb_top;
   import gd_corner_tests_pkg::*;
   import gd_stress_tests_pkg::*;
   import gd_outcome_tests_pkg::*;
+  import gd_temp_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -26,6 +27,7 @@ module tb_top;
     if (test == null) test = gd_make_corner_test(name, env);
     if (test == null) test = gd_make_stress_test(name, env);
     if (test == null) test = gd_make_outcome_test(name, env);
+    if (test == null) test = gd_make_temp_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();
