@@ -34,6 +34,15 @@ static const double drift_gain = 0.0116;
 static const double drift_phase = 0.035;
 static const double drift_period_min = 1.5e6;
 static const double drift_period_max = 3.0e6;
+/* PA drift per degree C from the reference temperature: the linear gain falls and the higher
+   orders grow, so the PA compresses more when hot */
+static const double temperature_reference = 25.0;
+static const double temperature_gain_linear = -0.0015;
+static const double temperature_phase_linear = 0.2 * TWO_PI / 360.0;
+static const double temperature_gain_higher = 0.005;
+static const double temperature_curve_higher = 2.0e-5;
+static const double temperature_phase_higher = 0.4 * TWO_PI / 360.0;
+static const double temperature_spread = 0.2;
 static const double rx_gain_magnitude = 0.9;
 static const double rx_gain_angle = 0.5;
 static const double rx_noise_dbfs = -70.0;
@@ -52,6 +61,12 @@ typedef struct {
 } drift_t;
 
 typedef struct {
+  double gain;
+  double curve;
+  double phase;
+} heat_t;
+
+typedef struct {
   int sel;
   int en;
   int64_t moved;
@@ -68,6 +83,11 @@ static struct {
   char outdir[1024];
   uint64_t rng;
   cplx_t coef[GD_PLANT_MAX_CHAINS][GD_PLANT_ORDERS][GD_PLANT_TAPS];
+  cplx_t hot[GD_PLANT_MAX_CHAINS][GD_PLANT_ORDERS][GD_PLANT_TAPS];
+  heat_t heat[GD_PLANT_MAX_CHAINS][GD_PLANT_ORDERS];
+  int temperature[GD_PLANT_MAX_CHAINS];
+  uint64_t heat_rng;
+  FILE *temperature_log;
   cplx_t couple_lower[GD_PLANT_MAX_CHAINS];
   cplx_t couple_upper[GD_PLANT_MAX_CHAINS];
   drift_t drift[GD_PLANT_MAX_CHAINS];
@@ -138,6 +158,21 @@ static double uniform(void) { return ((double)(next_random() >> 11) + 0.5) / 900
 
 static double gaussian(void) { return sqrt(-2.0 * log(uniform())) * cos(TWO_PI * uniform()); }
 
+/* The temperature drift is drawn from a stream of its own, so the drawn PA, the receiver and the
+   noise stay those of a run without temperature. */
+static double heat_gaussian(void) {
+  double first, second;
+  uint64_t z = (plant.heat_rng += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  first = ((double)((z ^ (z >> 31)) >> 11) + 0.5) / 9007199254740992.0;
+  z = (plant.heat_rng += 0x9e3779b97f4a7c15ull);
+  z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ull;
+  z = (z ^ (z >> 27)) * 0x94d049bb133111ebull;
+  second = ((double)((z ^ (z >> 31)) >> 11) + 0.5) / 9007199254740992.0;
+  return sqrt(-2.0 * log(first)) * cos(TWO_PI * second);
+}
+
 static cplx_t spread(cplx_t value, double amount) {
   cplx_t factor;
   factor.re = 1.0 + amount * gaussian();
@@ -165,6 +200,7 @@ static void write_params(void) {
           plant.noise_sigma);
   fprintf(f, "transient %.17g %.17g %.17g %d\n", transient_amplitude, transient_tau,
           transient_freq, transient_length);
+  fprintf(f, "temperature_reference %.17g\n", temperature_reference);
   for (int c = 0; c < plant.chains; c++) {
     const drift_t *d = &plant.drift[c];
     fprintf(f, "drift %d %.17g %.17g %.17g %.17g\n", c, d->gain_period, d->gain_phase,
@@ -175,6 +211,9 @@ static void write_params(void) {
       for (int m = 0; m < GD_PLANT_TAPS; m++)
         fprintf(f, "coef %d %d %d %.17g %.17g\n", c, k + 1, m, plant.coef[c][k][m].re,
                 plant.coef[c][k][m].im);
+    for (int k = 0; k < GD_PLANT_ORDERS; k++)
+      fprintf(f, "heat %d %d %.17g %.17g %.17g\n", c, k + 1, plant.heat[c][k].gain,
+              plant.heat[c][k].curve, plant.heat[c][k].phase);
   }
   fclose(f);
 }
@@ -211,6 +250,20 @@ int gd_plant_init(int num_chains, int num_obs, int seed, int latency, int loop_d
     d->phase_period = drift_period_min + (drift_period_max - drift_period_min) * uniform();
     d->phase_phase = TWO_PI * uniform();
   }
+  plant.heat_rng = 0x7e3d0000ull ^ (uint64_t)(uint32_t)seed;
+  for (int c = 0; c < num_chains; c++) {
+    plant.temperature[c] = GD_PLANT_NO_TEMPERATURE;
+    for (int k = 0; k < GD_PLANT_ORDERS; k++) {
+      heat_t *h = &plant.heat[c][k];
+      h->gain = (k == 0 ? temperature_gain_linear : temperature_gain_higher) *
+                (1.0 + temperature_spread * heat_gaussian());
+      h->curve = (k == 0 ? 0.0 : temperature_curve_higher) *
+                 (1.0 + temperature_spread * heat_gaussian());
+      h->phase = (k == 0 ? temperature_phase_linear : temperature_phase_higher) *
+                 (1.0 + temperature_spread * heat_gaussian());
+    }
+  }
+  memcpy(plant.hot, plant.coef, sizeof plant.hot);
   plant.rx_gain = polar(rx_gain_magnitude, rx_gain_angle);
   plant.noise_sigma = pow(10.0, rx_noise_dbfs / 20.0) / sqrt(2.0);
   for (int i = 0; i < num_obs; i++) plant.rx[i].moved = -(int64_t)transient_length;
@@ -248,7 +301,7 @@ static void amplifiers(void) {
       double r = sqrt(v.re * v.re + v.im * v.im);
       double power = 1.0;
       for (int k = 0; k < GD_PLANT_ORDERS; k++) {
-        y = cadd(y, cscale(cmul(plant.coef[c][k][m], v), power));
+        y = cadd(y, cscale(cmul(plant.hot[c][k][m], v), power));
         power *= r;
       }
     }
@@ -313,6 +366,36 @@ void gd_plant_step(int obs_sel, int obs_en) {
   plant.cycle++;
 }
 
+void gd_plant_set_temperature(int chain, int value) {
+  double delta;
+  if (!plant.ready || chain < 0 || chain >= plant.chains || value == plant.temperature[chain])
+    return;
+  plant.temperature[chain] = value;
+  delta = (double)value / 8.0 - temperature_reference;
+
+  /* no temperature or the reference keeps the drawn PA exactly */
+  if (value == GD_PLANT_NO_TEMPERATURE || delta == 0.0) {
+    memcpy(plant.hot[chain], plant.coef[chain], sizeof plant.hot[chain]);
+  } else {
+    for (int k = 0; k < GD_PLANT_ORDERS; k++) {
+      const heat_t *h = &plant.heat[chain][k];
+      cplx_t factor = polar(1.0 + h->gain * delta + h->curve * delta * delta, h->phase * delta);
+      for (int m = 0; m < GD_PLANT_TAPS; m++)
+        plant.hot[chain][k][m] = cmul(plant.coef[chain][k][m], factor);
+    }
+  }
+
+  if (plant.temperature_log == NULL) {
+    char path[1100];
+    snprintf(path, sizeof path, "%s/plant_temperature.txt", plant.outdir);
+    plant.temperature_log = fopen(path, "w");
+  }
+  if (plant.temperature_log != NULL) {
+    fprintf(plant.temperature_log, "%lld %d %d\n", (long long)plant.cycle, chain, value);
+    fflush(plant.temperature_log);
+  }
+}
+
 void gd_plant_set_rx_scale(double scale) {
   if (plant.ready) plant.rx_gain = polar(rx_gain_magnitude * scale, rx_gain_angle);
 }
@@ -339,6 +422,8 @@ int gd_plant_cycle(void) { return (int)plant.cycle; }
 
 int gd_plant_finish(void) {
   int open = plant.dump != NULL;
+  if (plant.temperature_log != NULL) fclose(plant.temperature_log);
+  plant.temperature_log = NULL;
   if (open) fclose(plant.dump);
   plant.dump = NULL;
   return open ? -1 : 0;

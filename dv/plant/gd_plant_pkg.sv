@@ -27,6 +27,10 @@ package gd_plant_pkg;
   );
   import "DPI-C" function int gd_plant_obs(input int input_index);
   import "DPI-C" function void gd_plant_set_rx_scale(input real scale);
+  import "DPI-C" function void gd_plant_set_temperature(
+    input int chain,
+    input int value
+  );
   import "DPI-C" function int gd_plant_dump(
     input string name,
     input int length,

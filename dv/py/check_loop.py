@@ -17,6 +17,7 @@ CAPTURE_LENGTH = 4096
 SOLVE_WINDOW = slice(128, 128 + 3840)
 LAGS = range(-64, 64)
 ENVELOPE_MAX = 2 ** 31 - 1
+NO_TEMPERATURE = -2048
 NEIGHBOR_COLUMNS = (range(34, 37), range(37, 40))
 
 # basis columns of the specification: (branch, order)
@@ -34,6 +35,8 @@ class Plant:
         self.coef = {}
         self.couple = {}
         self.drift = {}
+        self.heat = {}
+        self.reference = None
         try:
             lines = pathlib.Path(path).read_text().splitlines()
         except OSError as error:
@@ -53,12 +56,57 @@ class Plant:
                 elif words[0] == "coef":
                     key = (int(words[1]), int(words[2]), int(words[3]))
                     self.coef[key] = complex(float(words[4]), float(words[5]))
+                elif words[0] == "heat":
+                    self.heat[(int(words[1]), int(words[2]))] = [float(w) for w in words[3:6]]
+                elif words[0] == "temperature_reference":
+                    self.reference = float(words[1])
                 elif words[0] not in ("rx_gain", "noise_sigma", "transient"):
                     raise ValueError(f"unknown entry {words[0]}")
             except (IndexError, ValueError) as error:
                 raise CheckError(f"{path}:{number}: {error}") from error
         if len(self.coef) != self.chains * 21 or len(self.drift) != self.chains:
             raise CheckError(f"{path}: parameters of {self.chains} chains are incomplete")
+        if self.heat and (len(self.heat) != self.chains * 7 or self.reference is None):
+            raise CheckError(f"{path}: temperature drift of {self.chains} chains is incomplete")
+        self.changes = self.read_temperatures(pathlib.Path(path).with_name("plant_temperature.txt"))
+
+    @staticmethod
+    def read_temperatures(path):
+        """Temperature changes of the PAs as (cycle, chain, value in 1/8 degree C)."""
+        if not path.exists():
+            return []
+        try:
+            return [tuple(int(word) for word in line.split()[:3])
+                    for line in path.read_text().splitlines() if line.strip()]
+        except ValueError as error:
+            raise CheckError(f"{path}: {error}") from error
+
+    def temperature(self, chain, cycles):
+        """The chain's temperature value over the cycles, None for no temperature; it must not
+        change inside them."""
+        values = []
+        for first in (cycles[0], cycles[-1]):
+            value = None
+            for cycle, changed, setting in self.changes:
+                if changed == chain and cycle <= first:
+                    value = None if setting == NO_TEMPERATURE else setting
+            values.append(value)
+        if values[0] != values[1] or any(
+                changed == chain and cycles[0] < cycle <= cycles[-1]
+                for cycle, changed, _ in self.changes):
+            raise CheckError(f"chain {chain}: temperature changes inside a window")
+        return values[0]
+
+    def coefficient(self, chain, order, tap, temperature=None):
+        """PA coefficient, at a temperature in 1/8 degree C or as drawn."""
+        value = self.coef[(chain, order, tap)]
+        if temperature is None or temperature == NO_TEMPERATURE:
+            return value
+        delta = temperature / 8.0 - self.reference
+        if delta == 0.0:
+            return value
+        gain, curve, phase = self.heat[(chain, order)]
+        return value * (1.0 + gain * delta + curve * delta * delta) * np.exp(1j * phase * delta)
 
     def drift_at(self, chain, cycles):
         gain_period, gain_phase, phase_period, phase_phase = self.drift[chain]
@@ -66,10 +114,17 @@ class Plant:
         phase = self.phase_depth * np.sin(2 * np.pi * cycles / phase_period + phase_phase)
         return gain * np.exp(1j * phase)
 
-    def outputs(self, dac, cycles):
-        """PA outputs for DAC samples (chains by samples, full scale 1.0), zero history before."""
+    def outputs(self, dac, cycles, temperatures=None):
+        """PA outputs for DAC samples (chains by samples, full scale 1.0), zero history before.
+
+        The PAs take the temperatures that the plant had over the cycles, or those given.
+        """
         outputs = np.zeros_like(dac)
         for chain in range(self.chains):
+            if temperatures is None:
+                temperature = self.temperature(chain, cycles)
+            else:
+                temperature = temperatures[chain]
             lower, upper = self.couple[chain]
             drive = dac[chain].copy()
             if chain > 0:
@@ -81,7 +136,7 @@ class Plant:
                 past = delayed(drive, tap)
                 magnitude = np.abs(past)
                 for order in range(1, 8):
-                    coef = self.coef[(chain, order, tap)]
+                    coef = self.coefficient(chain, order, tap, temperature)
                     outputs[chain] += coef * past * magnitude ** (order - 1)
         return outputs
 
