@@ -8,6 +8,7 @@ module gd_plant_tb;
   import cfr_target_pkg::*;
   import loop_pkg::*;
   import loop_case_pkg::*;
+  import loop_temp_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -24,6 +25,7 @@ module gd_plant_tb;
     cfr_target_test cfr;
     loop_test loop;
     loop_case_test loop_case;
+    loop_temp_test loop_temp;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "cfr_target";
     env = new(tb_if);
@@ -41,6 +43,10 @@ module gd_plant_tb;
       "loop_case": begin
         loop_case = new(env, source, plant);
         test = loop_case;
+      end
+      "loop_temp": begin
+        loop_temp = new(env, source, plant);
+        test = loop_temp;
       end
       default: $fatal(1, "no test named %s", name);
     endcase

@@ -762,6 +762,10 @@ package gd_tb_pkg;
     longint run_ends[$];
     longint last_mismatch = -1;
 
+    // Plant tests count up around accesses to registers whose state the model cannot follow there
+    // (the temperature steps of a loop that the model does not run), and those are not checked.
+    int apb_unchecked;
+
     function new(virtual gd_tb_if vif, gd_dac_monitor dac);
       this.vif = vif;
       this.dac = dac;
@@ -845,6 +849,7 @@ package gd_tb_pkg;
     function void check_apb(longint k, int err_expected, int rdata_expected, int rdata_mask);
       bit [15:0] addr = vif.paddr_s & 16'hfffc;
       longint wait_states = k - apb_setup_cycle - 1;
+      if (apb_unchecked > 0) return;
       apb_checked++;
       last_err_expected = err_expected;
       if (err_expected >= 0 && vif.pslverr_s !== err_expected[0])
