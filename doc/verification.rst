@@ -265,6 +265,40 @@ the run folder. The plant testbench ``gd_plant_tb`` instantiates the design
 through ``gd_tb_dut``, the wrapper of ``tb_top``, so it runs under the same
 port assertions and watchdog.
 
+Each PA also has a temperature, which the testbench sets per chain in 1/8
+degree C whenever it drives a reading of that chain on ``s_temp_value``. Away
+from the reference temperature of 25 degrees C the PA coefficients drift as
+follows, with every rate spread by 20 % per chain and order from the run's
+seed.
+
+.. list-table:: PA drift per degree C
+   :header-rows: 1
+
+   * - Orders
+     - Gain
+     - Phase
+     - Quadratic gain term
+   * - 1
+     - -0.15 %
+     - 0.2 degrees
+     - none
+   * - 2 to 7
+     - +0.5 %
+     - 0.4 degrees
+     - 2e-5 per degree C squared
+
+The PA therefore compresses more when it is hot. ``scripts/plant_drift.py``
+learns a set on the nominal PA in double precision with four direct-learning
+steps. That set improves the ACLR by 19.4 dB at its own temperature and loses
+4.7 dB of it 16 degrees C away, 7.5 dB 24 degrees C away and 12.1 dB 40
+degrees C away. A chain with no temperature, or
+at the reference temperature, keeps the drawn PA exactly, and the drift is
+drawn from a random stream of its own, so a run that sets no temperature
+produces the same samples as before the drift was modeled. The drift rates
+are written to ``plant.txt`` and every temperature change, with the plant
+cycle from which it applies, to ``plant_temperature.txt``. The PA mirror of
+the checks reads both and refuses a window in which a temperature changes.
+
 ``dv/py/ofdm.py`` makes the 100 MHz OFDM test signal (3,276 subcarriers at
 30 kHz, QPSK, 16QAM and 64QAM per resource block, -15 dBFS) at test time.
 ``scripts/design_pulse.py`` designs the cancellation pulse in
@@ -370,6 +404,67 @@ Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot. It takes hours and is run outside CI.
+
+Temperature steps on the plant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The temperature tests run ``+TEST=loop_temp`` on the same plant, with the
+slot strobe every 30,720 cycles as in the other loop tests, and drive each
+reading to the plant and to ``s_temp_value`` together. The model does not
+follow the steps of a loop that it does not run, so these tests leave the
+APB responses of the temperature registers, ``CH_CMD.SAVE`` and the table
+load unchecked by the scoreboard (``apb_unchecked``) and check them in the
+test instead.
+
+``loop_temp`` (``+CASE=step``) uses the reset grid, on which 8 and 40
+degrees C are points 3 and 5, and ``SOLVE_CTRL.ACQ`` of 4, so that the
+adaptation at the second temperature also takes full steps. The points are
+32 degrees C apart, because at 16 degrees C the step's gain over the replaced
+set was within the scatter of the adapted sets (about 1 dB) on one chain of
+four.
+``GUARD_MARGIN`` is at its widest, because the guard is not under test and
+the first verdict after a temperature move could otherwise roll back.
+
+#. At 8 degrees C every chain adapts from the identity set for two sweeps.
+   One more observation with ``SOLVE_MIN_DRIVE`` at 0xffffffff judges the
+   active set without replacing it, and ``CH_CMD.SAVE`` copies it into point
+   3. A window of PA outputs is dumped (``loop_first``).
+#. At 40 degrees C the chains adapt for two more sweeps, are judged in the
+   same way, save into point 5 and show ``CH_TEMP.T_SET`` of 40 degrees C
+   (``loop_second``).
+#. With the strobe held, a commit clears ``ADAPT_EN`` and sets ``TEMP_EN``.
+   No chain may then be due. The readings move to 26 degrees C, and every
+   chain must build a delta step into its shadow (``CH_TSTAT.STEP_STARTED``,
+   shadow ready). The window ``loop_replaced`` takes the sets learned at 40
+   degrees C on the PA at 26 degrees C, and the strobe then swaps the steps in.
+#. Every chain must show one more swap, ``STEP_RESULT`` 1 with the step
+   bits clear, and ``T`` and ``T_SET`` of 26 degrees C. The window
+   ``loop_step`` is dumped.
+#. With ``ADAPT_EN`` set again and updates withheld, one capture of every
+   chain is exported.
+
+Both step windows must lie within one bank generation of every chain, so
+``BANK_GEN`` is read before and after each. ``dv/py/check_loop_temp.py``
+checks every window against the PA mirror at its temperature and reports the
+ACLR of each saved set at its own temperature, of the first set at 40
+degrees C, of the replaced and the stepped set at 26 degrees C, of the table
+set ``c(T)`` of the two saved sets, and of the NumPy solution at 26 degrees C
+(the stepped set plus a full least-squares step from the capture after the
+step, computed as in ``check_loop.py``). The test passes when every chain
+stepped, each window came from one generation and the stepped set has a lower
+ACLR at 26 degrees C than the set it replaced. The other figures are reported
+and are not targets of the requirements.
+
+``loop_case_revisit_temp`` (``+CASE=revisit``) loads the identity set into
+points 3 and 4 of every chain by table loads, sets ``TEMP_EN`` with
+``ADAPT_EN`` and runs the ``revisit`` case while the reading of one chain
+moves by up to 2 degrees C every 1,000 to 2,000 cycles, between 16 and 32
+degrees C. ``GUARD_MARGIN`` is at its widest, because the PAs follow the
+readings and a failed verdict would cost an update that the revisit bound
+does not allow for. ``CH_TSTAT`` and ``CH_TEMP`` of every chain are read about every
+700 cycles. ``DUE``, ``STEP_QUEUED`` and ``STEP_STARTED`` must never be set on
+these adapting chains, ``CH_TEMP.T`` must follow the last reading, and the
+revisit bounds of ``revisit`` must hold.
 
 Tests
 -----
@@ -633,6 +728,10 @@ identity set. They do not compare the output samples with the model.
      - ``loop_obs1`` with chain 1 disabled for the whole run
      - chains 0 and 2 solved without the columns of their silent neighbor,
        liveness in the export trailer
+   * - ``loop_temp``, ``loop_temp_obs2``
+     - temperature points saved from the loop and a step between them (below)
+     - ACLR at the middle temperature of the stepped set against the set it
+       replaced and against the NumPy solution
 
 Running
 -------
