@@ -440,8 +440,9 @@ the first verdict after a temperature move could otherwise roll back.
 #. Every chain must show one more swap, ``STEP_RESULT`` 1 with the step
    bits clear, and ``T`` and ``T_SET`` of 26 degrees C. The window
    ``loop_step`` is dumped.
-#. With ``ADAPT_EN`` set again and updates withheld, one capture of every
-   chain is exported.
+#. With updates withheld, the chains adapt one at a time for one capture
+   each, which is exported. One chain at a time keeps an export that waits
+   for the other input's export from finding its buffer overwritten.
 
 Both step windows must lie within one bank generation of every chain, so
 ``BANK_GEN`` is read before and after each. ``dv/py/check_loop_temp.py``

@@ -51,20 +51,25 @@ def weights_in_use(reference, window, chain):
 
 
 def capture_after(folder, events, actuator, hits, reference, chain, cycle):
-    """First complete capture of the chain that ended after the cycle."""
+    """First complete capture of the chain exported after the cycle.
+
+    The chain is taken from the trailer, because with two inputs an export can wait for the
+    other input's export while its own buffer takes the next capture.
+    """
     pair = neighbors(events["env"][chain], chain, reference.plant.chains)
-    for name, _, captured, fall, _ in events["captures"]:
-        if captured != chain or fall <= cycle:
+    for name, _, _, fall, _ in events["captures"]:
+        if fall <= cycle:
             continue
         if name not in events["trailers"]:
             raise CheckError(f"{name}: no trailer in the events")
         capture = Capture(folder / f"{name}.txt", events["trailers"][name])
-        if capture.chain != chain or not capture.complete or capture.live != (True, True):
-            raise CheckError(f"{name}: trailer chain {capture.chain}, complete "
-                             f"{capture.complete}, live {capture.live}")
+        if capture.chain != chain or not capture.complete:
+            continue
+        if capture.live != (True, True):
+            raise CheckError(f"{name}: neighbors live {capture.live}")
         locate(capture, actuator, hits, chain, pair, name)
         return name, capture
-    raise CheckError(f"chain {chain}: no capture exported after the step")
+    raise CheckError(f"chain {chain}: no complete capture exported after the step")
 
 
 def main():

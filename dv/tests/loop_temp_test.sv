@@ -289,22 +289,24 @@ package loop_temp_pkg;
       end
       generation_window("loop_step");
 
-      // captures of the stepped sets with their updates withheld, for the NumPy solution
+      // Captures of the stepped sets with their updates withheld, for the NumPy solution. One
+      // chain adapts at a time, because an export that waits for the other input's export would
+      // find its buffer holding a later capture.
       write_expect(RegSolveMinDrive, 32'hffff_ffff, 0, "SOLVE_MIN_DRIVE");
-      set_control(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
-      commit_and_wait();
       for (int c = 0; c < Chains; c++) begin
-        counts_t now;
-        counts(c, now);
-        stepped[c] = now.completed;
+        counts_t earlier, now;
+        for (int other = 0; other < Chains; other++)
+        write_expect(chain_reg(other, ChCtrl),
+                     CtrlEnable | CtrlDpdEn | (other == c ? CtrlAdaptEn : 32'd0), 0, "CH_CTRL");
+        commit_and_wait();
+        counts(c, earlier);
+        scheduler(1);
+        wait_counts(c, 0, 0, earlier.completed + 1, now, 300000);
+        scheduler(0);
+        wait_idle(c);
+        export_lock.get();
+        export_lock.put();
       end
-      scheduler(1);
-      for (int c = 0; c < Chains; c++) begin
-        counts_t now;
-        wait_counts(c, 0, 0, stepped[c] + 1, now, 600000);
-      end
-      scheduler(0);
-      wait_all_idle();
       exporting = 0;
       export_lock.get();
       for (int c = 0; c < Chains; c++) begin
