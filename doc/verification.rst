@@ -291,10 +291,10 @@ The PA therefore compresses more when it is hot. ``scripts/plant_drift.py``
 learns a set on the nominal PA in double precision with four direct-learning
 steps. That set improves the ACLR by 19.4 dB at its own temperature and loses
 4.7 dB of it 16 degrees C away, 7.5 dB 24 degrees C away and 12.1 dB 40
-degrees C away. A chain with no temperature, or
-at the reference temperature, keeps the drawn PA exactly, and the drift is
-drawn from a random stream of its own, so a run that sets no temperature
-produces the same samples as before the drift was modeled. The drift rates
+degrees C away. A chain with no temperature, or at the reference
+temperature, keeps the drawn PA exactly, and the drift is drawn from a
+random stream of its own, so a run that sets no temperature produces the
+same samples as before the drift was modeled. The drift rates
 are written to ``plant.txt`` and every temperature change, with the plant
 cycle from which it applies, to ``plant_temperature.txt``. The PA mirror of
 the checks reads both and refuses a window in which a temperature changes.
@@ -421,9 +421,8 @@ degrees C are points 3 and 5, and ``SOLVE_CTRL.ACQ`` of 4, so that the
 adaptation at the second temperature also takes full steps. The points are
 32 degrees C apart, because at 16 degrees C the step's gain over the replaced
 set was within the scatter of the adapted sets (about 1 dB) on one chain of
-four.
-``GUARD_MARGIN`` is at its widest, because the guard is not under test and
-the first verdict after a temperature move could otherwise roll back.
+four. ``GUARD_MARGIN`` is at its widest, because the guard is not under test
+and the first verdict after a temperature move could otherwise roll back.
 
 #. At 8 degrees C every chain adapts from the identity set for two sweeps.
    One more observation with ``SOLVE_MIN_DRIVE`` at 0xffffffff judges the
@@ -456,14 +455,14 @@ stepped, each window came from one generation and the stepped set has a lower
 ACLR at 26 degrees C than the set it replaced. The other figures are reported
 and are not targets of the requirements.
 
-``loop_case_revisit_temp`` (``+CASE=revisit``) loads the identity set into
-points 3 and 4 of every chain by table loads, sets ``TEMP_EN`` with
-``ADAPT_EN`` and runs the ``revisit`` case while the reading of one chain
-moves by up to 2 degrees C every 1,000 to 2,000 cycles, between 16 and 32
-degrees C. ``GUARD_MARGIN`` is at its widest, because the PAs follow the
-readings and a failed verdict would cost an update that the revisit bound
-does not allow for. ``CH_TSTAT`` and ``CH_TEMP`` of every chain are read about every
-700 cycles. ``DUE``, ``STEP_QUEUED`` and ``STEP_STARTED`` must never be set on
+``loop_case_revisit_temp`` and ``loop_case_revisit_temp_obs2``
+(``+CASE=revisit``) load the identity set into points 3 and 4 of every chain
+by table loads, set ``TEMP_EN`` with ``ADAPT_EN`` and run the ``revisit``
+case while the reading of one chain moves by up to 2 degrees C every 1,000
+to 2,000 cycles, between 16 and 32 degrees C. ``GUARD_MARGIN`` is at its
+widest, because the PAs follow the readings and a failed verdict would cost
+an update that the revisit bound does not allow for. ``CH_TSTAT`` and
+``CH_TEMP`` of every chain are read about every 700 cycles. ``DUE``, ``STEP_QUEUED`` and ``STEP_STARTED`` must never be set on
 these adapting chains, ``CH_TEMP.T`` must follow the last reading, and the
 revisit bounds of ``revisit`` must hold.
 
@@ -730,7 +729,8 @@ identity set. They do not compare the output samples with the model.
      - chains 0 and 2 solved without the columns of their silent neighbor,
        liveness in the export trailer
    * - ``loop_temp``, ``loop_temp_obs2``
-     - temperature points saved from the loop and a step between them (below)
+     - temperature points saved from the loop and a step between them
+       (Temperature steps on the plant)
      - ACLR at the middle temperature of the stepped set against the set it
        replaced and against the NumPy solution
 

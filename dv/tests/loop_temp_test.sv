@@ -276,9 +276,11 @@ package loop_temp_pkg;
         if (swaps[c] != stepped[c] + 1)
           fail($sformatf(
                "chain %0d: %0d swaps after the step, expected one", c, swaps[c] - stepped[c]));
-        if (tstat[7:5] != 3'd1 || tstat[3:0] != 4'd0)
+        if (tstat[7:5] != 3'd1 || tstat[4:0] != 5'd0)
           fail($sformatf(
                "chain %0d: CH_TSTAT 0x%08h after the step, expected result 1 and idle", c, tstat));
+        if (temp[31:24] != 8'((1 << first_point) | (1 << second_point)))
+          fail($sformatf("chain %0d: POINT_VALID 0x%02h after the step", c, temp[31:24]));
         if (temp[23:12] != 12'(middle_temperature) || temp[11:0] != 12'(middle_temperature))
           fail($sformatf(
                "chain %0d: CH_TEMP 0x%08h after the step, expected T and T_SET 0x%03h",
@@ -287,6 +289,8 @@ package loop_temp_pkg;
                12'(middle_temperature)
                ));
       end
+      read_unchecked(RegIrqStatus, value);
+      if (value[8]) fail($sformatf("IRQ_STATUS 0x%08h with TEMP_HOLD after the steps", value));
       generation_window("loop_step");
 
       // Captures of the stepped sets with their updates withheld, for the NumPy solution. One
@@ -416,6 +420,12 @@ package loop_temp_pkg;
                  now.rollbacks, now.completed, now.aborts);
         $fdisplay(fd_temp, "counts %0d %0d %0d %0d %0d", c, now.swaps, now.rollbacks,
                   now.completed, now.aborts);
+      end
+      for (int c = 0; c < Chains; c++) begin
+        temp_status(c, temp, tstat);
+        if (tstat[4:3] != 2'd0 || tstat[7:5] != 3'd0)
+          fail($sformatf(
+               "chain %0d: CH_TSTAT 0x%08h at the end, expected no hold and no step", c, tstat));
       end
       $display("%0d readings, %0d CH_TSTAT reads of adapting chains", readings, tstat_reads);
       if (readings < 40 * Chains || tstat_reads < 100 * Chains)
