@@ -34,8 +34,7 @@ static const double drift_gain = 0.0116;
 static const double drift_phase = 0.035;
 static const double drift_period_min = 1.5e6;
 static const double drift_period_max = 3.0e6;
-/* PA drift per degree C from the reference temperature: the linear gain falls and the higher
-   orders grow, so the PA compresses more when hot */
+/* PA drift per degree C from the reference temperature */
 static const double temperature_reference = 25.0;
 static const double temperature_gain_linear = -0.0015;
 static const double temperature_phase_linear = 0.2 * TWO_PI / 360.0;
