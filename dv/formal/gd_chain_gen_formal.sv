@@ -17,6 +17,8 @@ module gd_chain_gen_formal (
 
     // builder and guard inputs of the banks
     input logic                      build_start,
+    input logic [`GD_BANK_GEN_W-1:0] build_gen,
+    input logic                      build_check,
     input logic                      wr_en,
     input logic [  `GD_BRANCH_W-1:0] wr_branch,
     input logic [ `GD_LUT_IDX_W-1:0] wr_entry,
@@ -83,8 +85,11 @@ module gd_chain_gen_formal (
       .m_rd_valid        (rd_valid),
       .m_rd_gen          (rd_gen),
       .s_build_start     (build_start),
+      .s_build_gen       (build_gen),
+      .s_build_check     (build_check),
       .m_build_started   (),
       .m_build_refused   (),
+      .m_build_stale     (),
       .s_wr_en           (wr_en),
       .s_wr_branch       (wr_branch),
       .s_wr_entry        (wr_entry),

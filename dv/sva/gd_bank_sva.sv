@@ -27,6 +27,12 @@ module gd_bank_sva #(
     input logic                         rollback_ack,
     input logic                         rollback_refused,
     input logic                         stale,
+    input logic                         start_take,
+    input logic                         start_check,
+    input logic [            GEN_W-1:0] start_tag,
+    input logic                         build_started,
+    input logic                         build_refused,
+    input logic                         build_stale,
     input logic                         rd_en,
     input logic [NUM_BRANCH*ADDR_W-1:0] rd_addr,
     input logic [       NUM_BRANCH-1:0] wr_en,
@@ -174,6 +180,40 @@ module gd_bank_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rst_n_last && rb_pending && rb_pending_last |-> gen == gen_last && active == active_last);
 
+  // build starts: a start whose job names another generation than the one after the events
+  // of its cycle is answered stale and never builds
+  logic             start_take_last;
+  logic             start_check_last;
+  logic [GEN_W-1:0] start_tag_last;
+  logic [      1:0] shadow_state_last;
+  logic             start_missed;
+
+  always_ff @(posedge clk) begin
+    start_take_last   <= start_take;
+    start_check_last  <= start_check;
+    start_tag_last    <= start_tag;
+    shadow_state_last <= shadow_state;
+  end
+
+  assign start_missed = start_take_last && start_check_last && start_tag_last != gen;
+
+  start_stale_answer :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rst_n_last |-> build_stale == start_missed);
+
+  start_stale_not_built :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      build_stale |-> !build_started && !build_refused);
+
+  fresh_start_answered :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rst_n_last && start_take_last && !start_missed |-> build_started || build_refused);
+
+  build_begins_with_start :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      rst_n_last && shadow_state == `GD_SHADOW_BUILDING &&
+      shadow_state_last != `GD_SHADOW_BUILDING |-> build_started);
+
   // writes
   write_while_building :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -213,6 +253,12 @@ bind gd_bank gd_bank_sva u_gd_bank_sva (
     .rollback_ack    (m_rollback_ack),
     .rollback_refused(m_rollback_refused),
     .stale           (m_stale),
+    .start_take      (start_take),
+    .start_check     (start_check_in_reg),
+    .start_tag       (start_gen_in_reg),
+    .build_started   (m_build_started),
+    .build_refused   (m_build_refused),
+    .build_stale     (m_build_stale),
     .rd_en           (s_rd_en),
     .rd_addr         (ram_rd_addr),
     .wr_en           (ram_wr_en),

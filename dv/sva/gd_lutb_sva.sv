@@ -5,8 +5,11 @@ module gd_lutb_sva #(
     input logic                    rst_n,
     input logic                    m_bld_start,
     input logic [             5:0] m_bld_chain,
+    input logic [             7:0] m_bld_gen,
+    input logic                    m_bld_check,
     input logic                    s_bld_started,
     input logic                    s_bld_refused,
+    input logic                    s_bld_stale,
     input logic [  NUM_CHAINS-1:0] s_bld_abort,
     input logic                    m_wr_en,
     input logic                    m_bld_done,
@@ -38,7 +41,7 @@ module gd_lutb_sva #(
       if (m_bld_start) begin
         asked_reg   <= 1'b1;
         aborted_reg <= 1'b0;
-      end else if (s_bld_started || s_bld_refused) begin
+      end else if (s_bld_started || s_bld_refused || s_bld_stale) begin
         asked_reg <= 1'b0;
       end
       if (s_bld_started && !abort_now && !aborted_reg) begin
@@ -71,7 +74,7 @@ module gd_lutb_sva #(
 
   a_answer_expected :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      (s_bld_started || s_bld_refused) |-> asked_reg);
+      (s_bld_started || s_bld_refused || s_bld_stale) |-> asked_reg);
 
   a_report_after_build :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_job_valid |-> !building_reg);
@@ -107,6 +110,14 @@ module gd_lutb_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       m_bld_done && tagged_job |-> job_gen_reg == chain_gen);
 
+  // the bank checks the generation again when it takes the start, and only for these jobs
+  a_start_tagged :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_bld_start |-> m_bld_check == tagged_job && m_bld_gen == job_gen_reg);
+
+  a_stale_answer_tagged :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_bld_stale |-> tagged_job);
+
 endmodule
 
 bind gd_lutb gd_lutb_sva #(
@@ -116,8 +127,11 @@ bind gd_lutb gd_lutb_sva #(
     .rst_n         (rst_n),
     .m_bld_start   (m_bld_start),
     .m_bld_chain   (m_bld_chain),
+    .m_bld_gen     (m_bld_gen),
+    .m_bld_check   (m_bld_check),
     .s_bld_started (s_bld_started),
     .s_bld_refused (s_bld_refused),
+    .s_bld_stale   (s_bld_stale),
     .s_bld_abort   (s_bld_abort),
     .m_wr_en       (m_wr_en),
     .m_bld_done    (m_bld_done),

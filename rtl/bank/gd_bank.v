@@ -14,8 +14,11 @@ module gd_bank (
 
     // build side
     input  wire                      s_build_start,
+    input  wire [`GD_BANK_GEN_W-1:0] s_build_gen,
+    input  wire                      s_build_check,
     output wire                      m_build_started,
     output wire                      m_build_refused,
+    output wire                      m_build_stale,
     input  wire                      s_wr_en,
     input  wire [  `GD_BRANCH_W-1:0] s_wr_branch,
     input  wire [ `GD_LUT_IDX_W-1:0] s_wr_entry,
@@ -64,6 +67,8 @@ module gd_bank (
 
   // input stage for everything but the read side, which the latency budget leaves unregistered
   reg                start_in_reg;
+  reg [   GEN_W-1:0] start_gen_in_reg;
+  reg                start_check_in_reg;
   reg                wr_en_in_reg;
   reg [BRANCH_W-1:0] wr_branch_in_reg;
   reg [   IDX_W-1:0] wr_entry_in_reg;
@@ -90,6 +95,21 @@ module gd_bank (
       rollback_in_reg   <= s_rollback_req;
       judge_in_reg      <= s_judge;
       invalidate_in_reg <= s_invalidate;
+    end
+  end
+
+  // a start deferred by a boundary read keeps its tag
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_check_in_reg <= 1'b0;
+    end else if (s_build_start) begin
+      start_check_in_reg <= s_build_check;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_build_start) begin
+      start_gen_in_reg <= s_build_gen;
     end
   end
 
@@ -219,9 +239,12 @@ module gd_bank (
   assign build_aborted = (shadow_state_reg == SHADOW_BUILDING) &&
       (invalidate_in_reg || rollback_accept);
 
-  // build start, held over a boundary read
+  // build start, held over a boundary read and dropped as stale when its job's generation is
+  // not the one after this cycle's events
   wire start_request;
   wire start_take;
+  wire start_match;
+  wire start_stale;
   wire start_go;
   wire start_refuse;
   wire done_take;
@@ -229,8 +252,10 @@ module gd_bank (
 
   assign start_request = start_in_reg || start_wait_reg;
   assign start_take = start_request && !boundary;
-  assign start_refuse = start_take && rollback_held;
-  assign start_go = start_take && !rollback_held;
+  assign start_match = start_gen_in_reg == (invalidate_in_reg ? gen_plus1_reg : gen_reg);
+  assign start_stale = start_take && start_check_in_reg && !start_match;
+  assign start_refuse = start_take && !start_stale && rollback_held;
+  assign start_go = start_take && !start_stale && !rollback_held;
   assign done_take = done_in_reg && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted &&
       !start_go;
   assign write_take = rst_n && wr_en_in_reg && (shadow_state_reg == SHADOW_BUILDING) && !build_aborted;
@@ -329,6 +354,7 @@ module gd_bank (
   reg [GEN_W-1:0] rd_gen_reg;
   reg started_reg;
   reg refused_reg;
+  reg bld_stale_reg;
   reg abort_reg;
   reg rb_ack_reg;
   reg rb_refused_reg;
@@ -342,6 +368,7 @@ module gd_bank (
       rd_gen_reg     <= {GEN_W{1'b0}};
       started_reg    <= 1'b0;
       refused_reg    <= 1'b0;
+      bld_stale_reg  <= 1'b0;
       abort_reg      <= 1'b0;
       rb_ack_reg     <= 1'b0;
       rb_refused_reg <= 1'b0;
@@ -353,6 +380,7 @@ module gd_bank (
       rd_gen_reg     <= read_gen;
       started_reg    <= start_go;
       refused_reg    <= start_refuse;
+      bld_stale_reg  <= start_stale;
       abort_reg      <= build_aborted;
       rb_ack_reg     <= rollback_accept;
       rb_refused_reg <= rollback_refuse;
@@ -366,6 +394,7 @@ module gd_bank (
   assign m_rd_gen = rd_gen_reg;
   assign m_build_started = started_reg;
   assign m_build_refused = refused_reg;
+  assign m_build_stale = bld_stale_reg;
   assign m_build_abort = abort_reg;
   assign m_rollback_ack = rb_ack_reg;
   assign m_rollback_refused = rb_refused_reg;

@@ -87,8 +87,11 @@ module gd_lutb #(
     // build port to the banks
     output wire                      m_bld_start,
     output wire [   `GD_CHAIN_W-1:0] m_bld_chain,
+    output wire [`GD_BANK_GEN_W-1:0] m_bld_gen,
+    output wire                      m_bld_check,
     input  wire                      s_bld_started,
     input  wire                      s_bld_refused,
+    input  wire                      s_bld_stale,
     input  wire [    NUM_CHAINS-1:0] s_bld_abort,
     output wire                      m_wr_en,
     output wire [  `GD_BRANCH_W-1:0] m_wr_branch,
@@ -573,12 +576,16 @@ module gd_lutb #(
           end
         end
 
-        // a rollback can end the build before its start is seen
+        // a rollback can end the build before its start is seen, and the bank drops a start
+        // whose generation changed after the pick
         JOB_WAIT: begin
           if (abort_now) begin
             job_aborted_reg <= 1'b1;
           end
-          if (s_bld_refused) begin
+          if (s_bld_stale) begin
+            job_stale_reg <= 1'b1;
+            job_state_reg <= JOB_DRAIN;
+          end else if (s_bld_refused) begin
             job_state_reg <= JOB_DRAIN;
           end else if (s_bld_started) begin
             job_bank_reg  <= job_shadow;
@@ -625,13 +632,13 @@ module gd_lutb #(
           report_chain_reg <= job_chain_reg;
           report_kind_reg  <= job_kind_reg;
           report_ok_reg    <= job_ok_reg;
-          stale_valid_reg  <= job_stale_reg;
+          stale_valid_reg  <= job_stale_reg && !job_is_step;
           stale_chain_reg  <= job_chain_reg;
           if (job_is_step) begin
             step_end_reg <= 1'b1;
             step_end_chain_reg <= job_chain_reg;
             step_result_reg <= job_ok_reg ? `GD_STEP_BUILT :
-                (job_chain_gen != job_gen_reg) ? `GD_STEP_STALE : `GD_STEP_ABORTED;
+                (job_stale_reg || job_chain_gen != job_gen_reg) ? `GD_STEP_STALE : `GD_STEP_ABORTED;
           end
           job_state_reg <= JOB_IDLE;
         end
@@ -879,6 +886,8 @@ module gd_lutb #(
 
   assign m_bld_start      = bld_start_reg;
   assign m_bld_chain      = job_chain_reg;
+  assign m_bld_gen        = job_gen_reg;
+  assign m_bld_check      = job_is_upd || job_is_step;
   assign m_wr_en          = eval_wr_en && eval_state && !abort_now;
   assign m_wr_branch      = eval_wr_branch;
   assign m_wr_entry       = eval_wr_entry;

@@ -142,6 +142,8 @@ module gd_top #(
   wire [N-1:0] mute;
   wire bld_start;
   wire [CHAIN_W-1:0] bld_chain;
+  wire [`GD_BANK_GEN_W-1:0] bld_gen;
+  wire bld_check;
   wire bld_wr_en;
   wire [`GD_BRANCH_W-1:0] bld_wr_branch;
   wire [`GD_LUT_IDX_W-1:0] bld_wr_entry;
@@ -149,6 +151,7 @@ module gd_top #(
   wire bld_done;
   wire bld_started;
   wire bld_refused;
+  wire bld_stale;
   wire [N-1:0] bank_abort;
   wire [N-1:0] rollback_req;
   wire [N-1:0] rb_ack;
@@ -196,6 +199,8 @@ module gd_top #(
       .s_mute          (mute),
       .s_bld_start     (bld_start),
       .s_bld_chain     (bld_chain),
+      .s_bld_gen       (bld_gen),
+      .s_bld_check     (bld_check),
       .s_bld_wr_en     (bld_wr_en),
       .s_bld_wr_branch (bld_wr_branch),
       .s_bld_wr_entry  (bld_wr_entry),
@@ -203,6 +208,7 @@ module gd_top #(
       .s_bld_done      (bld_done),
       .m_bld_started   (bld_started),
       .m_bld_refused   (bld_refused),
+      .m_bld_stale     (bld_stale),
       .m_bld_abort     (bank_abort),
       .s_rollback_req  (rollback_req),
       .s_judge         (judge),
@@ -484,8 +490,11 @@ module gd_top #(
       .s_swap           (swap),
       .m_bld_start      (bld_start),
       .m_bld_chain      (bld_chain),
+      .m_bld_gen        (bld_gen),
+      .m_bld_check      (bld_check),
       .s_bld_started    (bld_started),
       .s_bld_refused    (bld_refused),
+      .s_bld_stale      (bld_stale),
       .s_bld_abort      (bank_abort),
       .m_wr_en          (bld_wr_en),
       .m_wr_branch      (bld_wr_branch),

@@ -38,6 +38,8 @@ module gd_top_array #(
     // lut builder
     input  wire                      s_bld_start,
     input  wire [   `GD_CHAIN_W-1:0] s_bld_chain,
+    input  wire [`GD_BANK_GEN_W-1:0] s_bld_gen,
+    input  wire                      s_bld_check,
     input  wire                      s_bld_wr_en,
     input  wire [  `GD_BRANCH_W-1:0] s_bld_wr_branch,
     input  wire [ `GD_LUT_IDX_W-1:0] s_bld_wr_entry,
@@ -45,6 +47,7 @@ module gd_top_array #(
     input  wire                      s_bld_done,
     output wire                      m_bld_started,
     output wire                      m_bld_refused,
+    output wire                      m_bld_stale,
     output wire [    NUM_CHAINS-1:0] m_bld_abort,
 
     // guard requests and bank state
@@ -218,6 +221,7 @@ module gd_top_array #(
   reg [NUM_FLAGS-1:0] flags_reg[0:NUM_GROUPS-1];
   reg [CFR_SET_W-1:0] cfr_set_reg[0:NUM_GROUPS-1];
   reg [BLD_W-1:0] bld_reg[0:NUM_GROUPS-1];
+  reg [GEN_W:0] bld_tag_reg[0:NUM_GROUPS-1];
   integer group_index;
 
   always @(posedge clk) begin
@@ -232,6 +236,7 @@ module gd_top_array #(
         bld_reg[group_index][0] <= s_bld_done;
       end
       bld_reg[group_index][BLD_W-CHAIN_W-3:1] <= {s_bld_wr_branch, s_bld_wr_entry, s_bld_wr_data};
+      bld_tag_reg[group_index] <= {s_bld_check, s_bld_gen};
       cfr_set_reg[group_index] <= {s_clip_level, s_cfr_win2, s_cfr_win1, s_cfr_thr2, s_cfr_thr1};
     end
   end
@@ -302,6 +307,7 @@ module gd_top_array #(
   wire [IQ*N-1:0] act_data;
   wire [N-1:0] bank_started;
   wire [N-1:0] bank_refused;
+  wire [N-1:0] bank_stale;
   reg [N-1:0] shadow_ready_reg;
 
   genvar chain;
@@ -319,6 +325,7 @@ module gd_top_array #(
       wire [`GD_LUT_IDX_W-1:0] bld_wr_entry = bld[`GD_LUT_WORD_W+`GD_LUT_IDX_W:`GD_LUT_WORD_W+1];
       wire [`GD_LUT_WORD_W-1:0] bld_wr_data = bld[`GD_LUT_WORD_W:1];
       wire bld_done = bld[0];
+      wire [GEN_W:0] bld_tag = bld_tag_reg[GROUP];
 
       gd_cfr u_cfr (
           .clk            (clk),
@@ -416,8 +423,11 @@ module gd_top_array #(
           .m_rd_valid        (rd_valid),
           .m_rd_gen          (rd_gen),
           .s_build_start     (bld_start & selected),
+          .s_build_gen       (bld_tag[GEN_W-1:0]),
+          .s_build_check     (bld_tag[GEN_W]),
           .m_build_started   (bank_started[chain]),
           .m_build_refused   (bank_refused[chain]),
+          .m_build_stale     (bank_stale[chain]),
           .s_wr_en           (bld_wr_en & selected),
           .s_wr_branch       (bld_wr_branch),
           .s_wr_entry        (bld_wr_entry),
@@ -494,19 +504,23 @@ module gd_top_array #(
   // bank answers to the builder, returned one cycle later
   reg bld_started_reg;
   reg bld_refused_reg;
+  reg bld_stale_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       bld_started_reg <= 1'b0;
       bld_refused_reg <= 1'b0;
+      bld_stale_reg   <= 1'b0;
     end else begin
       bld_started_reg <= |bank_started;
       bld_refused_reg <= |bank_refused;
+      bld_stale_reg   <= |bank_stale;
     end
   end
 
   assign m_bld_started = bld_started_reg;
   assign m_bld_refused = bld_refused_reg;
+  assign m_bld_stale   = bld_stale_reg;
 
   assign m_commit_env  = commit_env;
   assign m_enable_out  = enable_out;

@@ -16,6 +16,8 @@ module tb_gd_bank;
     bit rd_bnd;
     bit [5:0] rd_idx[NUM_BRANCH];
     bit build_start;
+    bit [7:0] build_gen;
+    bit build_check;
     bit wr_en;
     bit [3:0] wr_branch;
     bit [5:0] wr_entry;
@@ -35,6 +37,7 @@ module tb_gd_bank;
     bit [7:0] rd_gen;
     bit started;
     bit refused;
+    bit start_stale;
     bit abort;
     bit rb_ack;
     bit rb_refused;
@@ -64,6 +67,8 @@ module tb_gd_bank;
     bit pending;
     bit [7:0] gen;
     bit start_wait;
+    bit [7:0] start_gen;
+    bit start_check;
     // every input but the read side reaches the table one cycle after the port
     bank_in_t held;
     logic [63:0] mem[3][NUM_BRANCH][ENTRIES];
@@ -77,6 +82,7 @@ module tb_gd_bank;
     int aborts;
     int deferred_starts;
     int start_refusals;
+    int stale_starts;
     int replaced_ready;
     int invalidations;
     int dropped_writes;
@@ -102,6 +108,7 @@ module tb_gd_bank;
       pending = 1'b0;
       gen = 8'd0;
       start_wait = 1'b0;
+      start_check = 1'b0;
       held = '{default: 0};
     endfunction
 
@@ -119,6 +126,7 @@ module tb_gd_bank;
       out.rd_gen = 8'd0;
       out.started = 1'b0;
       out.refused = 1'b0;
+      out.start_stale = 1'b0;
       out.abort = 1'b0;
       out.rb_ack = 1'b0;
       out.rb_refused = 1'b0;
@@ -237,14 +245,22 @@ module tb_gd_bank;
           end
         end
 
-        // a start waits out a boundary read
+        // a start waits out a boundary read, and a job's start is stale when its generation is
+        // not the one after this cycle's events
+        if (in.build_start) begin
+          start_gen   = in.build_gen;
+          start_check = in.build_check;
+        end
         if (in.build_start || start_wait) begin
           if (boundary) begin
             start_wait = 1'b1;
             deferred_starts++;
           end else begin
             start_wait = 1'b0;
-            if (pending) begin
+            if (start_check && start_gen != gen) begin
+              out.start_stale = 1'b1;
+              stale_starts++;
+            end else if (pending) begin
               out.refused = 1'b1;
               start_refusals++;
             end else begin
@@ -286,8 +302,11 @@ module tb_gd_bank;
   logic m_rd_valid;
   logic [7:0] m_rd_gen;
   logic s_build_start;
+  logic [7:0] s_build_gen;
+  logic s_build_check;
   logic m_build_started;
   logic m_build_refused;
+  logic m_build_stale;
   logic s_wr_en;
   logic [3:0] s_wr_branch;
   logic [5:0] s_wr_entry;
@@ -321,8 +340,11 @@ module tb_gd_bank;
       .m_rd_valid        (m_rd_valid),
       .m_rd_gen          (m_rd_gen),
       .s_build_start     (s_build_start),
+      .s_build_gen       (s_build_gen),
+      .s_build_check     (s_build_check),
       .m_build_started   (m_build_started),
       .m_build_refused   (m_build_refused),
+      .m_build_stale     (m_build_stale),
       .s_wr_en           (s_wr_en),
       .s_wr_branch       (s_wr_branch),
       .s_wr_entry        (s_wr_entry),
@@ -379,6 +401,8 @@ module tb_gd_bank;
     end
     if (seen.started !== e.started) mismatch("m_build_started", seen.started, e.started);
     if (seen.refused !== e.refused) mismatch("m_build_refused", seen.refused, e.refused);
+    if (seen.start_stale !== e.start_stale)
+      mismatch("m_build_stale", seen.start_stale, e.start_stale);
     if (seen.abort !== e.abort) mismatch("m_build_abort", seen.abort, e.abort);
     if (seen.rb_ack !== e.rb_ack) mismatch("m_rollback_ack", seen.rb_ack, e.rb_ack);
     if (seen.rb_refused !== e.rb_refused)
@@ -405,6 +429,8 @@ module tb_gd_bank;
       s_rd_idx[b*6+:6] <= in.rd_idx[b];
     end
     s_build_start <= in.build_start;
+    s_build_gen <= in.build_gen;
+    s_build_check <= in.build_check;
     s_wr_en <= in.wr_en;
     s_wr_branch <= in.wr_branch;
     s_wr_entry <= in.wr_entry;
@@ -438,6 +464,7 @@ module tb_gd_bank;
     seen.rd_gen = m_rd_gen;
     seen.started = m_build_started;
     seen.refused = m_build_refused;
+    seen.start_stale = m_build_stale;
     seen.abort = m_build_abort;
     seen.rb_ack = m_rollback_ack;
     seen.rb_refused = m_rollback_refused;
@@ -719,6 +746,86 @@ module tb_gd_bank;
     $display("requests at events: %0d cases", cases);
   endtask
 
+  // A job's build start reaches the table at offset -1, 0 or +1 from the cycle of a swap, a
+  // rollback or an invalidation. The job was picked on the old generation, or names the new one.
+  // A start in the boundary-read cycle waits a cycle, so from offset 0 on only the new
+  // generation starts a build.
+  task automatic start_at_event(event_t ev, int offset, bit new_tag);
+    bit [7:0] old_gen;
+    bit [7:0] tag;
+    bit taken;
+    bit refused;
+    int started;
+    int refusals;
+    int stale;
+    string label;
+
+    prepare();
+    if (ev == EV_SWAP) begin
+      build(23, m_roles[3:2]);
+    end else if (ev == EV_ROLLBACK) begin
+      rollback_request(1);
+    end
+    settle();
+    old_gen = m_gen;
+    tag = new_tag ? old_gen + 8'd1 : old_gen;
+    started = 0;
+    refusals = 0;
+    stale = 0;
+
+    for (int k = 0; k < 8; k++) begin
+      if (k == 1 + offset) begin
+        nxt.build_start = 1'b1;
+        nxt.build_gen   = tag;
+        nxt.build_check = 1'b1;
+      end
+      if (ev == EV_INVALIDATE && k == 1) nxt.invalidate = 1'b1;
+      if (ev != EV_INVALIDATE && k == 2) nxt.rd_bnd = 1'b1;
+      tick();
+      started += m_build_started;
+      refusals += m_build_refused;
+      stale += m_build_stale;
+    end
+
+    taken   = (tag == (offset >= 0 ? old_gen + 8'd1 : old_gen));
+    refused = taken && ev == EV_ROLLBACK && offset < 0;
+    label   = $sformatf("start at event %0d offset %0d new tag %0d", ev, offset, new_tag);
+    expect_now({label, ": stale"}, stale, !taken);
+    expect_now({label, ": refused"}, refusals, refused);
+    expect_now({label, ": started"}, started, taken && !refused);
+    // a start taken before the boundary replaces the ready shadow, so nothing swaps
+    expect_now({label, ": generation"}, m_gen,
+               (ev == EV_SWAP && taken && offset < 0) ? old_gen : old_gen + 8'd1);
+    if (!taken || refused) begin
+      expect_now({label, ": shadow"}, m_shadow_state, EMPTY);
+    end
+
+    // an untouched ready shadow stays for the next boundary, a build in progress is finished
+    if (m_shadow_state == BUILDING) begin
+      nxt.build_done = 1'b1;
+      tick();
+    end
+    settle();
+    if (m_shadow_state == READY) begin
+      boundary();
+      settle();
+    end
+  endtask
+
+  task automatic starts_at_events();
+    int cases;
+    cases = 0;
+    for (int ev = EV_SWAP; ev <= EV_INVALIDATE; ev++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        for (int new_tag = 0; new_tag < 2; new_tag++) begin
+          start_at_event(event_t'(ev), offset, new_tag[0]);
+          cases++;
+        end
+      end
+    end
+    $display("build starts at events: %0d cases", cases);
+  endtask
+
   task automatic directed();
     // reset, then a rollback with nothing to roll back to
     expect_table(0, 1, 2, 3'b000, 0, EMPTY, 0, 0);
@@ -925,13 +1032,15 @@ module tb_gd_bank;
       nxt.judge = ($urandom_range(0, 29) == 0);
       nxt.judge_gen = random_tag();
       nxt.invalidate = ($urandom_range(0, 399) == 0);
+      nxt.build_gen = random_tag();
+      nxt.build_check = $urandom_range(0, 1);
 
       if (waiting) begin
         waited++;
         if (m_build_started) begin
           waiting = 1'b0;
           words_left = $urandom_range(1, 120);
-        end else if (m_build_refused || waited > 3) begin
+        end else if (m_build_refused || m_build_stale || waited > 3) begin
           waiting = 1'b0;
         end
       end else if (words_left > 0) begin
@@ -982,6 +1091,7 @@ module tb_gd_bank;
 
     directed();
     requests_at_events();
+    starts_at_events();
     $display("directed sequences done, %0d errors", errors);
 
     random_traffic(RANDOM_CYCLES);
@@ -993,10 +1103,12 @@ module tb_gd_bank;
              model.start_refusals, model.replaced_ready, model.invalidations);
     $display("random: %0d judges taken, %0d judges and %0d rollbacks dropped as stale",
              model.judges_taken, model.stale_judges, model.stale_rollbacks);
+    $display("random: %0d build starts dropped as stale", model.stale_starts);
     if (model.swaps_to_last_good == 0 || model.swaps_keeping_last_good == 0 || model.rollbacks == 0 ||
         model.rb_refusals == 0 || model.aborts == 0 || model.deferred_starts == 0 ||
         model.start_refusals == 0 || model.replaced_ready == 0 || model.invalidations == 0 ||
-        model.judges_taken == 0 || model.stale_judges == 0 || model.stale_rollbacks == 0) begin
+        model.judges_taken == 0 || model.stale_judges == 0 || model.stale_rollbacks == 0 ||
+        model.stale_starts == 0) begin
       errors++;
       $error("an event class was never reached");
     end

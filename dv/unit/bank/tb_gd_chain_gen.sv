@@ -14,6 +14,8 @@ module tb_gd_chain_gen;
   logic [                 `GD_IQ_W-1:0] data;
   logic                                 commit;
   logic                                 build_start;
+  logic [           `GD_BANK_GEN_W-1:0] build_gen;
+  logic                                 build_check;
   logic                                 wr_en;
   logic [             `GD_BRANCH_W-1:0] wr_branch;
   logic [            `GD_LUT_IDX_W-1:0] wr_entry;
@@ -36,6 +38,7 @@ module tb_gd_chain_gen;
   wire  [              `GD_ROLES_W-1:0] roles;
   wire                                  started;
   wire                                  refused;
+  wire                                  start_stale;
   wire                                  aborted;
   wire                                  swap;
   wire                                  rollback_done;
@@ -75,8 +78,11 @@ module tb_gd_chain_gen;
       .m_rd_valid        (rd_valid),
       .m_rd_gen          (rd_gen),
       .s_build_start     (build_start),
+      .s_build_gen       (build_gen),
+      .s_build_check     (build_check),
       .m_build_started   (started),
       .m_build_refused   (refused),
+      .m_build_stale     (start_stale),
       .s_wr_en           (wr_en),
       .s_wr_branch       (wr_branch),
       .s_wr_entry        (wr_entry),
@@ -126,6 +132,8 @@ module tb_gd_chain_gen;
     data = '0;
     commit = 1'b0;
     build_start = 1'b0;
+    build_gen = '0;
+    build_check = 1'b0;
     wr_en = 1'b0;
     wr_branch = '0;
     wr_entry = '0;
@@ -175,7 +183,7 @@ module tb_gd_chain_gen;
           waiting = 1'b0;
           building = 1'b1;
           words = $urandom_range(1, 40);
-        end else if (refused || wait_cycles > 4) begin
+        end else if (refused || start_stale || wait_cycles > 4) begin
           waiting = 1'b0;
         end
       end else if (building) begin
@@ -194,6 +202,8 @@ module tb_gd_chain_gen;
         end
       end else if ($urandom_range(0, 9) == 0) begin
         build_start = 1'b1;
+        build_gen = tag();
+        build_check = $urandom_range(0, 1);
         waiting = 1'b1;
         wait_cycles = 0;
       end

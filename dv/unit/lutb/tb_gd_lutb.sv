@@ -51,8 +51,11 @@ module tb_gd_lutb;
   logic [   NUM_CHAINS-1:0] s_swap;
   logic                     m_bld_start;
   logic [              5:0] m_bld_chain;
+  logic [              7:0] m_bld_gen;
+  logic                     m_bld_check;
   logic                     s_bld_started;
   logic                     s_bld_refused;
+  logic                     s_bld_stale;
   logic [   NUM_CHAINS-1:0] s_bld_abort;
   logic                     m_wr_en;
   logic [              3:0] m_wr_branch;
@@ -179,8 +182,11 @@ module tb_gd_lutb;
       .s_swap           (s_swap),
       .m_bld_start      (m_bld_start),
       .m_bld_chain      (m_bld_chain),
+      .m_bld_gen        (m_bld_gen),
+      .m_bld_check      (m_bld_check),
       .s_bld_started    (s_bld_started),
       .s_bld_refused    (s_bld_refused),
+      .s_bld_stale      (s_bld_stale),
       .s_bld_abort      (s_bld_abort),
       .m_wr_en          (m_wr_en),
       .m_wr_branch      (m_wr_branch),
@@ -300,6 +306,9 @@ module tb_gd_lutb;
   int          build_bank;
   int          answer_count;
   int          answer_chain;
+  logic [ 7:0] answer_gen;
+  bit          answer_check;
+  int          stale_answers;
   bit          abort_in_build;
   int          bank_delay_pct;
 
@@ -312,6 +321,7 @@ module tb_gd_lutb;
   always @(posedge clk) begin
     s_bld_started <= 1'b0;
     s_bld_refused <= 1'b0;
+    s_bld_stale   <= 1'b0;
     if (rst_n) begin
       if (m_bld_start) begin
         if (answer_count != 0) begin
@@ -319,12 +329,18 @@ module tb_gd_lutb;
           errors++;
         end
         answer_chain = m_bld_chain;
+        answer_gen = m_bld_gen;
+        answer_check = m_bld_check;
         answer_count = ($urandom_range(0, 99) < bank_delay_pct) ? 2 : 1;
         build_start_cycle = cycle;
       end else if (answer_count > 0) begin
         answer_count--;
+        // the bank compares the job's generation with the chain's when it takes the start
         if (answer_count == 0) begin
-          if (refuse[answer_chain]) begin
+          if (answer_check && answer_gen != s_ch_gen[8*answer_chain+:8]) begin
+            s_bld_stale <= 1'b1;
+            stale_answers++;
+          end else if (refuse[answer_chain]) begin
             s_bld_refused <= 1'b1;
           end else begin
             s_bld_started <= 1'b1;
@@ -1343,6 +1359,63 @@ module tb_gd_lutb;
     set_roles(chain, 0, 1, 2);
   endtask
 
+  // a rollback of the chain takes effect between the builder's pick of its update or step and
+  // the bank's start, so the bank answers stale and the job ends without a build
+  task automatic rollback_in_window(int chain);
+    @(posedge m_bld_start);
+    @(negedge clk);
+    begin
+      int old_active = role_active[chain];
+      role_active[chain] = role_last[chain];
+      role_last[chain]   = old_active;
+    end
+    s_ch_gen[8*chain+:8] = s_ch_gen[8*chain+:8] + 8'd1;
+  endtask
+
+  task automatic test_start_window();
+    int chain = 1;
+    int starts;
+    int answers;
+    coef_set_t image = random_set(2);
+    coef_set_t set = random_set(1);
+    coef_set_t result = random_set(0);
+
+    run_build(KIND_IMAGE, chain, image, "image before the start window");
+    swap_chain(chain);
+    starts  = bld_start_count;
+    answers = stale_answers;
+
+    fork
+      offer_step(chain, s_ch_gen[8*chain+:8]);
+      step_datapath(chain, image, result, 1'b0, 1'b0, 12'h160, "step in the start window");
+      rollback_in_window(chain);
+    join
+    expect_step_end(chain, STEP_STALE, "step in the start window");
+
+    s_upd_gen = s_ch_gen[8*chain+:8];
+    fork
+      send_update(chain, set);
+      rollback_in_window(chain);
+    join
+    wait_jobs(1, 40000);
+    expect_job(chain, KIND_UPDATE, 1'b0);
+    repeat (10) @(posedge clk);
+    if (stale_log.size() != 1 || stale_log[0] != chain) begin
+      $error("start window: %0d stale results to the loop, expected the update's",
+             stale_log.size());
+      errors++;
+    end
+    stale_log.delete();
+
+    if (bld_start_count != starts + 2 || stale_answers != answers + 2 ||
+        shadow_state[chain] != SHADOW_EMPTY) begin
+      $error("start window: %0d starts, %0d stale answers, shadow state %0d",
+             bld_start_count - starts, stale_answers - answers, shadow_state[chain]);
+      errors++;
+    end
+    s_upd_gen = '0;
+  endtask
+
   initial begin
     build_tables();
     rst_n             = 1'b0;
@@ -1386,6 +1459,7 @@ module tb_gd_lutb;
     s_ch_temp         = {NUM_CHAINS{TEMP_NONE}};
     s_cap_temp        = {NUM_CHAINS{TEMP_NONE}};
     answer_count      = 0;
+    stale_answers     = 0;
     crd_sets_done     = 0;
     bank_delay_pct    = 50;
     for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -1427,6 +1501,8 @@ module tb_gd_lutb;
     test_save_copy();
     $display("%0d: stale update", cycle);
     test_stale_update();
+    $display("%0d: start window", cycle);
+    test_start_window();
     $display("%0d: reset in build", cycle);
     test_reset_in_build();
 
