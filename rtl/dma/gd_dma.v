@@ -30,9 +30,8 @@ module gd_dma #(
     output wire [`GD_COEF_CPLX_W-1:0] m_img_coef,
     output wire                       m_img_last,
 
-    // image or table load in transfer
-    output wire                   m_xfer_valid,
-    output wire [`GD_CHAIN_W-1:0] m_xfer_chain,
+    // chains with an image or table load in transfer
+    output wire [NUM_CHAINS-1:0] m_xfer,
 
     // table point load
     output wire                        m_tld_valid,
@@ -325,8 +324,8 @@ module gd_dma #(
 
   wire granted = |(s_exp_granted & lock_reg);
 
-  // Image and table loads from their entry into the queue to the end of their command. The
-  // port names one chain, so the oldest load is shown when loads of several chains wait.
+  // Image and table loads of every chain, queued or running, to the end of their command. A
+  // command is shown in the cycle it arrives from the register file, ahead of its queue entry.
   localparam TRACK = CMD_DEPTH + 1;
 
   reg [TRACK-1:0] track_load_reg;
@@ -335,11 +334,11 @@ module gd_dma #(
   reg [TRACK-1:0] track_load_next;
   reg [`GD_CHAIN_W*TRACK-1:0] track_chain_next;
   reg [CMD_LEVEL_W-1:0] track_count_next;
-  reg xfer_valid_next;
-  reg [`GD_CHAIN_W-1:0] xfer_chain_next;
-  reg xfer_valid_reg;
-  reg [`GD_CHAIN_W-1:0] xfer_chain_reg;
+  reg [NUM_CHAINS-1:0] xfer_next;
+  reg [NUM_CHAINS-1:0] xfer_reg;
+  reg [NUM_CHAINS-1:0] xfer_arrive;
   integer slot;
+  integer chain_index;
 
   wire track_push = s_cmd_valid && s_cmd_ready;
   wire track_load = s_cmd_kind == `GD_DMA_IMAGE || s_cmd_kind == `GD_DMA_TABLE_LOAD;
@@ -359,12 +358,15 @@ module gd_dma #(
       track_count_next = track_count_next + 1'b1;
     end
 
-    xfer_valid_next = 1'b0;
-    xfer_chain_next = {`GD_CHAIN_W{1'b0}};
-    for (slot = TRACK - 1; slot >= 0; slot = slot - 1) begin
-      if (track_load_next[slot]) begin
-        xfer_valid_next = 1'b1;
-        xfer_chain_next = track_chain_next[`GD_CHAIN_W*slot+:`GD_CHAIN_W];
+    for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
+      xfer_arrive[chain_index] = track_push && track_load &&
+          s_cmd_chain == chain_index[`GD_CHAIN_W-1:0];
+      xfer_next[chain_index] = 1'b0;
+      for (slot = 0; slot < TRACK; slot = slot + 1) begin
+        if (track_load_next[slot] &&
+            track_chain_next[`GD_CHAIN_W*slot+:`GD_CHAIN_W] == chain_index[`GD_CHAIN_W-1:0]) begin
+          xfer_next[chain_index] = 1'b1;
+        end
       end
     end
   end
@@ -374,14 +376,12 @@ module gd_dma #(
       track_load_reg  <= {TRACK{1'b0}};
       track_chain_reg <= {(`GD_CHAIN_W * TRACK) {1'b0}};
       track_count_reg <= {CMD_LEVEL_W{1'b0}};
-      xfer_valid_reg  <= 1'b0;
-      xfer_chain_reg  <= {`GD_CHAIN_W{1'b0}};
+      xfer_reg        <= {NUM_CHAINS{1'b0}};
     end else begin
       track_load_reg  <= track_load_next;
       track_chain_reg <= track_chain_next;
       track_count_reg <= track_count_next;
-      xfer_valid_reg  <= xfer_valid_next;
-      xfer_chain_reg  <= xfer_chain_next;
+      xfer_reg        <= xfer_next;
     end
   end
 
@@ -495,8 +495,7 @@ module gd_dma #(
   assign m_irq_done    = irq_done_reg;
   assign m_irq_error   = irq_error_reg;
   assign m_exp_lock    = lock_reg;
-  assign m_xfer_valid  = xfer_valid_reg;
-  assign m_xfer_chain  = xfer_chain_reg;
+  assign m_xfer        = xfer_reg | xfer_arrive;
 
   // handshake outputs are held low from the first reset cycle on
   assign m_axi_awvalid = aw_valid && rst_n;

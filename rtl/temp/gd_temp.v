@@ -35,8 +35,7 @@ module gd_temp #(
     output wire                        m_save_busy,
     input  wire                        s_clear_valid,
     input  wire [     `GD_CHAIN_W-1:0] s_clear_chain,
-    input  wire                        s_xfer_valid,
-    input  wire [     `GD_CHAIN_W-1:0] s_xfer_chain,
+    input  wire [      NUM_CHAINS-1:0] s_xfer,
 
     // table load
     input  wire                        s_tld_valid,
@@ -202,8 +201,7 @@ module gd_temp #(
       .s_cap_chain      (s_cap_chain),
       .s_clear_valid    (s_clear_valid),
       .s_clear_chain    (s_clear_chain),
-      .s_xfer_valid     (s_xfer_valid),
-      .s_xfer_chain     (s_xfer_chain),
+      .s_xfer           (s_xfer),
       .s_points         (points),
       .s_set_temp       (s_set_temp),
       .s_lg_step        (s_lg_step),

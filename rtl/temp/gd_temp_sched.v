@@ -25,8 +25,7 @@ module gd_temp_sched #(
     input wire [       `GD_CHAIN_W*NUM_OBS-1:0] s_cap_chain,
     input wire                                  s_clear_valid,
     input wire [               `GD_CHAIN_W-1:0] s_clear_chain,
-    input wire                                  s_xfer_valid,
-    input wire [               `GD_CHAIN_W-1:0] s_xfer_chain,
+    input wire [                NUM_CHAINS-1:0] s_xfer,
     input wire [`GD_TEMP_POINTS*NUM_CHAINS-1:0] s_points,
 
     // sets in the builder
@@ -163,7 +162,7 @@ module gd_temp_sched #(
       if (pick_chain_reg == chain_index[CHAIN_W-1:0]) begin
         pick_due = due_reg[chain_index] && s_ch_temp_en[chain_index] && !s_ch_adapt_en[chain_index];
         pick_free = !s_ch_busy[chain_index] && !s_ch_rb_pending[chain_index] &&
-            !(s_xfer_valid && s_xfer_chain == pick_chain_reg);
+            !s_xfer[chain_index];
         pick_gen = s_ch_gen[chain_index*GEN_W+:GEN_W];
       end
     end

@@ -383,8 +383,7 @@ module gd_top #(
 
   // temperature table
   wire                        save_busy;
-  wire                        xfer_valid;
-  wire [         CHAIN_W-1:0] xfer_chain;
+  wire [               N-1:0] xfer;
   wire                        tld_valid;
   wire                        tld_ready;
   wire [         CHAIN_W-1:0] tld_chain;
@@ -523,8 +522,7 @@ module gd_top #(
       .m_save_busy      (save_busy),
       .s_clear_valid    (cmd_valid & cmd_bits[`GD_CMD_TEMP_CLEAR]),
       .s_clear_chain    (cmd_chain),
-      .s_xfer_valid     (xfer_valid),
-      .s_xfer_chain     (xfer_chain),
+      .s_xfer           (xfer),
       .s_tld_valid      (tld_valid),
       .s_tld_ready      (tld_ready),
       .s_tld_chain      (tld_chain),
@@ -654,8 +652,7 @@ module gd_top #(
       .m_img_chain       (img_chain),
       .m_img_coef        (img_coef),
       .m_img_last        (img_last),
-      .m_xfer_valid      (xfer_valid),
-      .m_xfer_chain      (xfer_chain),
+      .m_xfer            (xfer),
       .m_tld_valid       (tld_valid),
       .m_tld_ready       (tld_ready),
       .m_tld_chain       (tld_chain),

@@ -125,8 +125,7 @@ module gd_top_control #(
     output wire                       m_img_last,
 
     // table loads and exports
-    output wire                        m_xfer_valid,
-    output wire [     `GD_CHAIN_W-1:0] m_xfer_chain,
+    output wire [      NUM_CHAINS-1:0] m_xfer,
     output wire                        m_tld_valid,
     input  wire                        m_tld_ready,
     output wire [     `GD_CHAIN_W-1:0] m_tld_chain,
@@ -454,8 +453,7 @@ module gd_top_control #(
       .m_img_chain      (m_img_chain),
       .m_img_coef       (m_img_coef),
       .m_img_last       (m_img_last),
-      .m_xfer_valid     (m_xfer_valid),
-      .m_xfer_chain     (m_xfer_chain),
+      .m_xfer           (m_xfer),
       .m_tld_valid      (m_tld_valid),
       .m_tld_ready      (m_tld_ready),
       .m_tld_chain      (m_tld_chain),

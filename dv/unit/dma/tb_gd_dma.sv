@@ -46,8 +46,7 @@ module tb_gd_dma #(
   logic [            5:0] m_img_chain;
   logic [           63:0] m_img_coef;
   logic                   m_img_last;
-  logic                   m_xfer_valid;
-  logic [            5:0] m_xfer_chain;
+  logic [ NUM_CHAINS-1:0] m_xfer;
   logic                   m_tld_valid;
   logic                   m_tld_ready;
   logic [            5:0] m_tld_chain;
@@ -136,8 +135,7 @@ module tb_gd_dma #(
       .m_img_chain      (m_img_chain),
       .m_img_coef       (m_img_coef),
       .m_img_last       (m_img_last),
-      .m_xfer_valid     (m_xfer_valid),
-      .m_xfer_chain     (m_xfer_chain),
+      .m_xfer           (m_xfer),
       .m_tld_valid      (m_tld_valid),
       .m_tld_ready      (m_tld_ready),
       .m_tld_chain      (m_tld_chain),
@@ -580,13 +578,23 @@ module tb_gd_dma #(
     end
   end
 
-  // load in transfer, seen per chain
+  // load in transfer, seen per chain, from the cycle its command arrives
   int xfer_cycles[int];
 
   always @(posedge clk) begin
-    if (rst_n && m_xfer_valid) begin
-      if (!xfer_cycles.exists(m_xfer_chain)) xfer_cycles[m_xfer_chain] = 0;
-      xfer_cycles[m_xfer_chain]++;
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        if (m_xfer[c]) begin
+          if (!xfer_cycles.exists(c)) xfer_cycles[c] = 0;
+          xfer_cycles[c]++;
+        end
+      end
+      if (s_cmd_valid && s_cmd_ready && (s_cmd_kind == KIND_IMAGE ||
+                                         s_cmd_kind == KIND_TABLE_LOAD) &&
+          s_cmd_chain < NUM_CHAINS && !m_xfer[s_cmd_chain]) begin
+        $error("load for chain %0d not in transfer in the cycle its command arrives", s_cmd_chain);
+        errors++;
+      end
     end
   end
 
@@ -914,7 +922,7 @@ module tb_gd_dma #(
       $error("%s: words reached the builder", label);
       errors++;
     end
-    if (!xfer_cycles.exists(chain) || xfer_cycles.size() != 1 || m_xfer_valid) begin
+    if (!xfer_cycles.exists(chain) || xfer_cycles.size() != 1 || m_xfer != '0) begin
       $error("%s: load in transfer not shown for chain %0d alone", label, chain);
       errors++;
     end
@@ -960,8 +968,8 @@ module tb_gd_dma #(
              irq_done_count - done_before);
       errors++;
     end
-    if (reads_open != 0 || m_xfer_valid) begin
-      $error("%s: %0d reads left open, in transfer %0d", label, reads_open, m_xfer_valid);
+    if (reads_open != 0 || m_xfer != '0) begin
+      $error("%s: %0d reads left open, in transfer %b", label, reads_open, m_xfer);
       errors++;
     end
     expect_status(1'b1, commands_done, label);
@@ -1024,9 +1032,11 @@ module tb_gd_dma #(
     aw_log.delete();
   endtask
 
-  // a load is in transfer from its entry into the queue, shown for the oldest of them
+  // every queued or running load shows its own chain, so two loads of different chains queued
+  // behind an export are both in transfer, and each leaves at the end of its own command
   task automatic test_xfer_queued();
     int ready_before = ready_pct;
+    int waited = 0;
     fill_image(32'hb00);
     fill_image(32'hb40);
     ready_pct = 10;
@@ -1034,25 +1044,31 @@ module tb_gd_dma #(
     send_command(KIND_TABLE_LOAD, 2, 32'hb00 * 16, 0, 1);
     repeat (2) @(posedge clk);
     #1;
-    if (!m_xfer_valid || m_xfer_chain != 6'd2 || kind_in_service != KIND_METRICS) begin
-      $error("queued table load: in transfer %0d chain %0d during kind %0d", m_xfer_valid,
-             m_xfer_chain, kind_in_service);
+    if (m_xfer != NUM_CHAINS'(1 << 2) || kind_in_service != KIND_METRICS) begin
+      $error("queued table load: in transfer %b during kind %0d", m_xfer, kind_in_service);
       errors++;
     end
     send_command(KIND_IMAGE, 5, 32'hb40 * 16, 0);
     repeat (2) @(posedge clk);
     #1;
-    if (!m_xfer_valid || m_xfer_chain != 6'd2) begin
-      $error("two queued loads: in transfer %0d chain %0d, expected the oldest", m_xfer_valid,
-             m_xfer_chain);
+    if (m_xfer != NUM_CHAINS'((1 << 2) | (1 << 5)) || kind_in_service != KIND_METRICS) begin
+      $error("two queued loads: in transfer %b, expected chains 2 and 5", m_xfer);
       errors++;
     end
     ready_pct = ready_before;
+    while (m_xfer[2] && waited < 200000) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    if (m_xfer != NUM_CHAINS'(1 << 5) || tld_coefs.size() != IMAGE_COEFS) begin
+      $error("table load ended: in transfer %b, %0d point words", m_xfer, tld_coefs.size());
+      errors++;
+    end
     wait_idle();
     commands_done += 3;
-    if (m_xfer_valid || tld_coefs.size() != IMAGE_COEFS) begin
-      $error("queued loads: in transfer %0d at the end, %0d point words", m_xfer_valid,
-             tld_coefs.size());
+    if (m_xfer != '0 || tld_coefs.size() != IMAGE_COEFS) begin
+      $error("queued loads: in transfer %b at the end, %0d point words", m_xfer, tld_coefs.size());
       errors++;
     end
     if (!xfer_cycles.exists(5)) begin

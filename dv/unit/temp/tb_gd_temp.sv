@@ -44,8 +44,7 @@ module tb_gd_temp;
   logic                     m_save_busy;
   logic                     s_clear_valid;
   logic [              5:0] s_clear_chain;
-  logic                     s_xfer_valid;
-  logic [              5:0] s_xfer_chain;
+  logic [   NUM_CHAINS-1:0] s_xfer;
   logic                     s_tld_valid;
   logic                     s_tld_ready;
   logic [              5:0] s_tld_chain;
@@ -129,8 +128,7 @@ module tb_gd_temp;
       .m_save_busy      (m_save_busy),
       .s_clear_valid    (s_clear_valid),
       .s_clear_chain    (s_clear_chain),
-      .s_xfer_valid     (s_xfer_valid),
-      .s_xfer_chain     (s_xfer_chain),
+      .s_xfer           (s_xfer),
       .s_tld_valid      (s_tld_valid),
       .s_tld_ready      (s_tld_ready),
       .s_tld_chain      (s_tld_chain),
@@ -535,7 +533,8 @@ module tb_gd_temp;
 
   // one step of chain from the given table to T, checked against the reference
   task automatic run_step(string label, int chain, bit points[POINTS], int temp, int tset,
-                          bit active_valid, int set_mode = 0, bit clear_hold = 1'b1);
+                          bit active_valid, int set_mode = 0, bit clear_hold = 1'b1,
+                          int xfer_cycles = 0);
     int checks = step_checks;
     clear_chain(chain);
     for (int k = 0; k < POINTS; k++) begin
@@ -546,6 +545,22 @@ module tb_gd_temp;
     s_ch_active_valid[chain] = active_valid;
     reading(chain, temp);
     s_ch_temp_en[chain] = 1'b1;
+
+    // a load of the chain in transfer holds the due step back
+    if (xfer_cycles > 0) begin
+      repeat (xfer_cycles) begin
+        @(negedge clk);
+        if (handed || m_step_valid) begin
+          $error("%s: step handed over while a load of the chain is in transfer", label);
+          errors++;
+        end
+      end
+      if (!m_ch_tstat[32*chain]) begin
+        $error("%s: chain not due behind the load", label);
+        errors++;
+      end
+      s_xfer = '0;
+    end
     repeat (4) @(negedge clk);
     wait_idle();
     s_ch_temp_en[chain] = 1'b0;
@@ -648,6 +663,17 @@ module tb_gd_temp;
     run_step("delta step, full range", chain, points, 127, 1, 1'b1, 1);
     run_step("absolute when the active set carries none", chain, points, 64, -100000, 1'b1);
     run_step("absolute when the active bank is invalid", chain, points, 65, 7, 1'b0);
+  endtask
+
+  // a load in transfer for the chain holds its step back, and a load of another chain does not
+  task automatic test_xfer_block();
+    bit points[POINTS];
+    set_grid(-400, 5);
+    points_of(8'h24, points);
+    s_xfer = NUM_CHAINS'(1 << 3);
+    run_step("step beside a load of another chain", 1, points, -300, -100000, 1'b1);
+    s_xfer = NUM_CHAINS'((1 << 1) | (1 << 3));
+    run_step("step behind a load of its own chain", 1, points, -250, -100000, 1'b1, 0, 1'b1, 300);
   endtask
 
   task automatic test_random_steps();
@@ -928,8 +954,7 @@ module tb_gd_temp;
     s_save_point = '0;
     s_clear_valid = 1'b0;
     s_clear_chain = '0;
-    s_xfer_valid = 1'b0;
-    s_xfer_chain = '0;
+    s_xfer = '0;
     s_tld_valid = 1'b0;
     s_tld_chain = '0;
     s_tld_point = '0;
@@ -982,6 +1007,8 @@ module tb_gd_temp;
     test_save_and_export();
     $display("%0d: port arbitration", cycle);
     test_arbitration();
+    $display("%0d: loads in transfer", cycle);
+    test_xfer_block();
 
     repeat (20) @(negedge clk);
     $display("%0d steps checked, %0d to %0d cycles from start to the set written", step_checks,
