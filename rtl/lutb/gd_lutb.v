@@ -26,6 +26,7 @@ module gd_lutb #(
     input  wire                   s_init_valid,
     output wire                   s_init_ready,
     input  wire [`GD_CHAIN_W-1:0] s_init_chain,
+    output wire [            2:0] m_init_level,
 
     // step job and its datapath
     input  wire                       s_step_valid,
@@ -859,6 +860,7 @@ module gd_lutb #(
   assign s_upd_ready      = upd_ready;
   assign s_img_ready      = img_ready;
   assign s_init_ready     = init_fifo_ready;
+  assign m_init_level     = init_fifo_level;
 
   assign m_crd_valid      = crd_valid_reg && !crd_out_save_reg;
   assign m_crd_coef       = crd_coef_reg;
@@ -900,6 +902,6 @@ module gd_lutb #(
   assign m_job_ok         = report_ok_reg;
 
   // the builder follows roles rather than swap events
-  wire unused_inputs = &{1'b0, eval_busy, init_fifo_level, crd_fifo_level, crd_fifo_ready};
+  wire unused_inputs = &{1'b0, eval_busy, crd_fifo_level, crd_fifo_ready};
 
 endmodule

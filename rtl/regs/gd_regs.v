@@ -80,6 +80,7 @@ module gd_regs #(
     output wire [       `GD_CMD_W-1:0] m_cmd_bits,
     output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
     input  wire                        s_cmd_init_ready,
+    input  wire [                 2:0] s_cmd_init_level,
 
     // conditions of a SAVE
     input wire                  s_save_busy,
@@ -207,6 +208,8 @@ module gd_regs #(
       .s_pending_next    (pending_next),
       .s_dma_inflight    (m_dma_valid),
       .s_init_ready      (s_cmd_init_ready),
+      .s_init_level      (s_cmd_init_level),
+      .s_init_inflight   (m_cmd_valid && m_cmd_bits[`GD_CMD_INIT]),
       .s_save_blocked    (save_busy_reg || save_wait),
       .s_save_ok         (save_ok_reg),
       .s_commit_gen      (commit_gen),

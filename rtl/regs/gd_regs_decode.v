@@ -18,6 +18,8 @@ module gd_regs_decode #(
     input wire s_pending_next,
     input wire s_dma_inflight,
     input wire s_init_ready,
+    input wire [2:0] s_init_level,
+    input wire s_init_inflight,
     input wire s_save_blocked,
     input wire [NUM_CHAINS-1:0] s_save_ok,
 
@@ -120,6 +122,7 @@ module gd_regs_decode #(
 
   // entries of the dma command queue
   localparam [3:0] DMA_QUEUE_DEPTH = 4'd4;
+  localparam [3:0] INIT_QUEUE_DEPTH = 4'd4;
 
   reg  [   `GD_CLASS_W-1:0] dec_class;
   reg  [              31:0] dec_read;
@@ -141,6 +144,7 @@ module gd_regs_decode #(
   wire [              31:0] strobed;
   wire [              63:0] fault_all;
   wire                      dma_queue_full;
+  wire                      init_queue_full;
   wire [              63:0] save_ok_all;
   wire [`GD_DMA_KIND_W-1:0] dma_kind;
   wire                      dma_kind_bad;
@@ -163,6 +167,11 @@ module gd_regs_decode #(
   // is low in the first cycle after reset. A command still on its way to the
   // queue counts as an entry.
   assign dma_queue_full = ({1'b0, s_dma_level} + {3'd0, s_dma_inflight}) >= DMA_QUEUE_DEPTH;
+
+  // The builder's init queue is counted the same way. Its ready alone missed an init on its way,
+  // so a second init written right behind it was answered OKAY and then dropped at a full queue.
+  assign init_queue_full = !s_init_ready ||
+      ({1'b0, s_init_level} + {3'd0, s_init_inflight}) >= INIT_QUEUE_DEPTH;
 
   generate
     for (chain = 0; chain < 64; chain = chain + 1) begin : g_fault
@@ -377,7 +386,7 @@ module gd_regs_decode #(
           `GD_WR_SOLVE_CTRL: dec_refuse = (merged[1:0] == 2'd0);
           `GD_WR_TEMP_GRID: dec_refuse = merged[16+:`GD_TEMP_STEP_W] > `GD_TEMP_STEP_MAX;
           `GD_WR_DMA_CMD: dec_refuse = dma_queue_full || dma_kind_bad;
-          `GD_WR_CH_CMD: dec_refuse = (strobed[`GD_CMD_INIT] && !s_init_ready) || save_refused;
+          `GD_WR_CH_CMD: dec_refuse = (strobed[`GD_CMD_INIT] && init_queue_full) || save_refused;
           default: dec_refuse = 1'b0;
         endcase
       end

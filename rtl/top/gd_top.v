@@ -125,6 +125,7 @@ module gd_top #(
   wire [`GD_CMD_W-1:0] cmd_bits;
   wire [`GD_TEMP_POINT_W-1:0] cmd_point;
   wire init_ready;
+  wire [2:0] init_level;
   wire [N-1:0] fault_vec;
 
   // chain array
@@ -485,6 +486,7 @@ module gd_top #(
       .s_init_valid     (cmd_valid & cmd_bits[`GD_CMD_INIT]),
       .s_init_ready     (init_ready),
       .s_init_chain     (cmd_chain),
+      .m_init_level     (init_level),
       .s_roles          (roles),
       .s_swap           (swap),
       .m_bld_start      (bld_start),
@@ -643,6 +645,7 @@ module gd_top #(
       .m_cmd_bits        (cmd_bits),
       .m_cmd_point       (cmd_point),
       .s_cmd_init_ready  (init_ready),
+      .s_cmd_init_level  (init_level),
       .s_save_busy       (save_busy),
       .s_ch_temp         (ch_temp),
       .s_ch_tstat        (ch_tstat),

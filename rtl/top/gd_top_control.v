@@ -110,6 +110,7 @@ module gd_top_control #(
     output wire [       `GD_CMD_W-1:0] m_cmd_bits,
     output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
     input  wire                        s_cmd_init_ready,
+    input  wire [                 2:0] s_cmd_init_level,
 
     // temperature table state
     input wire                     s_save_busy,
@@ -326,6 +327,7 @@ module gd_top_control #(
       .m_cmd_bits        (m_cmd_bits),
       .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_cmd_init_level  (s_cmd_init_level),
       .s_save_busy       (s_save_busy),
       .s_ch_active_valid (ch_active_valid),
       .s_ch_judged       (s_judged),

@@ -42,6 +42,7 @@ module gd_top_update #(
     input  wire                       s_init_valid,
     output wire                       s_init_ready,
     input  wire [    `GD_CHAIN_W-1:0] s_init_chain,
+    output wire [                2:0] m_init_level,
 
     // bank roles and builder writes
     input  wire [`GD_ROLES_W*NUM_CHAINS-1:0] s_roles,
@@ -245,6 +246,7 @@ module gd_top_update #(
       .s_init_valid     (s_init_valid),
       .s_init_ready     (s_init_ready),
       .s_init_chain     (s_init_chain),
+      .m_init_level     (m_init_level),
       .s_step_valid     (step_valid),
       .s_step_ready     (step_ready),
       .s_step_chain     (step_chain),

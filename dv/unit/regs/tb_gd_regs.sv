@@ -115,6 +115,7 @@ module tb_gd_regs;
   wire  [              5:0] m_cmd_bits;
   wire  [              2:0] m_cmd_point;
   logic                     s_cmd_init_ready;
+  logic [              2:0] s_cmd_init_level;
   logic                     s_save_busy;
   logic [   NUM_CHAINS-1:0] s_ch_active_valid;
   logic [   NUM_CHAINS-1:0] s_ch_judged;
@@ -201,6 +202,7 @@ module tb_gd_regs;
       .m_cmd_bits        (m_cmd_bits),
       .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_cmd_init_level  (s_cmd_init_level),
       .s_save_busy       (s_save_busy),
       .s_ch_active_valid (s_ch_active_valid),
       .s_ch_judged       (s_ch_judged),
@@ -1097,6 +1099,21 @@ module tb_gd_regs;
     if (cmd_pulses != pulses + 3 || cmd_last_bits != 6'h0) fail("chain command without init");
     s_cmd_init_ready = 1'b1;
 
+    // with three inits queued in the builder, an init written right behind another is refused,
+    // and one written after the first has left the register file is counted by the level alone
+    s_cmd_init_level = 3'd3;
+    pulses = cmd_pulses;
+    write_expect(chain_addr(0, CH_CMD), 32'h1, 4'hf, 0);
+    write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'h1, 4'hf, 1);
+    tick(2);
+    if (cmd_pulses != pulses + 1) fail("second init into the last free entry");
+    write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'h1, 4'hf, 0);
+    tick(2);
+    if (cmd_pulses != pulses + 2) fail("init counted by the level alone");
+    s_cmd_init_level = 3'd4;
+    write_expect(chain_addr(0, CH_CMD), 32'h1, 4'hf, 1);
+    s_cmd_init_level = 3'd0;
+
     // chain commands are served while a commit is pending
     write_raw(COMMIT, 32'h00003333, 4'hf, err, done);
     commit_gen = 16'h3333;
@@ -1607,6 +1624,7 @@ module tb_gd_regs;
     pwdata = 32'h0;
     pstrb = 4'h0;
     s_cmd_init_ready = 1'b1;
+    s_cmd_init_level = 3'd0;
     s_dma_level = 3'd0;
     s_dma_busy = 1'b0;
     s_dma_error = 1'b0;
