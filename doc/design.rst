@@ -73,8 +73,10 @@ gd_regs
 * ``m_ch_nbr_a`` and ``m_ch_nbr_b`` are resolved chain indices, not offsets.
 * ``m_cmd_valid`` pulses for each accepted ``CH_CMD`` write with its chain, all
   six command bits and ``m_cmd_point``. A write with INIT is refused when
-  ``s_cmd_init_ready`` is low. The top hands SAVE and TEMP_CLEAR to ``gd_temp``
-  and the other bits to their units as before.
+  ``s_cmd_init_ready`` is low or when the builder's four-entry init queue is
+  full, counted as ``s_cmd_init_level`` plus an init still on its way, as for
+  ``DMA_CMD``. The top hands SAVE and TEMP_CLEAR to ``gd_temp`` and the other
+  bits to their units as before.
 * A write with SAVE is refused while ``s_save_busy`` is high, when the chain's
   active bank is not both valid and judged, and for 8 cycles after an accepted
   SAVE. The busy flag, the valid bits and the judged bits are registered in
@@ -147,11 +149,15 @@ gd_act and gd_bank
 * Every input other than ``s_rd_en``, ``s_rd_idx`` and ``s_rd_bnd`` passes
   an input register, so it acts one cycle after it reaches the port. The read
   side stays unregistered because the latency budget has no cycle to spare.
-* A build begins with ``s_build_start``. The bank answers with
-  ``m_build_started`` or ``m_build_refused`` (a rollback is pending) within
-  three cycles. Writes are taken only while the shadow is building and go to
-  the shadow bank. ``s_build_done`` makes the shadow ready. ``m_build_abort``
-  pulses when an accepted rollback or an invalidation ends a build.
+* A build begins with ``s_build_start``, which carries the job's generation
+  ``s_build_gen`` and ``s_build_check``, high for an update or a step and low
+  for an init or an image. The bank answers with ``m_build_started``,
+  ``m_build_refused`` (a rollback is pending) or ``m_build_stale`` within
+  three cycles. A checked start whose generation is not the chain's once the
+  events of its cycle are applied is answered stale and builds nothing. Writes
+  are taken only while the shadow is building and go to the shadow bank.
+  ``s_build_done`` makes the shadow ready. ``m_build_abort`` pulses when an
+  accepted rollback or an invalidation ends a build.
 * ``s_judge`` and ``s_rollback_req`` carry the generation they were decided
   on (``s_judge_gen``, ``s_rollback_gen``). A request whose generation is not
   the one after the events of its cycle is dropped and answered by
@@ -183,11 +189,12 @@ gd_lutb
   The set's temperature and whether a step built it are kept the same way.
 * An update carries ``s_upd_gen``, the generation of its capture, and a step
   the generation of its hand-over. The builder compares it with the chain's
-  generation in the cycle it picks the job. A stale update is drained without
+  generation in the cycle it picks the job, and the bank compares it again
+  when it takes the start, two or three cycles later, so a rollback, swap or
+  invalidation in between is also caught. A stale update is drained without
   a build and reported with ``m_job_ok`` low and on ``m_stale_valid``, which
-  ``gd_top_update`` merges into ``m_res_*`` with code 5. The bank's start
-  follows the pick by two or three cycles, and a generation change inside
-  that window is not caught.
+  ``gd_top_update`` merges into ``m_res_*`` with code 5. A stale step ends
+  with step result 3.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -307,7 +314,9 @@ Events of one cycle are taken in this order:
    and 2 and dropped as stale when it differs. A rollback request is then
    judged against the roles after steps 1 and 2, so a request in the
    boundary-read cycle applies at the next boundary,
-4. a build start, refused if a rollback is pending after step 3,
+4. a build start, dropped as stale when it is checked and its generation
+   differs from the one after steps 1 and 2, otherwise refused if a rollback
+   is pending after step 3,
 5. writes and build done, taken only for a build that was running at the
    start of the cycle and was not ended in it.
 
@@ -339,12 +348,13 @@ and the 40 words go to ``gd_temp`` on ``m_tld_*`` instead of to the builder,
 so a load that ends with an error hands over nothing. The staging buffer
 reads the next beat while the low word of a beat is offered, so the words of
 a set or a point leave one per cycle while they are taken, and a table load
-holds the table port for 40 cycles. ``m_xfer_valid`` with
-``m_xfer_chain`` reports an image or table load from two cycles after its
-``DMA_CMD`` write, when it enters the queue, to the end of its command, after
-its last word was taken or after an error. ``gd_dma`` keeps the kind and chain
-of every queued command for this. The port names one chain, so when loads of
-several chains wait, the oldest of them is reported.
+holds the table port for 40 cycles. ``m_xfer`` has one bit per chain, set
+while an image or table load of that chain is queued or running. A bit rises
+in the cycle the register file hands the command over (``m_dma_valid``, the
+cycle after the ``DMA_CMD`` write completes) and falls after the end of the
+command, once its last word was taken or after an error. ``gd_dma`` keeps the
+kind and chain of every queued command for this, so loads of several chains
+are all shown.
 
 A table export is fed by ``gd_dma_table``. It asks ``gd_temp`` for one point at
 a time, writes the 40 words, which come without a stall, into a buffer of 20
@@ -424,9 +434,10 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
    * - ``s_clear_valid``, ``s_clear_chain``
      - 1, 6
      - an accepted ``CH_CMD.TEMP_CLEAR``
-   * - ``s_xfer_valid``, ``s_xfer_chain``
-     - 1, 6
-     - an image or table load for the chain is in transfer in ``gd_dma``
+   * - ``s_xfer``
+     - N
+     - an image or table load of the chain is queued or running in
+       ``gd_dma``, from the cycle its command leaves ``gd_regs``
    * - ``s_tld_valid``, ``s_tld_ready``, ``s_tld_chain``, ``s_tld_point``,
        ``s_tld_coef``, ``s_tld_last``
      - 1, 1, 6, 3, 64, 1

@@ -406,3 +406,41 @@ listed here with its fix, including one that turned out to lie in the test.
        trailer and skips a buffer that holds a later capture. The capture
        checker asserts that an export read never meets a capture write.
      - ``safety_switch_obs2``, assertion ``read_apart_from_write``
+   * - 39
+     - The builder checked the generation of an update or step job when it
+       picked the job, and the bank took the start two or three cycles later.
+       A rollback taking effect, a swap or an invalidation of that chain in
+       between was not seen, so a set computed on the rolled-back bank could
+       be built and swapped in.
+     - high
+     - The start carries the job's generation and a check flag (low for init
+       and image). ``gd_bank`` compares it with the generation after the
+       events of the cycle in which it takes the start and answers stale,
+       and the builder drops the job with the stale result (``RESULT`` 5,
+       ``STEP_RESULT`` 3).
+     - ``bank_unit`` (starts at swaps, rollbacks and invalidations),
+       ``lutb_unit`` (rollback between the pick and the start), assertions
+       in ``gd_bank_sva`` and ``gd_lutb_sva``, ``gd_bank`` proof
+   * - 40
+     - ``gd_dma`` reported one chain in transfer, the oldest load, from two
+       cycles after the ``DMA_CMD`` write. With loads of two chains queued,
+       a step of the second chain could be handed over while its load
+       waited, and a step could be handed over in the two cycles after the
+       write.
+     - medium
+     - ``m_xfer`` has a bit per chain for every queued or running image or
+       table load, set from the cycle the command leaves the register file.
+       ``gd_temp`` blocks the hand-over on the chain's own bit.
+     - ``dma_unit`` (two loads of different chains queued, every load shown
+       in the cycle its command arrives)
+   * - 41
+     - At 8 chains the first ``CH_CMD.INIT`` written after the builder's init
+       queue filled was answered OKAY and never built. The register file
+       refused INIT on the queue's ready alone, which did not count an init
+       still on its way to the queue.
+     - medium
+     - The register file counts the queue's level plus an init on its way,
+       as for ``DMA_CMD``, and refuses the write with ``PSLVERR`` when that
+       reaches the depth of four.
+     - ``top_dpd_init_n8``, ``regs_n4`` (init written behind another into
+       the last free entry)
