@@ -17,6 +17,8 @@ module gd_regs_sva #(
     input logic                     commit,
     input logic                     stat_req,
     input logic                     stat_clear,
+    input logic                     init_sent,
+    input logic                     init_room,
     input logic [             51:0] cfr_shadow,
     input logic [             27:0] temp_shadow,
     input logic [            527:0] pulse1_shadow,
@@ -50,6 +52,10 @@ module gd_regs_sva #(
 
   a_pready_pulse :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready);
+
+  // an init handed to the builder finds room in its queue, because nothing waits for it there
+  a_init_room :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) init_sent |-> init_room);
 
   // shadow copies hold while a commit is pending
   a_shadow_stable :
@@ -120,6 +126,8 @@ bind gd_regs gd_regs_sva #(
     .commit(m_commit),
     .stat_req(m_stat_req),
     .stat_clear(m_stat_clear),
+    .init_sent(m_cmd_valid && m_cmd_bits[`GD_CMD_INIT]),
+    .init_room(s_cmd_init_ready),
     .cfr_shadow({
       u_global.thr1_shadow_reg,
       u_global.thr2_shadow_reg,
