@@ -87,7 +87,9 @@ gd_regs
   chain and point. The write is refused when KIND is 0, 6 or 7 and when the
   four-entry queue is full, counted as ``s_dma_level`` plus a command still on
   its way. The queue's own ready is not used, because it is low in the first
-  cycle after reset.
+  cycle after reset. ``m_dma_load_accept`` with ``m_dma_load_chain`` marks an
+  image or table load in the cycle its write completes, one cycle ahead of
+  ``m_dma_valid``.
 * A read of chain words 3 to 10 (``CH_STATUS`` to ``CH_OBS``) raises
   ``m_stat_req`` for one cycle with the chain and word index, and the access
   completes when ``s_stat_ack`` pulses with ``s_stat_data``. A write to a
@@ -350,11 +352,10 @@ reads the next beat while the low word of a beat is offered, so the words of
 a set or a point leave one per cycle while they are taken, and a table load
 holds the table port for 40 cycles. ``m_xfer`` has one bit per chain, set
 while an image or table load of that chain is queued or running. A bit rises
-in the cycle the register file hands the command over (``m_dma_valid``, the
-cycle after the ``DMA_CMD`` write completes) and falls after the end of the
-command, once its last word was taken or after an error. ``gd_dma`` keeps the
-kind and chain of every queued command for this, so loads of several chains
-are all shown.
+in the cycle the ``DMA_CMD`` write completes (``s_load_accept``) and falls
+after the end of the command, once its last word was taken or after an error.
+``gd_dma`` keeps the kind and chain of every queued command for this, so loads
+of several chains are all shown.
 
 A table export is fed by ``gd_dma_table``. It asks ``gd_temp`` for one point at
 a time, writes the 40 words, which come without a stall, into a buffer of 20
@@ -437,7 +438,7 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
    * - ``s_xfer``
      - N
      - an image or table load of the chain is queued or running in
-       ``gd_dma``, from the cycle its command leaves ``gd_regs``
+       ``gd_dma``, from the cycle its ``DMA_CMD`` write completes
    * - ``s_tld_valid``, ``s_tld_ready``, ``s_tld_chain``, ``s_tld_point``,
        ``s_tld_coef``, ``s_tld_last``
      - 1, 1, 6, 3, 64, 1

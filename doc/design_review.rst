@@ -429,10 +429,11 @@ listed here with its fix, including one that turned out to lie in the test.
        write.
      - medium
      - ``m_xfer`` has a bit per chain for every queued or running image or
-       table load, set from the cycle the command leaves the register file.
+       table load, set from the cycle its ``DMA_CMD`` write completes.
        ``gd_temp`` blocks the hand-over on the chain's own bit.
      - ``dma_unit`` (two loads of different chains queued, every load shown
-       in the cycle its command arrives)
+       from the cycle its write completes), ``temp_unit`` (a step held behind
+       its own chain's load and not behind another's), ``regs_n4``
    * - 41
      - At 8 chains the first ``CH_CMD.INIT`` written after the builder's init
        queue filled was answered OKAY and never built. The register file

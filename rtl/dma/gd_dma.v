@@ -16,6 +16,8 @@ module gd_dma #(
     input  wire [`GD_TEMP_POINT_W-1:0] s_cmd_point,
     input  wire [                31:0] s_cmd_addr,
     input  wire [                23:0] s_cmd_len,
+    input  wire                        s_load_accept,
+    input  wire [     `GD_CHAIN_W-1:0] s_load_chain,
     output wire [                 2:0] m_level,
     output wire                        m_busy,
     output wire                        m_error,
@@ -325,7 +327,8 @@ module gd_dma #(
   wire granted = |(s_exp_granted & lock_reg);
 
   // Image and table loads of every chain, queued or running, to the end of their command. A
-  // command is shown in the cycle it arrives from the register file, ahead of its queue entry.
+  // load is shown from the cycle the register file completes its write, ahead of its command
+  // and its queue entry.
   localparam TRACK = CMD_DEPTH + 1;
 
   reg [TRACK-1:0] track_load_reg;
@@ -337,6 +340,7 @@ module gd_dma #(
   reg [NUM_CHAINS-1:0] xfer_next;
   reg [NUM_CHAINS-1:0] xfer_reg;
   reg [NUM_CHAINS-1:0] xfer_arrive;
+  reg [NUM_CHAINS-1:0] xfer_accept;
   integer slot;
   integer chain_index;
 
@@ -359,6 +363,7 @@ module gd_dma #(
     end
 
     for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
+      xfer_accept[chain_index] = s_load_accept && s_load_chain == chain_index[`GD_CHAIN_W-1:0];
       xfer_arrive[chain_index] = track_push && track_load &&
           s_cmd_chain == chain_index[`GD_CHAIN_W-1:0];
       xfer_next[chain_index] = 1'b0;
@@ -495,7 +500,7 @@ module gd_dma #(
   assign m_irq_done    = irq_done_reg;
   assign m_irq_error   = irq_error_reg;
   assign m_exp_lock    = lock_reg;
-  assign m_xfer        = xfer_reg | xfer_arrive;
+  assign m_xfer        = xfer_reg | xfer_arrive | xfer_accept;
 
   // handshake outputs are held low from the first reset cycle on
   assign m_axi_awvalid = aw_valid && rst_n;

@@ -82,6 +82,8 @@ module gd_regs_global (
     output wire [`GD_TEMP_POINT_W-1:0] m_dma_point,
     output wire [                31:0] m_dma_addr,
     output wire [                23:0] m_dma_len,
+    output wire                        m_load_accept,
+    output wire [                 5:0] m_load_chain,
 
     // interrupt
     input  wire [`GD_IRQ_W-1:0] s_irq_event,
@@ -463,6 +465,13 @@ module gd_regs_global (
   assign m_save_wait = save_wait_reg != 4'd0;
 
   assign m_dma_valid = dma_valid_reg;
+
+  // an image or table load is in transfer from the cycle its write completes, a cycle ahead of
+  // its command
+  assign m_load_accept = s_wr_en && (s_wr_kind == `GD_WR_DMA_CMD) &&
+      (s_wr_value[`GD_DMA_KIND_W-1:0] == `GD_DMA_IMAGE ||
+       s_wr_value[`GD_DMA_KIND_W-1:0] == `GD_DMA_TABLE_LOAD);
+  assign m_load_chain = s_wr_value[13:8];
   assign m_dma_kind = dma_kind_reg;
   assign m_dma_chain = dma_chain_reg;
   assign m_dma_point = dma_point_reg;

@@ -229,6 +229,8 @@ module gd_top_control #(
   wire [`GD_TEMP_POINT_W-1:0] dma_cmd_point;
   wire [31:0] dma_cmd_addr;
   wire [23:0] dma_cmd_len;
+  wire dma_load_accept;
+  wire [CHAIN_W-1:0] dma_load_chain;
   wire [2:0] dma_level;
   wire dma_busy;
   wire dma_error;
@@ -337,6 +339,8 @@ module gd_top_control #(
       .m_dma_point       (dma_cmd_point),
       .m_dma_addr        (dma_cmd_addr),
       .m_dma_len         (dma_cmd_len),
+      .m_dma_load_accept (dma_load_accept),
+      .m_dma_load_chain  (dma_load_chain),
       .s_dma_level       (dma_level),
       .s_dma_busy        (dma_busy),
       .s_dma_error       (dma_error),
@@ -444,6 +448,8 @@ module gd_top_control #(
       .s_cmd_point      (dma_cmd_point),
       .s_cmd_addr       (dma_cmd_addr),
       .s_cmd_len        (dma_cmd_len),
+      .s_load_accept    (dma_load_accept),
+      .s_load_chain     (dma_load_chain),
       .m_level          (dma_level),
       .m_busy           (dma_busy),
       .m_error          (dma_error),

@@ -35,6 +35,8 @@ module tb_gd_dma #(
   logic [            2:0] s_cmd_point;
   logic [           31:0] s_cmd_addr;
   logic [           23:0] s_cmd_len;
+  logic                   s_load_accept;
+  logic [            5:0] s_load_chain;
   logic [            2:0] m_level;
   logic                   m_busy;
   logic                   m_error;
@@ -124,6 +126,8 @@ module tb_gd_dma #(
       .s_cmd_point      (s_cmd_point),
       .s_cmd_addr       (s_cmd_addr),
       .s_cmd_len        (s_cmd_len),
+      .s_load_accept    (s_load_accept),
+      .s_load_chain     (s_load_chain),
       .m_level          (m_level),
       .m_busy           (m_busy),
       .m_error          (m_error),
@@ -589,6 +593,10 @@ module tb_gd_dma #(
           xfer_cycles[c]++;
         end
       end
+      if (s_load_accept && s_load_chain < NUM_CHAINS && !m_xfer[s_load_chain]) begin
+        $error("load for chain %0d not in transfer in the cycle its write completes", s_load_chain);
+        errors++;
+      end
       if (s_cmd_valid && s_cmd_ready && (s_cmd_kind == KIND_IMAGE ||
                                          s_cmd_kind == KIND_TABLE_LOAD) &&
           s_cmd_chain < NUM_CHAINS && !m_xfer[s_cmd_chain]) begin
@@ -662,9 +670,16 @@ module tb_gd_dma #(
   end
 
   // commands, driven between edges
+  // a load is announced in the cycle its register write completes, a cycle ahead of its command
   task automatic send_command(logic [2:0] kind, int chain, logic [31:0] addr, int len,
                               int point = 0);
     @(negedge clk);
+    if (kind == KIND_IMAGE || kind == KIND_TABLE_LOAD) begin
+      s_load_accept = 1'b1;
+      s_load_chain  = 6'(chain);
+      @(negedge clk);
+      s_load_accept = 1'b0;
+    end
     s_cmd_valid = 1'b1;
     s_cmd_kind  = kind;
     s_cmd_chain = 6'(chain);
@@ -1225,15 +1240,17 @@ module tb_gd_dma #(
   endtask
 
   initial begin
-    rst_n       = 1'b0;
-    s_cmd_valid = 1'b0;
-    s_cmd_kind  = '0;
-    s_cmd_chain = '0;
-    s_cmd_point = '0;
-    s_cmd_addr  = '0;
-    s_cmd_len   = '0;
-    m_axi_bid   = '0;
-    m_axi_rid   = '0;
+    rst_n         = 1'b0;
+    s_cmd_valid   = 1'b0;
+    s_cmd_kind    = '0;
+    s_cmd_chain   = '0;
+    s_cmd_point   = '0;
+    s_cmd_addr    = '0;
+    s_cmd_len     = '0;
+    s_load_accept = 1'b0;
+    s_load_chain  = '0;
+    m_axi_bid     = '0;
+    m_axi_rid     = '0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;

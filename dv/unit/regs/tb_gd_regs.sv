@@ -120,6 +120,8 @@ module tb_gd_regs;
   logic [   NUM_CHAINS-1:0] s_ch_active_valid;
   logic [   NUM_CHAINS-1:0] s_ch_judged;
   wire                      m_dma_valid;
+  wire                      m_dma_load_accept;
+  wire  [              5:0] m_dma_load_chain;
   wire  [              2:0] m_dma_kind;
   wire  [              5:0] m_dma_chain;
   wire  [              2:0] m_dma_point;
@@ -212,6 +214,8 @@ module tb_gd_regs;
       .m_dma_point       (m_dma_point),
       .m_dma_addr        (m_dma_addr),
       .m_dma_len         (m_dma_len),
+      .m_dma_load_accept (m_dma_load_accept),
+      .m_dma_load_chain  (m_dma_load_chain),
       .s_dma_level       (s_dma_level),
       .s_dma_busy        (s_dma_busy),
       .s_dma_error       (s_dma_error),
@@ -504,6 +508,27 @@ module tb_gd_regs;
       dma_last_addr  = m_dma_addr;
       dma_last_len   = m_dma_len;
     end
+  end
+
+  // a load is announced in the cycle its write completes, and its command follows a cycle later
+  logic load_accept_last = 1'b0;
+  logic [5:0] load_chain_last = '0;
+  int load_accepts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_dma_load_accept && !pready) fail("load announced outside a write completion");
+      if (load_accept_last && !(m_dma_valid && m_dma_chain == load_chain_last &&
+                                (m_dma_kind == 3'd1 || m_dma_kind == 3'd4))) begin
+        fail("load announced without its command");
+      end
+      if (m_dma_valid && (m_dma_kind == 3'd1 || m_dma_kind == 3'd4) && !load_accept_last) begin
+        fail("load command without its announcement");
+      end
+      load_accepts += m_dma_load_accept;
+    end
+    load_accept_last <= rst_n && m_dma_load_accept;
+    load_chain_last  <= m_dma_load_chain;
   end
 
   // command pulses as the dma queue and the builder take them, at the rising edge
@@ -1665,6 +1690,7 @@ module tb_gd_regs;
     check_reset_handshake();
     check_reset_mid_traffic();
     tick(4);
+    if (load_accepts == 0) fail("no load announced");
 
     if (errors == 0) begin
       $display("PASS");
