@@ -120,7 +120,7 @@ module gd_regs_decode #(
   localparam [7:0] NUM_CHAINS_FIELD = CHAINS_INT[7:0];
   localparam [1:0] NUM_OBS_FIELD = OBS_INT[1:0];
 
-  // entries of the dma command queue
+  // entries of the dma command queue and of the builder's init queue
   localparam [3:0] DMA_QUEUE_DEPTH = 4'd4;
   localparam [3:0] INIT_QUEUE_DEPTH = 4'd4;
 
@@ -168,8 +168,8 @@ module gd_regs_decode #(
   // queue counts as an entry.
   assign dma_queue_full = ({1'b0, s_dma_level} + {3'd0, s_dma_inflight}) >= DMA_QUEUE_DEPTH;
 
-  // The builder's init queue is counted the same way. Its ready alone missed an init on its way,
-  // so a second init written right behind it was answered OKAY and then dropped at a full queue.
+  // The builder's init queue is counted the same way, because its ready does not see an init on
+  // its way, and an INIT written right behind it would be dropped at a full queue.
   assign init_queue_full = !s_init_ready ||
       ({1'b0, s_init_level} + {3'd0, s_init_inflight}) >= INIT_QUEUE_DEPTH;
 
