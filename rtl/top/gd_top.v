@@ -125,6 +125,7 @@ module gd_top #(
   wire [`GD_CMD_W-1:0] cmd_bits;
   wire [`GD_TEMP_POINT_W-1:0] cmd_point;
   wire init_ready;
+  wire [2:0] init_level;
   wire [N-1:0] fault_vec;
 
   // chain array
@@ -142,6 +143,8 @@ module gd_top #(
   wire [N-1:0] mute;
   wire bld_start;
   wire [CHAIN_W-1:0] bld_chain;
+  wire [`GD_BANK_GEN_W-1:0] bld_gen;
+  wire bld_check;
   wire bld_wr_en;
   wire [`GD_BRANCH_W-1:0] bld_wr_branch;
   wire [`GD_LUT_IDX_W-1:0] bld_wr_entry;
@@ -149,6 +152,7 @@ module gd_top #(
   wire bld_done;
   wire bld_started;
   wire bld_refused;
+  wire bld_stale;
   wire [N-1:0] bank_abort;
   wire [N-1:0] rollback_req;
   wire [N-1:0] rb_ack;
@@ -196,6 +200,8 @@ module gd_top #(
       .s_mute          (mute),
       .s_bld_start     (bld_start),
       .s_bld_chain     (bld_chain),
+      .s_bld_gen       (bld_gen),
+      .s_bld_check     (bld_check),
       .s_bld_wr_en     (bld_wr_en),
       .s_bld_wr_branch (bld_wr_branch),
       .s_bld_wr_entry  (bld_wr_entry),
@@ -203,6 +209,7 @@ module gd_top #(
       .s_bld_done      (bld_done),
       .m_bld_started   (bld_started),
       .m_bld_refused   (bld_refused),
+      .m_bld_stale     (bld_stale),
       .m_bld_abort     (bank_abort),
       .s_rollback_req  (rollback_req),
       .s_judge         (judge),
@@ -377,8 +384,7 @@ module gd_top #(
 
   // temperature table
   wire                        save_busy;
-  wire                        xfer_valid;
-  wire [         CHAIN_W-1:0] xfer_chain;
+  wire [               N-1:0] xfer;
   wire                        tld_valid;
   wire                        tld_ready;
   wire [         CHAIN_W-1:0] tld_chain;
@@ -480,12 +486,16 @@ module gd_top #(
       .s_init_valid     (cmd_valid & cmd_bits[`GD_CMD_INIT]),
       .s_init_ready     (init_ready),
       .s_init_chain     (cmd_chain),
+      .m_init_level     (init_level),
       .s_roles          (roles),
       .s_swap           (swap),
       .m_bld_start      (bld_start),
       .m_bld_chain      (bld_chain),
+      .m_bld_gen        (bld_gen),
+      .m_bld_check      (bld_check),
       .s_bld_started    (bld_started),
       .s_bld_refused    (bld_refused),
+      .s_bld_stale      (bld_stale),
       .s_bld_abort      (bank_abort),
       .m_wr_en          (bld_wr_en),
       .m_wr_branch      (bld_wr_branch),
@@ -514,8 +524,7 @@ module gd_top #(
       .m_save_busy      (save_busy),
       .s_clear_valid    (cmd_valid & cmd_bits[`GD_CMD_TEMP_CLEAR]),
       .s_clear_chain    (cmd_chain),
-      .s_xfer_valid     (xfer_valid),
-      .s_xfer_chain     (xfer_chain),
+      .s_xfer           (xfer),
       .s_tld_valid      (tld_valid),
       .s_tld_ready      (tld_ready),
       .s_tld_chain      (tld_chain),
@@ -636,6 +645,7 @@ module gd_top #(
       .m_cmd_bits        (cmd_bits),
       .m_cmd_point       (cmd_point),
       .s_cmd_init_ready  (init_ready),
+      .s_cmd_init_level  (init_level),
       .s_save_busy       (save_busy),
       .s_ch_temp         (ch_temp),
       .s_ch_tstat        (ch_tstat),
@@ -645,8 +655,7 @@ module gd_top #(
       .m_img_chain       (img_chain),
       .m_img_coef        (img_coef),
       .m_img_last        (img_last),
-      .m_xfer_valid      (xfer_valid),
-      .m_xfer_chain      (xfer_chain),
+      .m_xfer            (xfer),
       .m_tld_valid       (tld_valid),
       .m_tld_ready       (tld_ready),
       .m_tld_chain       (tld_chain),

@@ -110,6 +110,7 @@ module gd_top_control #(
     output wire [       `GD_CMD_W-1:0] m_cmd_bits,
     output wire [`GD_TEMP_POINT_W-1:0] m_cmd_point,
     input  wire                        s_cmd_init_ready,
+    input  wire [                 2:0] s_cmd_init_level,
 
     // temperature table state
     input wire                     s_save_busy,
@@ -125,8 +126,7 @@ module gd_top_control #(
     output wire                       m_img_last,
 
     // table loads and exports
-    output wire                        m_xfer_valid,
-    output wire [     `GD_CHAIN_W-1:0] m_xfer_chain,
+    output wire [      NUM_CHAINS-1:0] m_xfer,
     output wire                        m_tld_valid,
     input  wire                        m_tld_ready,
     output wire [     `GD_CHAIN_W-1:0] m_tld_chain,
@@ -229,6 +229,8 @@ module gd_top_control #(
   wire [`GD_TEMP_POINT_W-1:0] dma_cmd_point;
   wire [31:0] dma_cmd_addr;
   wire [23:0] dma_cmd_len;
+  wire dma_load_accept;
+  wire [CHAIN_W-1:0] dma_load_chain;
   wire [2:0] dma_level;
   wire dma_busy;
   wire dma_error;
@@ -327,6 +329,7 @@ module gd_top_control #(
       .m_cmd_bits        (m_cmd_bits),
       .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_cmd_init_level  (s_cmd_init_level),
       .s_save_busy       (s_save_busy),
       .s_ch_active_valid (ch_active_valid),
       .s_ch_judged       (s_judged),
@@ -336,6 +339,8 @@ module gd_top_control #(
       .m_dma_point       (dma_cmd_point),
       .m_dma_addr        (dma_cmd_addr),
       .m_dma_len         (dma_cmd_len),
+      .m_dma_load_accept (dma_load_accept),
+      .m_dma_load_chain  (dma_load_chain),
       .s_dma_level       (dma_level),
       .s_dma_busy        (dma_busy),
       .s_dma_error       (dma_error),
@@ -443,6 +448,8 @@ module gd_top_control #(
       .s_cmd_point      (dma_cmd_point),
       .s_cmd_addr       (dma_cmd_addr),
       .s_cmd_len        (dma_cmd_len),
+      .s_load_accept    (dma_load_accept),
+      .s_load_chain     (dma_load_chain),
       .m_level          (dma_level),
       .m_busy           (dma_busy),
       .m_error          (dma_error),
@@ -454,8 +461,7 @@ module gd_top_control #(
       .m_img_chain      (m_img_chain),
       .m_img_coef       (m_img_coef),
       .m_img_last       (m_img_last),
-      .m_xfer_valid     (m_xfer_valid),
-      .m_xfer_chain     (m_xfer_chain),
+      .m_xfer           (m_xfer),
       .m_tld_valid      (m_tld_valid),
       .m_tld_ready      (m_tld_ready),
       .m_tld_chain      (m_tld_chain),

@@ -115,10 +115,13 @@ module tb_gd_regs;
   wire  [              5:0] m_cmd_bits;
   wire  [              2:0] m_cmd_point;
   logic                     s_cmd_init_ready;
+  logic [              2:0] s_cmd_init_level;
   logic                     s_save_busy;
   logic [   NUM_CHAINS-1:0] s_ch_active_valid;
   logic [   NUM_CHAINS-1:0] s_ch_judged;
   wire                      m_dma_valid;
+  wire                      m_dma_load_accept;
+  wire  [              5:0] m_dma_load_chain;
   wire  [              2:0] m_dma_kind;
   wire  [              5:0] m_dma_chain;
   wire  [              2:0] m_dma_point;
@@ -201,6 +204,7 @@ module tb_gd_regs;
       .m_cmd_bits        (m_cmd_bits),
       .m_cmd_point       (m_cmd_point),
       .s_cmd_init_ready  (s_cmd_init_ready),
+      .s_cmd_init_level  (s_cmd_init_level),
       .s_save_busy       (s_save_busy),
       .s_ch_active_valid (s_ch_active_valid),
       .s_ch_judged       (s_ch_judged),
@@ -210,6 +214,8 @@ module tb_gd_regs;
       .m_dma_point       (m_dma_point),
       .m_dma_addr        (m_dma_addr),
       .m_dma_len         (m_dma_len),
+      .m_dma_load_accept (m_dma_load_accept),
+      .m_dma_load_chain  (m_dma_load_chain),
       .s_dma_level       (s_dma_level),
       .s_dma_busy        (s_dma_busy),
       .s_dma_error       (s_dma_error),
@@ -502,6 +508,27 @@ module tb_gd_regs;
       dma_last_addr  = m_dma_addr;
       dma_last_len   = m_dma_len;
     end
+  end
+
+  // a load is announced in the cycle its write completes, and its command follows a cycle later
+  logic load_accept_last = 1'b0;
+  logic [5:0] load_chain_last = '0;
+  int load_accepts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_dma_load_accept && !pready) fail("load announced outside a write completion");
+      if (load_accept_last && !(m_dma_valid && m_dma_chain == load_chain_last &&
+                                (m_dma_kind == 3'd1 || m_dma_kind == 3'd4))) begin
+        fail("load announced without its command");
+      end
+      if (m_dma_valid && (m_dma_kind == 3'd1 || m_dma_kind == 3'd4) && !load_accept_last) begin
+        fail("load command without its announcement");
+      end
+      load_accepts += m_dma_load_accept;
+    end
+    load_accept_last <= rst_n && m_dma_load_accept;
+    load_chain_last  <= m_dma_load_chain;
   end
 
   // command pulses as the dma queue and the builder take them, at the rising edge
@@ -1097,6 +1124,21 @@ module tb_gd_regs;
     if (cmd_pulses != pulses + 3 || cmd_last_bits != 6'h0) fail("chain command without init");
     s_cmd_init_ready = 1'b1;
 
+    // with three inits queued in the builder, an init written right behind another is refused,
+    // and one written after the first has left the register file is counted by the level alone
+    s_cmd_init_level = 3'd3;
+    pulses = cmd_pulses;
+    write_expect(chain_addr(0, CH_CMD), 32'h1, 4'hf, 0);
+    write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'h1, 4'hf, 1);
+    tick(2);
+    if (cmd_pulses != pulses + 1) fail("second init into the last free entry");
+    write_expect(chain_addr(1 % NUM_CHAINS, CH_CMD), 32'h1, 4'hf, 0);
+    tick(2);
+    if (cmd_pulses != pulses + 2) fail("init counted by the level alone");
+    s_cmd_init_level = 3'd4;
+    write_expect(chain_addr(0, CH_CMD), 32'h1, 4'hf, 1);
+    s_cmd_init_level = 3'd0;
+
     // chain commands are served while a commit is pending
     write_raw(COMMIT, 32'h00003333, 4'hf, err, done);
     commit_gen = 16'h3333;
@@ -1607,6 +1649,7 @@ module tb_gd_regs;
     pwdata = 32'h0;
     pstrb = 4'h0;
     s_cmd_init_ready = 1'b1;
+    s_cmd_init_level = 3'd0;
     s_dma_level = 3'd0;
     s_dma_busy = 1'b0;
     s_dma_error = 1'b0;
@@ -1647,6 +1690,7 @@ module tb_gd_regs;
     check_reset_handshake();
     check_reset_mid_traffic();
     tick(4);
+    if (load_accepts == 0) fail("no load announced");
 
     if (errors == 0) begin
       $display("PASS");
