@@ -83,3 +83,20 @@ COVER_RUN = {dir}/sim +verilator+seed+{seed} +verilator+error+limit+100 +verilat
 COVER_RANDOM_START = +verilator+rand+reset+2
 COVER_MERGE = $(VERILATOR_COVERAGE) --write {out} {inputs}
 COVER_ANNOTATE = $(VERILATOR_COVERAGE) --annotate {dir} {data}
+
+# the 64-chain loop in Verilator, one threaded build per file list
+LOOP_THREADS ?= 2
+LOOP_WORK    := $(BUILD)/verilator
+
+# $(call loop_build,FILELIST,DIR): the command line goes first in DIR.log, which the run checks
+loop_build = cmd='$(VERILATOR) --binary --timing --assert --x-initial unique --timescale 1ns/1ps \
+	--threads $(LOOP_THREADS) -j $(JOBS) -MAKEFLAGS OPT_FAST=-O2 --Mdir $(2) -o sim \
+	--top-module gd_plant_tb $(COVER_CONFIG) -f $(1)'; echo "$$cmd" > $(2).log; \
+	TMPDIR=/tmp $$cmd >> $(2).log 2>&1 || { tail -20 $(2).log; exit 1; }
+
+ifeq ($(SIM),verilator)
+LOOP_RUN := tools/verilator_run.sh
+export VERILATOR_WORK := $(LOOP_WORK)
+else
+LOOP_RUN := $(SIM_RUN)
+endif
