@@ -4,6 +4,7 @@ JOBS       ?= $(shell nproc)
 TESTS      ?=
 PYTHON     ?= /usr/bin/python3
 COVERAGE_MIN ?= 90
+SIM        ?=
 
 TOP_FILELISTS ?= rtl/gd_top_obs1.f rtl/gd_top_obs2.f
 
@@ -31,7 +32,9 @@ help:
 	@echo "make pnr-report  figures of the units laid out so far"
 	@echo "make gate-sim  reset check from X and one top-level test on the 4-chain netlist of make synth"
 	@echo "make loop64    closed loop and revisit at 64 chains on the plant models, hours per test,"
-	@echo "               outside CI, logs in $(BUILD)/loop64"
+	@echo "               outside CI, logs in $(BUILD)/loop64; SIM=verilator runs them on a threaded"
+	@echo "               Verilator build of each file list in $(LOOP_WORK), made once (delete it"
+	@echo "               after a source change)"
 	@echo "make versions  versions of the tools"
 	@echo "Variables: NUM_CHAINS=$(NUM_CHAINS) (lint, elab, synth), BUILD=$(BUILD), JOBS=$(JOBS),"
 	@echo "           TESTS=name,name (run only these tests), COVERAGE_MIN=$(COVERAGE_MIN)"
@@ -91,9 +94,20 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
 	  $(if $(TESTS),--tests $(TESTS))
 
-loop64:
-	$(PYTHON) dv/run_tests.py --list dv/tests/loop_n64.list --out $(BUILD)/loop64 \
-	  --jobs $(JOBS) --timeout 86400 --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
+LOOP64_LIST := dv/tests/loop_n64.list
+
+# file lists of the loop64 tests that TESTS selects
+LOOP64_FILELISTS := $(sort $(shell sed 's/\#.*//' $(LOOP64_LIST) | \
+	awk -v only=',$(TESTS),' 'NF && (only == ",," || index(only, "," $$1 ",")) {print $$2}'))
+
+loop64: $(if $(filter verilator,$(SIM)),$(foreach list,$(LOOP64_FILELISTS),$(LOOP_WORK)/$(basename $(notdir $(list)))/sim))
+	$(PYTHON) dv/run_tests.py --list $(LOOP64_LIST) --out $(BUILD)/loop64$(if $(filter verilator,$(SIM)),_verilator) \
+	  --jobs $(JOBS) --timeout 86400 --sim $(LOOP_RUN) $(if $(TESTS),--only $(TESTS))
+
+$(LOOP_WORK)/%/sim: dv/tests/%.f
+	@mkdir -p $(LOOP_WORK)
+	@echo "verilator build of $<, log in $(@D).log"
+	@$(call loop_build,$<,$(@D))
 
 pnr:
 	@mkdir -p $(PNR_WORK)
