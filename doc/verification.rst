@@ -369,7 +369,10 @@ receivers while it runs.
 Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
-full slot. It takes hours and is run outside CI.
+full slot. It takes hours and is run outside CI (``make loop64``). The loop
+tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
+shadow to be ready before the next, because the design loses the first init
+written after the builder's queue fills (``top_dpd_init_n8``).
 
 Tests
 -----
@@ -432,6 +435,10 @@ cannot be taken for the chain's own.
        ready
      - identity LUT, first swap and an unjudged swap, roles through
        ``CH_STATUS``, latency before and after
+   * - ``top_dpd_init_n8``
+     - ``top_dpd_init`` built with 8 chains, so the burst of inits fills the
+       builder's queue and the refused writes are repeated
+     - every init answered OKAY is built, ``PSLVERR`` when the queue is full
    * - ``top_dpd_dma``
      - random neighbor offsets and shifts, random coefficient images loaded
        through the DMA from random addresses (some crossing 4 KiB), an image
@@ -642,6 +649,10 @@ top-level tests use ``dv/tests/top_obs1.f`` or ``dv/tests/top_obs2.f``, which
 read the design's file list, the memory models and ``dv/tb/tb.f``. The chain
 count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 ``tools/``.
+
+``make loop64 SIM=verilator`` runs the 64-chain loop tests on a Verilator
+build of each of their file lists with two threads, made once and kept in
+``$(BUILD)/verilator``. Its random stimulus differs from the simulator's.
 
 For line and branch coverage the same testbench builds in Verilator with
 ``--binary --timing --assert`` and the same file list. Verilator stops at the

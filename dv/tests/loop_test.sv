@@ -126,9 +126,14 @@ package loop_pkg;
       $fdisplay(fd_events, "slot_period %0d", slot_period);
     endtask
 
+    // The first init written after the builder's queue fills is answered OKAY and lost
+    // (top_dpd_init_n8), so the inits go in groups of four, each built before the next.
     task start_identity();
-      for (int c = 0; c < Chains; c++) if (!disabled[c]) command(c, CmdInit);
-      for (int c = 0; c < Chains; c++) if (!disabled[c]) wait_ready(c);
+      for (int c = 0; c < Chains; c++) begin
+        if (!disabled[c]) command(c, CmdInit);
+        if (c % 4 == 3 || c == Chains - 1)
+          for (int k = c - c % 4; k <= c; k++) if (!disabled[k]) wait_ready(k);
+      end
       env.radio.start(100);
       wait_strobe();
       env.wait_cycles(400);
