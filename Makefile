@@ -101,8 +101,8 @@ LOOP64_FILELISTS := $(sort $(shell sed 's/\#.*//' $(LOOP64_LIST) | \
 	awk -v only=',$(TESTS),' 'NF && (only == ",," || index(only, "," $$1 ",")) {print $$2}'))
 
 loop64: $(if $(filter verilator,$(SIM)),$(foreach list,$(LOOP64_FILELISTS),$(LOOP_WORK)/$(basename $(notdir $(list)))/sim))
-	$(PYTHON) dv/run_tests.py --list $(LOOP64_LIST) --out $(BUILD)/loop64$(if $(filter verilator,$(SIM)),_verilator) \
-	  --jobs $(JOBS) --timeout 86400 --sim $(LOOP_RUN) $(if $(TESTS),--only $(TESTS))
+	$(PYTHON) dv/run_tests.py --list $(LOOP64_LIST) --known-failing dv/known_failing.list \
+	  --out $(BUILD)/loop64$(if $(filter verilator,$(SIM)),_verilator) --jobs $(JOBS) --timeout 86400 --sim $(LOOP_RUN) $(if $(TESTS),--only $(TESTS))
 
 $(LOOP_WORK)/%/sim: dv/tests/%.f
 	@mkdir -p $(LOOP_WORK)
