@@ -79,8 +79,13 @@ package loop_case_pkg;
       end
     endtask
 
-    // CH_STATUS and swaps of every chain about every 1,000 cycles
+    // CH_STATUS and swaps of every chain about every 1,000 cycles, with a change of the result
+    // or of CH_UPDATES logged as it is seen
     task watch_status();
+      bit [2:0] results[Chains];
+      bit [31:0] seen[Chains];
+      foreach (results[c]) results[c] = 3'd0;
+      foreach (seen[c]) seen[c] = 32'd0;
       forever begin
         env.wait_cycles(1000);
         for (int c = 0; c < Chains; c++) begin
@@ -92,6 +97,18 @@ package loop_case_pkg;
           read(chain_reg(c, ChUpdates), updates);
           entry.swaps = int'(updates[15:0]);
           polls.push_back(entry);
+          if (entry.status[22:20] != results[c] || updates != seen[c])
+            $fdisplay(
+                fd_events,
+                "status %0d %0d %0d %0d %0d",
+                entry.cycle,
+                c,
+                entry.status[22:20],
+                updates[15:0],
+                updates[31:16]
+            );
+          results[c] = entry.status[22:20];
+          seen[c] = updates;
         end
       end
     endtask
