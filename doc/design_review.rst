@@ -4,8 +4,10 @@ Design review
 The plan was reviewed against the customer's requirements before design
 work, by working concrete cases through it. A second set of cases came from a
 later reading of the plan. Rows 33 to 38 came from top-level tests written
-from the specification, and rows from 39 on from the known issues of release
-1.0. Each row gives the failing case, its severity, the change made to the
+from the specification, rows 39 to 45 from the known issues of release 1.0
+and the runs that closed them, and rows from 46 on from the review of the
+plan for temperature-indexed coefficient interpolation, made in the same way
+before its design work. Each row gives the failing case, its severity, the change made to the
 plan or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -498,3 +500,79 @@ listed here with its fix, including one that turned out to lie in the test.
        reaches the depth of four.
      - ``top_dpd_init_n8``, ``regs_n4`` (init written behind another into
        the last free entry)
+   * - 46
+     - A pending step broke the revisit bound. An adapting chain next in line
+       for a pick got a step, and the pick waited for its build and a
+       boundary, up to one slot. The two-input budget of 2.02 M cycles has
+       about 180,000 cycles of margin against 2.2 M, less than one slot, and
+       64 chains due at once would add about 130,000 more.
+     - high
+     - Steps run only on chains whose active ``ADAPT_EN`` is low, which the
+       loop cannot track. A commit that sets ``ADAPT_EN`` drops a step that
+       has not started, and a started one delays only that chain's first
+       pick, by one build and one slot.
+     - ``temp_revisit``, ``temp_revisit_obs2``, ``loop_case_revisit_temp``,
+       ``loop_case_revisit_temp_obs2``, ``temp_adapt``, assertion
+       ``a_no_step_for_adapting``
+   * - 47
+     - A step wiped out a queued init or image load. With the builder busy,
+       ``CH_CMD.INIT`` for a chain was queued, then the chain's step became
+       due with an empty shadow and queued behind it. The identity set became
+       ready and the step built over it.
+     - high
+     - No step is handed over while the builder holds any job of the chain,
+       queued, building or ready, or while a load for it is in transfer. An
+       init or image load accepted by the builder drops a waiting step.
+     - ``temp_meet`` (init and image load against a waiting and a started
+       step), ``temp_adapt``, ``lutb_unit``
+   * - 48
+     - A step survived a rollback or an invalidation. A rollback was
+       accepted after the step had read the set being rolled back, and its
+       build started after the boundary, so the rolled-back set came back
+       with the delta added. Or a shift commit invalidated the banks between
+       the step's read and its build, and a set of the old basis was swapped
+       in while the chain should stay in DPD bypass.
+     - high
+     - No step is handed over while a rollback of the chain is pending.
+       Every step and update job carries a bank generation and is dropped as
+       stale when the generation has changed at its start, and aborted when
+       it changes during the build.
+     - ``temp_meet`` (rollback and invalidation against a waiting and a
+       started step), ``temp_hold``, ``lutb_unit`` and ``bank_unit`` (row
+       43), assertions ``a_no_stale_start`` and ``a_no_stale_build``
+   * - 49
+     - An absolute step right after an init went unjudged and ended
+       acquisition. On an adapting chain with a valid table, the swap of the
+       identity set cleared the metric, an absolute step with update count 7
+       followed, passed the first observation unjudged, and later updates
+       were damped.
+     - high
+     - Removed with row 39, because adapting chains never step. A step keeps
+       the update count of the active set, 0 after an init.
+     - ``temp_revisit``, ``loop_case_revisit_temp`` (no step on an adapting
+       chain), ``temp_delta`` and ``lutb_unit`` (update count kept)
+   * - 50
+     - A step and an image load mixed in one staging set. A step result
+       waited in the image staging set while a DMA image load for the same
+       chain wrote its beats there, and the next build read half of each.
+     - high
+     - A step reads and computes when the builder starts it and writes
+       straight into the shadow's coefficient set. No step is handed over
+       while a load for the chain is in transfer.
+     - ``temp_meet`` (image and table load in transfer), ``temp_unit`` and
+       ``dma_unit`` (row 44)
+   * - 51
+     - Steps were held after a rolled-back update that was not the step's
+       fault. A step was built on an unjudged update, and the next verdict
+       rolled back both and held the steps.
+     - low
+     - Removed with row 39, because chains that step have no updates.
+     - none needed
+   * - 52
+     - A failed table load left half a point. Beats were written into the
+       point as they arrived, and an error on a middle beat left the point
+       half old and half new.
+     - low
+     - A table load is staged whole in the DMA and written into the point
+       only after every beat arrived with OKAY.
+     - ``temp_table`` (SLVERR and DECERR on a middle beat), ``dma_unit``
