@@ -787,10 +787,11 @@ clear.
 Valid bits are cleared as follows:
 
 * the strobe that applies a commit changing ``TEMP_BASE`` or ``TEMP_STEP``
-  clears every point of every chain, in the cycle the active copy changes,
+  clears every point of every chain, at the latest two cycles after the
+  active copy changes,
 * the invalidation of a chain's banks by a commit that changes its
   ``ENV_SHIFT`` or neighbor offsets (LUT banks) clears every point of that
-  chain in the same cycle,
+  chain, at the latest two cycles after the active copy changes,
 * a point's valid bit is clear from the first word of a point write or
   ``SAVE`` copy into it until its last word, and is then set, unless a clear
   above fell within the write, in which case the point stays invalid.
