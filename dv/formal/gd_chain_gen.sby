@@ -6,7 +6,7 @@ timeout 3600
 abc pdr
 
 [script]
-read_slang -D GD_NUM_CHAINS=4 gd_ram_banked_stub.v gd_delay.v gd_act_addr.v gd_act_branch.v gd_act_tree.v gd_act.v gd_bank.v gd_chain_gen_monitor.sv gd_chain_gen_formal.sv --top gd_chain_gen_formal
+read_slang -D GD_NUM_CHAINS=4 gd_ram_1r1w_stub.v gd_delay.v gd_act_addr.v gd_act_branch.v gd_act_tree.v gd_act.v gd_bank.v gd_chain_gen_monitor.sv gd_chain_gen_formal.sv --top gd_chain_gen_formal
 prep -top gd_chain_gen_formal
 
 [files]
@@ -17,6 +17,6 @@ rtl/act/gd_act_branch.v
 rtl/act/gd_act_tree.v
 rtl/act/gd_act.v
 rtl/bank/gd_bank.v
-dv/formal/gd_ram_banked_stub.v
+dv/formal/gd_ram_1r1w_stub.v
 dv/sva/gd_chain_gen_monitor.sv
 dv/formal/gd_chain_gen_formal.sv

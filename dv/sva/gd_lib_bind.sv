@@ -23,8 +23,9 @@ bind gd_recip_seq gd_recip_seq_sva u_gd_recip_seq_sva (
 );
 
 bind gd_ram_1r1w gd_ram_1r1w_sva #(
-    .DEPTH (DEPTH),
-    .ADDR_W(ADDR_W)
+    .DEPTH      (DEPTH),
+    .ADDR_W     (ADDR_W),
+    .BLOCK_DEPTH(BLOCK_DEPTH)
 ) u_gd_ram_1r1w_sva (
     .clk      (clk),
     .s_wr_en  (s_wr_en),
@@ -40,16 +41,4 @@ bind gd_ram_1rw gd_ram_1rw_sva #(
     .clk   (clk),
     .s_en  (s_en),
     .s_addr(s_addr)
-);
-
-bind gd_ram_banked gd_ram_banked_sva #(
-    .BANKS      (BANKS),
-    .BANK_W     (BANK_W),
-    .WORD_ADDR_W(WORD_ADDR_W)
-) u_gd_ram_banked_sva (
-    .clk      (clk),
-    .s_wr_en  (s_wr_en),
-    .s_wr_bank(s_wr_bank),
-    .s_rd_en  (s_rd_en),
-    .s_rd_bank(s_rd_bank)
 );

@@ -1,6 +1,7 @@
 module gd_ram_1r1w_sva #(
-    parameter int DEPTH  = 192,
-    parameter int ADDR_W = 8
+    parameter int DEPTH       = 192,
+    parameter int ADDR_W      = 8,
+    parameter int BLOCK_DEPTH = 128
 ) (
     input logic              clk,
     input logic              s_wr_en,
@@ -12,6 +13,9 @@ module gd_ram_1r1w_sva #(
   initial begin
     if ((1 << ADDR_W) < DEPTH) begin
       $error("gd_ram_1r1w: ADDR_W %0d is too narrow for DEPTH %0d", ADDR_W, DEPTH);
+    end
+    if (BLOCK_DEPTH != 64 && BLOCK_DEPTH != 128) begin
+      $error("gd_ram_1r1w: BLOCK_DEPTH %0d, the register files take 64 or 128", BLOCK_DEPTH);
     end
   end
 

@@ -380,7 +380,7 @@ module gd_bank (
   assign m_rb_pending = rb_pending_reg;
   assign m_gen = gen_reg;
 
-  // branch arrays, each bank in a macro of its own
+  // branch arrays, each bank in a 64-word block of its own
   wire [NUM_BRANCH*ADDR_W-1:0] ram_rd_addr;
   wire [       NUM_BRANCH-1:0] ram_wr_en;
   wire [           ADDR_W-1:0] ram_wr_addr;
@@ -393,20 +393,18 @@ module gd_bank (
       assign ram_rd_addr[branch*ADDR_W+:ADDR_W] = {read_active, s_rd_idx[branch*IDX_W+:IDX_W]};
       assign ram_wr_en[branch] = write_take && (wr_branch_in_reg == branch);
 
-      gd_ram_banked #(
+      gd_ram_1r1w #(
           .WIDTH      (WORD_W),
-          .BANKS      (3),
-          .BANK_W     (BANK_W),
-          .WORD_ADDR_W(IDX_W)
+          .DEPTH      (3 << IDX_W),
+          .ADDR_W     (ADDR_W),
+          .BLOCK_DEPTH(1 << IDX_W)
       ) u_ram (
           .clk      (clk),
           .s_wr_en  (ram_wr_en[branch]),
-          .s_wr_bank(ram_wr_addr[ADDR_W-1-:BANK_W]),
-          .s_wr_addr(ram_wr_addr[IDX_W-1:0]),
+          .s_wr_addr(ram_wr_addr),
           .s_wr_data(wr_data_in_reg),
           .s_rd_en  (s_rd_en),
-          .s_rd_bank(ram_rd_addr[branch*ADDR_W+IDX_W+:BANK_W]),
-          .s_rd_addr(ram_rd_addr[branch*ADDR_W+:IDX_W]),
+          .s_rd_addr(ram_rd_addr[branch*ADDR_W+:ADDR_W]),
           .m_rd_data(m_rd_data[branch*WORD_W+:WORD_W])
       );
     end

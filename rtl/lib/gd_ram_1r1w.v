@@ -1,7 +1,8 @@
 module gd_ram_1r1w #(
-    parameter WIDTH  = 64,
-    parameter DEPTH  = 192,
-    parameter ADDR_W = 8
+    parameter WIDTH       = 64,
+    parameter DEPTH       = 192,
+    parameter ADDR_W      = 8,
+    parameter BLOCK_DEPTH = 128
 ) (
     input               clk,
     input               s_wr_en,
@@ -19,12 +20,16 @@ module gd_ram_1r1w #(
   localparam KIND_64X64 = 1;
   localparam KIND_128X64 = 2;
 
-  // depth cover: 128-word blocks, then one 64- or 32-word block for the rest
-  localparam FULL_BLOCKS = DEPTH / 128;
-  localparam REST = DEPTH % 128;
+  // depth cover: blocks of BLOCK_DEPTH words (128 or 64), then one 64- or 32-word block for
+  // the rest
+  localparam FULL_KIND = (BLOCK_DEPTH == 64) ? KIND_64X64 : KIND_128X64;
+  localparam FULL_ADDR_W = (BLOCK_DEPTH == 64) ? 6 : 7;
+  localparam FULL_BLOCKS = DEPTH / BLOCK_DEPTH;
+  localparam REST = DEPTH % BLOCK_DEPTH;
   localparam NUM_BLOCKS = FULL_BLOCKS + ((REST > 0) ? 1 : 0);
-  localparam PAD_ADDR_W = ((ADDR_W > 7) ? ADDR_W : 7) + 1;
-  localparam LAST_KIND = (REST > 64 || REST == 0) ? KIND_128X64 :
+  localparam PAD_ADDR_W = ((ADDR_W > FULL_ADDR_W) ? ADDR_W : FULL_ADDR_W) + 1;
+  localparam LAST_KIND = (REST == 0) ? FULL_KIND :
+                         (REST > 64) ? KIND_128X64 :
                          (REST > 32) ? KIND_64X64 : KIND_32X46;
 
   function integer kind_width;
@@ -71,9 +76,9 @@ module gd_ram_1r1w #(
 
       genvar block;
       for (block = 0; block < NUM_BLOCKS; block = block + 1) begin : g_block
-        localparam KIND = (block < FULL_BLOCKS) ? KIND_128X64 : LAST_KIND;
+        localparam KIND = (block < FULL_BLOCKS) ? FULL_KIND : LAST_KIND;
         localparam BLOCK_ADDR_W = kind_addr_w(KIND);
-        localparam integer BLOCK_INDEX = (block * 128) >> BLOCK_ADDR_W;
+        localparam integer BLOCK_INDEX = (block * BLOCK_DEPTH) >> BLOCK_ADDR_W;
         localparam [PAD_ADDR_W-1:0] BLOCK_TAG = BLOCK_INDEX[PAD_ADDR_W-1:0];
 
         wire wr_select = (wr_addr >> BLOCK_ADDR_W) == BLOCK_TAG;

@@ -284,13 +284,15 @@ module gd_solve_chol #(
   wire [BANK_ADDR_W-1:0] wr_addr;
   wire [      CPX_W-1:0] wr_data;
 
+  // 64-word blocks, because the 128-word register file does not route at its pins
   genvar bank;
   generate
     for (bank = 0; bank < NUM_UNITS; bank = bank + 1) begin : g_bank
       gd_ram_1r1w #(
-          .WIDTH (CPX_W),
-          .DEPTH (BANK_DEPTH),
-          .ADDR_W(BANK_ADDR_W)
+          .WIDTH      (CPX_W),
+          .DEPTH      (BANK_DEPTH),
+          .ADDR_W     (BANK_ADDR_W),
+          .BLOCK_DEPTH(64)
       ) u_ram (
           .clk      (clk),
           .s_wr_en  (wr_en && wr_bank == bank),

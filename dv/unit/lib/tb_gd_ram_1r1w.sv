@@ -1,8 +1,9 @@
 module ram_1r1w_case #(
-    parameter int WIDTH  = 64,
-    parameter int DEPTH  = 192,
-    parameter int ADDR_W = 8,
-    parameter int CYCLES = 4000
+    parameter int WIDTH       = 64,
+    parameter int DEPTH       = 192,
+    parameter int ADDR_W      = 8,
+    parameter int BLOCK_DEPTH = 128,
+    parameter int CYCLES      = 4000
 ) (
     input  logic clk,
     output logic done,
@@ -25,9 +26,10 @@ module ram_1r1w_case #(
   logic [      31:0] draw;
 
   gd_ram_1r1w #(
-      .WIDTH (WIDTH),
-      .DEPTH (DEPTH),
-      .ADDR_W(ADDR_W)
+      .WIDTH      (WIDTH),
+      .DEPTH      (DEPTH),
+      .ADDR_W     (ADDR_W),
+      .BLOCK_DEPTH(BLOCK_DEPTH)
   ) u_dut (
       .clk      (clk),
       .s_wr_en  (wr_en),
@@ -125,7 +127,7 @@ endmodule
 
 module tb_gd_ram_1r1w;
 
-  localparam int CASES = 6;
+  localparam int CASES = 9;
 
   logic             clk = 1'b0;
   logic [CASES-1:0] done;
@@ -199,6 +201,42 @@ module tb_gd_ram_1r1w;
       .errors(errors[5])
   );
 
+  // 64-word blocks: three of them as in the LUT banks
+  ram_1r1w_case #(
+      .WIDTH      (64),
+      .DEPTH      (192),
+      .ADDR_W     (8),
+      .BLOCK_DEPTH(64)
+  ) u_block64 (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  // four 64-word blocks of two tiles, as in the factor banks
+  ram_1r1w_case #(
+      .WIDTH      (68),
+      .DEPTH      (256),
+      .ADDR_W     (8),
+      .BLOCK_DEPTH(64)
+  ) u_factor (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7])
+  );
+
+  // two 64-word blocks and a 32-word one
+  ram_1r1w_case #(
+      .WIDTH      (46),
+      .DEPTH      (150),
+      .ADDR_W     (8),
+      .BLOCK_DEPTH(64)
+  ) u_block64_rest (
+      .clk   (clk),
+      .done  (done[8]),
+      .errors(errors[8])
+  );
+
   // tiling as seen from the hierarchy
   initial begin
     #1;
@@ -210,6 +248,18 @@ module tb_gd_ram_1r1w;
     end
     if (u_deep.u_dut.NUM_BLOCKS != 4) begin
       $error("416x40 is not four blocks");
+    end
+    if (u_block64.u_dut.NUM_BLOCKS != 3 || u_block64.u_dut.LAST_KIND != u_block64.u_dut.KIND_64X64
+        || u_block64.u_dut.FULL_KIND != u_block64.u_dut.KIND_64X64) begin
+      $error("192x64 in 64-word blocks is not three 64x64 macros");
+    end
+    if (u_factor.u_dut.NUM_BLOCKS != 4 || u_factor.u_dut.LAST_KIND != u_factor.u_dut.KIND_64X64)
+    begin
+      $error("256x68 in 64-word blocks is not four 64-word blocks");
+    end
+    if (u_block64_rest.u_dut.NUM_BLOCKS != 3
+        || u_block64_rest.u_dut.LAST_KIND != u_block64_rest.u_dut.KIND_32X46) begin
+      $error("150x46 in 64-word blocks is not two 64-word blocks and a 32-word one");
     end
   end
 
