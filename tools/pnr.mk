@@ -6,8 +6,8 @@ PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
 PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align \
 	gd_solve_arb gd_solve_store gd_solve_update gd_solve_fetch gd_solve_lane gd_solve_mac \
-	gd_solve_prep gd_solve_basis gd_solve_coef gd_solve_post
-PNR_STEPS    ?= synth layout equiv
+	gd_solve_prep gd_solve_basis gd_solve_coef gd_solve_post gd_solve_chol
+PNR_STEPS    ?= synth layout abstract equiv
 PNR_CORES    ?= 4
 PNR_WORK     ?= $(BUILD)/pnr
 PNR_UNIT     ?= gd_cap
@@ -18,16 +18,23 @@ EQUIV_SECONDS ?= 1800
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
 
 # The solver is far too large for one run and is laid out by its submodules. Lane 0, which has
-# the widest operand select, stands for all 128 lanes, and the factorization is laid out by its
-# fetch, multiply-accumulate and post units. The glue logic of gd_solve, gd_solve_lanes and
-# gd_solve_chol is not laid out.
+# the widest operand select, stands for all 128 lanes, and gd_solve_chol is laid out whole. The
+# glue of gd_solve_lanes, gd_solve and gd_top_update is not laid out: it would need a layout of
+# each of the 128 lanes, whose parameters differ.
 PNR_PARAMS_obs2_gd_solve_arb = NUM_OBS=2 INDEX_W=1
+
+# Top-level parts laid out over the abstracts of their units (one-input build only, because
+# the two switches of the two-input build are gd_obs with parameters of their own)
+PNR_GLUE_UNITS ?= gd_top_control gd_top_loop gd_top_array
+PNR_BLOCKS_gd_top_control = gd_regs gd_guard gd_dma
+PNR_BLOCKS_gd_top_loop    = gd_obs gd_cap gd_align
+PNR_BLOCKS_gd_top_array   = gd_cfr gd_act gd_bank
 
 # $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
 	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) EQUIV_SECONDS=$(EQUIV_SECONDS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-	PARAMS='$(PNR_PARAMS_$(3)_$(2))' \
+	PARAMS='$(PNR_PARAMS_$(3)_$(2))' BLOCKS='$(PNR_BLOCKS_$(2))' \
 	tools/pnr_unit.sh $(1)/$(3) $(2) rtl/gd_top_$(3).f $(PNR_STEPS)
 
 # $(call pnr_report,WORK): figures of every unit laid out under WORK, the folders found by
@@ -38,7 +45,7 @@ pnr_report = $(PYTHON) syn/layout_report.py $(foreach v,$(PNR_VARIANTS),$(1)/$(v
 # or any figure failed
 pnr_all = failed=; \
 	for variant in $(PNR_VARIANTS); do \
-	  for unit in $(PNR_UNITS); do \
+	  for unit in $(PNR_UNITS) $$([ $$variant = obs1 ] && echo $(PNR_GLUE_UNITS)); do \
 	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-unit PNR_WORK=$(1) \
 	      PNR_UNIT=$$unit PNR_VARIANT=$$variant || failed="$$failed $$variant/$$unit"; \
 	  done; \

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # usage: tools/pnr_unit.sh WORK UNIT FILELIST STEP..
 # Steps: synth (gatesyn, with stages for the checker), layout (the stock flow on laypnr from
-# that netlist), equiv (eqcheck of the routed netlist against the RTL). Run from the top of
-# the sources; NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE and PARAMS come from tools/pnr.mk.
+# that netlist), abstract (the flow's LEF and timing models of the routed unit), equiv
+# (eqcheck of the routed netlist against the RTL). Run from the top of the sources;
+# NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE, PARAMS and BLOCKS come from tools/pnr.mk.
+# The units of BLOCKS stay black boxes and are placed from their abstracts under WORK.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -26,15 +28,29 @@ cores=${CORES:-2}
 read -r -a libs <<< "${SYNTH_LIBS:?SYNTH_LIBS is not set}"
 read -r -a dont_use <<< "${SYNTH_DONT_USE:-}"
 read -r -a params <<< "${PARAMS:-}"
+read -r -a blocks <<< "${BLOCKS:-}"
+# the flow's own BLOCKS would build the blocks again
+unset BLOCKS
 
 unit_dir=$work/$unit
 netlist=$unit_dir/synth/$unit.v
 results=$unit_dir/flow/results/asap7/$unit/$variant
 
+block_result() {
+  echo "$work/$1/flow/results/asap7/$1/$variant/$2"
+}
+
 lib_args=()
 for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
 design_args=(--top "$unit" -D "GD_NUM_CHAINS=$chains" -f "$filelist")
 for param in "${params[@]}"; do design_args+=(-G "$param"); done
+for block in "${blocks[@]}"; do design_args+=(--blackbox "$block"); done
+
+# timing models of the blocks, last because the first library sets the time unit
+block_lib_args=()
+for block in "${blocks[@]}"; do
+  block_lib_args+=(--lib "$(block_result "$block" "${block}_WC.lib")")
+done
 
 run_synth() {
   local dir=$unit_dir/synth
@@ -42,9 +58,28 @@ run_synth() {
   mkdir -p "$dir"
   local use_args=()
   for pattern in "${dont_use[@]}"; do use_args+=(--dont-use "$pattern"); done
-  TMPDIR=/tmp "$gatesyn" "${design_args[@]}" "${lib_args[@]}" "${use_args[@]}" \
-    --sdc syn/gd_top.sdc --same-polarity --threads "$cores" --stages "$dir/stages" \
-    --stat "$dir/$unit.stat" -o "$netlist" > "$dir/$unit.log" 2>&1
+  local block
+  for block in "${blocks[@]}"; do
+    for view in "$block.lef" "${block}_WC.lib" "${block}_BC.lib" 6_final.gds; do
+      if [ ! -f "$(block_result "$block" "$view")" ]; then
+        echo "$0: $unit: no $view of block $block" >&2
+        return 1
+      fi
+    done
+  done
+  TMPDIR=/tmp "$gatesyn" "${design_args[@]}" "${lib_args[@]}" "${block_lib_args[@]}" \
+    "${use_args[@]}" --sdc syn/gd_top.sdc --same-polarity --threads "$cores" \
+    --stages "$dir/stages" --stat "$dir/$unit.stat" -o "$netlist" > "$dir/$unit.log" 2>&1
+
+  # A block was laid out with the parameters it has here, so its instances drop them, which
+  # the layout reads as cells.
+  for block in "${blocks[@]}"; do
+    sed -i -E "s/^( *)$block #\(.*\) ([^ ]+ \()$/\1$block \2/" "$netlist"
+    if grep -qE "^ *$block #\(" "$netlist"; then
+      echo "$0: $unit: parameters left on an instance of $block" >&2
+      return 1
+    fi
+  done
 }
 
 # The flow starts from the netlist: 1_2_yosys.v and its SDC are put in place by hand and
@@ -57,9 +92,20 @@ run_layout() {
   cp syn/gd_layout.sdc "$results/1_2_yosys.sdc"
   make -C "$dir" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
     FLOW_HOME="$flow_home" WORK_HOME="$dir" GD_UNIT="$unit" GD_VARIANT="$variant" \
-    GD_NETLIST="$netlist" OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
+    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$work" \
+    OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
     POST_FINAL_REPORT_TCL="$sources/tools/pnr_figures.tcl" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$unit_dir/flow.log" 2>&1
+}
+
+run_abstract() {
+  make -C "$unit_dir/flow" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
+    FLOW_HOME="$flow_home" WORK_HOME="$unit_dir/flow" GD_UNIT="$unit" GD_VARIANT="$variant" \
+    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$work" \
+    OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" -o "$results/6_final.gds" \
+    -o "$results/6_final.def" -o "$results/6_final.v" -o "$results/6_final.sdc" \
+    generate_abstract > "$unit_dir/abstract.log" 2>&1
 }
 
 # the checker takes its inputs from a folder below the one it runs in, and no links
@@ -101,6 +147,7 @@ for step in "$@"; do
   case $step in
     synth) run_synth || status=$? ;;
     layout) run_layout || status=$? ;;
+    abstract) run_abstract || status=$? ;;
     equiv) run_equiv || status=$? ;;
     *)
       echo "$0: unknown step $step" >&2
