@@ -4,6 +4,11 @@ GD_UNIT    ?= gd_top
 GD_VARIANT ?= obs1
 GD_NETLIST ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)/$(GD_UNIT)/synth/$(GD_UNIT).v
 
+# units laid out before, placed as macros from the abstracts of their own runs
+GD_BLOCKS     ?=
+GD_BLOCK_WORK ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)
+gd_block_dir   = $(GD_BLOCK_WORK)/$(1)/flow/results/asap7/$(1)/$(GD_VARIANT)
+
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(GD_UNIT)
 export DESIGN_NICKNAME = $(GD_UNIT)
@@ -23,6 +28,16 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Blocks take the power grid for blocks of the platform, whose top stripes reach down to
+# the grid of each block.
+ifneq ($(GD_BLOCKS),)
+export ADDITIONAL_LEFS += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b).lef)
+export ADDITIONAL_GDS  = $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/6_final.gds)
+export WC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_WC.lib)
+export BC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_BC.lib)
+export PDN_TCL         = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl
+endif
 
 # floorplan
 export CORE_UTILIZATION ?= 45
@@ -46,12 +61,18 @@ export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 2 2
 endif
 
+# gd_solve_chol: 64 fakeregfile_64x64 and over 7,000 port bits. At 45 % the pins crowded
+# one edge, and global routing left an overflow of about 1,000 tracks next to them.
+ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
+export CORE_UTILIZATION = 30
+endif
+
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
 
 # Several solver units have more port bits than an edge at every second track can hold, so
 # their pins take every track, and the two smallest of them also get a lower utilization.
-ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update gd_solve_prep gd_solve_post),)
+ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update gd_solve_prep gd_solve_post gd_solve_chol),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update),)
