@@ -29,14 +29,21 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Blocks take the power grid for blocks of the platform, whose top stripes reach down to
-# the grid of each block.
+# A part over blocks gets M7 stripes that reach the M6 supply pins of each block, so the
+# units that serve as blocks route no higher than M6. With M7 in use inside a block, its
+# abstract covers M7 and the grid of the part stops at PDN-0006.
+GD_BLOCK_UNITS = gd_regs gd_guard gd_dma gd_obs gd_cap gd_align gd_cfr gd_act gd_bank
+ifneq ($(filter $(GD_UNIT),$(GD_BLOCK_UNITS)),)
+export MAX_ROUTING_LAYER = M6
+endif
+
 ifneq ($(GD_BLOCKS),)
 export ADDITIONAL_LEFS += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b).lef)
 export ADDITIONAL_GDS  = $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/6_final.gds)
 export WC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_WC.lib)
 export BC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_BC.lib)
-export PDN_TCL         = $(FLOW_HOME)/platforms/asap7/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL         = $(GD_HOME)/syn/gd_blocks_pdn.tcl
+export CORE_UTILIZATION = 30
 endif
 
 # floorplan
@@ -65,6 +72,14 @@ endif
 # one edge, and global routing left an overflow of about 1,000 tracks next to them.
 ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
 export CORE_UTILIZATION = 30
+endif
+
+# gd_top_control: at 30 % the nets from the pins of gd_regs to the die edge overflowed global
+# routing by 36,000 tracks next to the block.
+ifneq ($(filter $(GD_UNIT),gd_top_control),)
+export CORE_UTILIZATION = 15
+export MACRO_PLACE_HALO = 10 10
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
 # timing repair runs to the end on every failing endpoint

@@ -1,0 +1,28 @@
+# power grid of a part whose units are placed as blocks
+source $::env(SCRIPTS_DIR)/util.tcl
+
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# cell grid as in the platform's default, with M7 stripes on top
+define_pdn_grid -name {core} -voltage_domains {CORE}
+add_pdn_stripe -grid {core} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {core} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {core} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
+add_pdn_stripe -grid {core} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
+add_pdn_stripe -grid {core} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {1.0}
+add_pdn_connect -grid {core} -layers {M1 M2}
+add_pdn_connect -grid {core} -layers {M2 M5}
+add_pdn_connect -grid {core} -layers {M5 M6}
+add_pdn_connect -grid {core} -layers {M6 M7}
+
+# The blocks route no higher than M6, so the M7 stripes pass over them and drop onto the M6
+# supply pins of their own grids.
+set block_masters {}
+foreach block [find_macros] {
+  dict set block_masters [[$block getMaster] getName] 1
+}
+define_pdn_grid -macro -cells [dict keys $block_masters] -halo {2.0 2.0 2.0 2.0} \
+  -voltage_domains {CORE} -name {blocks}
+add_pdn_connect -grid {blocks} -layers {M6 M7}
