@@ -139,8 +139,9 @@ gd_act and gd_bank
   uses the new roles, and returns the data, the active valid bit and the bank
   generation in the next cycle.
 * Each branch keeps its three banks in three 64 by 64 register files
-  (``fakeregfile_64x64``), one per bank, through ``gd_ram_banked``, which
-  takes the bank as a select beside the word address on both ports. A
+  (``fakeregfile_64x64``), one per bank, through ``gd_ram_1r1w`` with
+  64-word blocks, so the bank is the upper part of the word address on both
+  ports. A
   chain's ``gd_bank`` holds 48 macros. The 128 by 64 register file that held
   two banks before does not route, because its supply straps begin too close
   to its pins.

@@ -1068,7 +1068,7 @@ expects, an undecided proof or a timeout included (30 minutes, and 60 for
      - 2 s
 
 Every proof starts from reset and leaves all other inputs free. In
-``gd_bank`` and ``gd_chain_gen`` the RAM wrapper ``gd_ram_banked`` is replaced
+``gd_bank`` and ``gd_chain_gen`` the RAM wrapper ``gd_ram_1r1w`` is replaced
 by a model without storage whose read returns the bank it was read from, because
 the properties concern addresses, enables and the bank a word came from. The
 revisit proofs hold ``OBS_CTRL.SHARE`` constant and cut the settle, capture
