@@ -37,39 +37,69 @@ module gd_cfr_peak #(
   localparam [FILL_W-1:0] DEPTH_DECIDE = 4;
   localparam AMP_DEPTH = 5;
 
-  wire signed [  SAMPLE_W-1:0] in_i = $signed(s_data[SAMPLE_W-1:0]);
-  wire signed [  SAMPLE_W-1:0] in_q = $signed(s_data[2*SAMPLE_W-1:SAMPLE_W]);
-  // a square fits 31 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*SAMPLE_W-1:0] square_i = in_i * in_i;
-  wire signed [2*SAMPLE_W-1:0] square_q = in_q * in_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  localparam HALF_W = SAMPLE_W / 2;
 
-  reg         [   POWER_W-2:0] square_i_reg;
-  reg         [   POWER_W-2:0] square_q_reg;
-  reg         [   POWER_W-1:0] power_reg;
-  reg         [   POWER_W-1:0] power_d3_reg;
-  reg         [   POWER_W-1:0] power_d4_reg;
-  reg                          rise_d3_reg;
-  reg                          rise_d4_reg;
-  reg                          rise2_d3_reg;
-  reg                          rise2_d4_reg;
-  reg                          peak_reg;
-  reg         [          15:0] reduce_reg;
-  reg         [  SAMPLE_W-1:0] amp_i_reg;
-  reg         [  SAMPLE_W-1:0] amp_q_reg;
+  // The squares are taken in byte halves, x^2 = h^2 2^16 + 2 h l 2^8 + l^2 with a signed
+  // upper half h and an unsigned lower half l, and the halves are summed with the power.
+  // A whole 16-bit square behind the input register missed the clock at 64 chains.
+  wire signed [HALF_W-1:0] high_i = $signed(s_data[SAMPLE_W-1:HALF_W]);
+  wire signed [HALF_W-1:0] high_q = $signed(s_data[2*SAMPLE_W-1:SAMPLE_W+HALF_W]);
+  wire [HALF_W-1:0] low_i = s_data[HALF_W-1:0];
+  wire [HALF_W-1:0] low_q = s_data[SAMPLE_W+HALF_W-1:SAMPLE_W];
 
-  wire        [    MANT_W-1:0] rsqrt_mant;
-  wire        [     EXP_W-1:0] rsqrt_exp;
-  wire        [  `GD_IQ_W-1:0] data_late;
+  reg [2*HALF_W-1:0] high_sq_i_reg;
+  reg [2*HALF_W-1:0] high_sq_q_reg;
+  reg signed [2*HALF_W-1:0] cross_i_reg;
+  reg signed [2*HALF_W-1:0] cross_q_reg;
+  reg [2*HALF_W-1:0] low_sq_i_reg;
+  reg [2*HALF_W-1:0] low_sq_q_reg;
+  reg [POWER_W-1:0] power_reg;
+  reg [POWER_W-1:0] power_d3_reg;
+  reg [POWER_W-1:0] power_d4_reg;
+  reg rise_d3_reg;
+  reg rise_d4_reg;
+  reg rise2_d3_reg;
+  reg rise2_d4_reg;
+  reg peak_reg;
+  reg [15:0] reduce_reg;
+  reg [SAMPLE_W-1:0] amp_i_reg;
+  reg [SAMPLE_W-1:0] amp_q_reg;
+
+  wire [MANT_W-1:0] rsqrt_mant;
+  wire [EXP_W-1:0] rsqrt_exp;
+  wire [`GD_IQ_W-1:0] data_late;
 
   // power
+  wire signed [2*HALF_W-1:0] high_sq_i = high_i * high_i;
+  wire signed [2*HALF_W-1:0] high_sq_q = high_q * high_q;
+  wire signed [HALF_W:0] low_i_signed = $signed({1'b0, low_i});
+  wire signed [HALF_W:0] low_q_signed = $signed({1'b0, low_q});
+  // the cross terms fit 16 bits, |h l| <= 128 * 255
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*HALF_W:0] cross_i = high_i * low_i_signed;
+  wire signed [2*HALF_W:0] cross_q = high_q * low_q_signed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // the cross terms enter sign-extended, and the sum of all six is exact modulo 2^32
+  wire [POWER_W-1:0] cross_i_term = {
+    {(POWER_W - 3 * HALF_W - 1) {cross_i_reg[2*HALF_W-1]}}, cross_i_reg, 9'd0
+  };
+  wire [POWER_W-1:0] cross_q_term = {
+    {(POWER_W - 3 * HALF_W - 1) {cross_q_reg[2*HALF_W-1]}}, cross_q_reg, 9'd0
+  };
+  wire [POWER_W-1:0] power_sum = {high_sq_i_reg, 16'd0} + {high_sq_q_reg, 16'd0} + cross_i_term +
+      cross_q_term + {16'd0, low_sq_i_reg} + {16'd0, low_sq_q_reg};
+
   always @(posedge clk) begin
-    square_i_reg <= square_i[POWER_W-2:0];
-    square_q_reg <= square_q[POWER_W-2:0];
-    power_reg    <= {1'b0, square_i_reg} + {1'b0, square_q_reg};
-    power_d3_reg <= power_reg;
-    power_d4_reg <= power_d3_reg;
+    high_sq_i_reg <= high_sq_i;
+    high_sq_q_reg <= high_sq_q;
+    cross_i_reg   <= cross_i[2*HALF_W-1:0];
+    cross_q_reg   <= cross_q[2*HALF_W-1:0];
+    low_sq_i_reg  <= low_i * low_i;
+    low_sq_q_reg  <= low_q * low_q;
+    power_reg     <= power_sum;
+    power_d3_reg  <= power_reg;
+    power_d4_reg  <= power_d3_reg;
   end
 
   // Powers still holding data from before reset are read as zero, so the
