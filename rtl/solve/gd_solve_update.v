@@ -59,34 +59,54 @@ module gd_solve_update #(
     end
   endfunction
 
+  // |value| > bound as the signs of bound - value and bound + value, one carry chain each
+  // instead of a negation followed by a compare
   function above_bound;
     input signed [W_W-1:0] value;
     input [31:0] bound;
-    reg [W_W-1:0] magnitude;
+    reg signed [W_W:0] bound_wide;
+    reg signed [W_W:0] below;
+    reg signed [W_W:0] above;
     begin
-      magnitude   = value[W_W-1] ? -value : value;
-      above_bound = magnitude > {{(W_W - 32) {1'b0}}, bound};
+      bound_wide  = $signed({{(W_W - 31) {1'b0}}, bound});
+      below       = bound_wide - {value[W_W-1], value};
+      above       = bound_wide + {value[W_W-1], value};
+      above_bound = below[W_W] || above[W_W];
     end
   endfunction
 
-  // index space padded to 64 columns
-  wire [64*8-1:0] shift_r_pad = {{((64 - NUM_COLS) * 8) {1'b0}}, s_shift_r};
-  wire [64*6-1:0] col_exp_pad = {{((64 - NUM_COLS) * 6) {1'b0}}, s_col_exp};
-  wire [64*CPX_W-1:0] y_pad = {{((65 - NUM_COLS) * CPX_W) {1'b0}}, s_y};
-  wire [63:0] keep_pad = {{(65 - NUM_COLS) {1'b0}}, s_keep};
-
   reg run_reg;
   reg [5:0] col_reg;
+  reg [NUM_COEF-1:0] col_hot_reg;
   reg bound_fail_reg;
 
+  // Column selects are AND-OR over a one-hot copy of the column, so each select bit drives
+  // one column. The binary count alone fanned out to every word and missed the clock.
+  reg [CPX_W-1:0] y_col;
+  reg [7:0] shift_r_col;
+  reg [5:0] col_exp_col;
+  reg keep_col;
+  integer col_index;
+
+  always @(*) begin
+    y_col = {CPX_W{1'b0}};
+    shift_r_col = 8'd0;
+    col_exp_col = 6'd0;
+    keep_col = 1'b0;
+    for (col_index = 0; col_index < NUM_COEF; col_index = col_index + 1) begin
+      y_col = y_col | (s_y[col_index*CPX_W+:CPX_W] & {CPX_W{col_hot_reg[col_index]}});
+      shift_r_col = shift_r_col | (s_shift_r[col_index*8+:8] & {8{col_hot_reg[col_index]}});
+      col_exp_col = col_exp_col | (s_col_exp[col_index*6+:6] & {6{col_hot_reg[col_index]}});
+      keep_col = keep_col | (s_keep[col_index] & col_hot_reg[col_index]);
+    end
+  end
+
   // stage 1: read the active coefficient, select y and its shift
-  wire signed [SHIFT_W-1:0] shift_col = $signed(
-      {{2{shift_r_pad[col_reg*8+7]}}, shift_r_pad[col_reg*8+:8]}
-  );
+  wire signed [SHIFT_W-1:0] shift_col = $signed({{2{shift_r_col[7]}}, shift_r_col});
   wire signed [SHIFT_W-1:0] shift_e = $signed(
       {{2{s_shift_r[NUM_COEF*8+7]}}, s_shift_r[NUM_COEF*8+:8]}
   );
-  wire signed [SHIFT_W-1:0] exp_col = $signed({4'd0, col_exp_pad[col_reg*6+:6]});
+  wire signed [SHIFT_W-1:0] exp_col = $signed({4'd0, col_exp_col});
   wire signed [SHIFT_W-1:0] exp_e = $signed({4'd0, s_col_exp[NUM_COEF*6+:6]});
   wire signed [SHIFT_W-1:0] step_shift = $signed(
       {5'd0, s_guard}
@@ -104,21 +124,24 @@ module gd_solve_update #(
     if (!rst_n) begin
       run_reg <= 1'b0;
       col_reg <= 6'd0;
+      col_hot_reg <= {{(NUM_COEF - 1) {1'b0}}, 1'b1};
       s1_valid_reg <= 1'b0;
     end else begin
       s1_valid_reg <= run_reg;
       if (s_start) begin
         run_reg <= 1'b1;
         col_reg <= 6'd0;
+        col_hot_reg <= {{(NUM_COEF - 1) {1'b0}}, 1'b1};
       end else if (run_reg) begin
         col_reg <= col_reg + 6'd1;
+        col_hot_reg <= {col_hot_reg[NUM_COEF-2:0], 1'b0};
         if (col_reg == NUM_COEF - 1) run_reg <= 1'b0;
       end
     end
     s1_col_reg <= col_reg;
-    s1_y_reg <= y_pad[col_reg*CPX_W+:CPX_W];
+    s1_y_reg <= y_col;
     s1_shift_reg <= step_shift;
-    s1_keep_reg <= keep_pad[col_reg];
+    s1_keep_reg <= keep_col;
   end
 
   // stage 2: scaled step and the active coefficient; the add has a stage of its own,
