@@ -36,7 +36,7 @@ module gd_align_corr #(
   localparam TREE_REG_EVERY = 2;
   localparam TREE_LATENCY = (TREE_LEVELS + TREE_REG_EVERY - 1) / TREE_REG_EVERY;
   localparam WAIT_W = 3;
-  localparam [WAIT_W-1:0] WAIT_LOAD = 4;
+  localparam [WAIT_W-1:0] WAIT_LOAD = 5;
   localparam [WAIT_W-1:0] WAIT_TREE = TREE_LATENCY;
 
   // neighbor select
@@ -71,6 +71,7 @@ module gd_align_corr #(
   reg                  power_next;
   reg                  power1_reg;
   reg                  power2_reg;
+  reg                  power3_reg;
   reg                  done_reg;
   reg                  done_next;
 
@@ -83,9 +84,11 @@ module gd_align_corr #(
   reg [LANES*IQ_W-1:0] y_line_reg;
   reg                  mac0_reg;
   reg                  mac1_reg;
+  reg                  mac2_reg;
   reg                  last0_reg;
   reg                  last1_reg;
   reg                  last2_reg;
+  reg                  last3_reg;
   reg                  any_wide_reg;
 
   always @(posedge clk) begin
@@ -95,18 +98,22 @@ module gd_align_corr #(
       last_in_reg  <= 1'b0;
       mac0_reg     <= 1'b0;
       mac1_reg     <= 1'b0;
+      mac2_reg     <= 1'b0;
       last0_reg    <= 1'b0;
       last1_reg    <= 1'b0;
       last2_reg    <= 1'b0;
+      last3_reg    <= 1'b0;
     end else begin
       valid_in_reg <= s_valid;
       mac_in_reg   <= s_valid && s_mac;
       last_in_reg  <= s_valid && s_last;
       mac0_reg     <= valid_in_reg && mac_in_reg;
       mac1_reg     <= mac0_reg;
+      mac2_reg     <= mac1_reg;
       last0_reg    <= valid_in_reg && last_in_reg;
       last1_reg    <= last0_reg;
       last2_reg    <= last1_reg;
+      last3_reg    <= last2_reg;
     end
   end
 
@@ -154,7 +161,7 @@ module gd_align_corr #(
           .s_power     (power_next),
           .s_clear     (s_clear || power1_reg),
           .s_shift     (shift_next),
-          .s_accumulate(mac1_reg || power2_reg),
+          .s_accumulate(mac2_reg || power3_reg),
           .m_acc_re    (acc_re),
           .m_acc_im    (acc_im),
           .m_wide      (lane_wide[lane])
@@ -238,7 +245,7 @@ module gd_align_corr #(
     case (state_reg)
       STATE_RUN: begin
         shift_count_next = {SHIFT_W{1'b0}};
-        if (last2_reg) begin
+        if (last3_reg) begin
           state_next = STATE_FLUSH;
         end
       end
@@ -314,6 +321,7 @@ module gd_align_corr #(
       wait_reg        <= {WAIT_W{1'b0}};
       power1_reg      <= 1'b0;
       power2_reg      <= 1'b0;
+      power3_reg      <= 1'b0;
       done_reg        <= 1'b0;
     end else begin
       state_reg       <= state_next;
@@ -321,6 +329,7 @@ module gd_align_corr #(
       wait_reg        <= wait_next;
       power1_reg      <= power_next;
       power2_reg      <= power1_reg;
+      power3_reg      <= power2_reg;
       done_reg        <= done_next;
     end
   end

@@ -35,6 +35,10 @@ module gd_align_lane #(
   (* keep *)reg                        accumulate_reg;
   wire       [    ACC_W-1:0] acc_re;
   wire       [    ACC_W-1:0] acc_im;
+  reg signed [ SAMPLE_W-1:0] obs_i_reg;
+  reg signed [ SAMPLE_W-1:0] obs_q_reg;
+  reg signed [ SAMPLE_W-1:0] ref_i_reg;
+  reg signed [ SAMPLE_W-1:0] ref_q_reg;
   reg signed [PRODUCT_W-1:0] ii_reg;
   reg signed [PRODUCT_W-1:0] qq_reg;
   reg signed [PRODUCT_W-1:0] qi_reg;
@@ -74,17 +78,21 @@ module gd_align_lane #(
   // in power mode both operands are the lane's own normalized sum, so re becomes |R|^2
   wire signed [SAMPLE_W-1:0] own_i = acc_re[ACC_W-1:TOP];
   wire signed [SAMPLE_W-1:0] own_q = acc_im[ACC_W-1:TOP];
-  wire signed [SAMPLE_W-1:0] obs_i = power_obs_i_reg ? own_i : s_obs[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] obs_q = power_obs_q_reg ? own_q : s_obs[`GD_IQ_W-1:SAMPLE_W];
-  wire signed [SAMPLE_W-1:0] ref_i = power_ref_i_reg ? own_i : s_ref[SAMPLE_W-1:0];
-  wire signed [SAMPLE_W-1:0] ref_q = power_ref_q_reg ? own_q : s_ref[`GD_IQ_W-1:SAMPLE_W];
+  // The selected operands are registered ahead of the multiply, so the select and the
+  // multiply sit in stages of their own. The corr delays the add by that one cycle.
+  always @(posedge clk) begin
+    obs_i_reg <= power_obs_i_reg ? own_i : s_obs[SAMPLE_W-1:0];
+    obs_q_reg <= power_obs_q_reg ? own_q : s_obs[`GD_IQ_W-1:SAMPLE_W];
+    ref_i_reg <= power_ref_i_reg ? own_i : s_ref[SAMPLE_W-1:0];
+    ref_q_reg <= power_ref_q_reg ? own_q : s_ref[`GD_IQ_W-1:SAMPLE_W];
+  end
 
   // products
   always @(posedge clk) begin
-    ii_reg <= obs_i * ref_i;
-    qq_reg <= obs_q * ref_q;
-    qi_reg <= obs_q * ref_i;
-    iq_reg <= obs_i * ref_q;
+    ii_reg <= obs_i_reg * ref_i_reg;
+    qq_reg <= obs_q_reg * ref_q_reg;
+    qi_reg <= obs_q_reg * ref_i_reg;
+    iq_reg <= obs_i_reg * ref_q_reg;
   end
 
   // obs times the conjugate of ref
