@@ -49,14 +49,26 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # than the 24 GiB of the build machines
 SYNTH_KEEP ?= gd_cfr gd_act gd_bank
 
+# Above SYNTH_MODEL_ABOVE chains the design passes 4 million cells, where gatesyn leaves the
+# paths across kept borders untimed. The kept units are then built alone and gd_top is
+# timed with a Liberty model of each (synth_flow.sh).
+SYNTH_MODEL_ABOVE ?= 8
+SYNTH_MODELS := $(shell [ $(NUM_CHAINS) -gt $(SYNTH_MODEL_ABOVE) ] && echo $(SYNTH_KEEP))
+
 # $(call synth_run,FILELIST,OUT_PREFIX): netlist and reports in OUT_PREFIX.*, log on standard error
+ifeq ($(SYNTH_MODELS),)
 synth_run = $(GATESYN) tools/synth.tcl -top gd_top -f $(1) -out $(2) -sdc syn/gd_top.sdc \
 	-threads $(JOBS) -define GD_NUM_CHAINS=$(NUM_CHAINS) $(foreach l,$(SYNTH_LIBS),-lib $(l)) \
 	$(foreach p,$(SYNTH_DONT_USE),-dont_use '$(p)') $(foreach m,$(SYNTH_KEEP),-keep $(m))
+else
+synth_run = GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) NUM_CHAINS=$(NUM_CHAINS) JOBS=$(JOBS) \
+	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
+	tools/synth_flow.sh $(1) $(2) $(SYNTH_MODELS)
+endif
 
 # $(call synth_summary,OUT_PREFIX,SECONDS): cells, area, macros, slack and the latest path
 synth_summary = $(PYTHON) tools/synth_summary.py $(1) --seconds $(2) \
-	$(foreach m,$(MACRO_NAMES),--macro $(m))
+	$(foreach m,$(MACRO_NAMES),--macro $(m)) $(foreach m,$(SYNTH_MODELS),--part $(m))
 
 # formal proofs, run from the top of the repository because sby takes the [files] paths from there
 SBY   ?= sby

@@ -86,4 +86,20 @@ synthesize
 report_results > $out.results
 report_cell_usage -flat > $out.stat
 report_estimate -path_count 4 > $out.estimate
+
+# The worst path into and out of the black boxes of each module, by report_checks, for
+# reading only: the slack that counts is that of FLOW-040, which times these paths too.
+if {[llength $blackboxes] > 0} {
+  set channel [open $out.borders w]
+  close $channel
+  foreach module $blackboxes {
+    set cells [get_cells -hierarchical -quiet -filter "ref_name==$module"]
+    if {[llength $cells] == 0} { continue }
+    set inputs [get_pins -of_objects $cells -filter "direction==input"]
+    set outputs [get_pins -of_objects $cells -filter "direction==output"]
+    puts "borders: $module, [llength $cells] places"
+    report_checks -to $inputs -path_count 1 >> $out.borders
+    report_checks -through $outputs -path_count 1 >> $out.borders
+  }
+}
 write_netlist $out.v

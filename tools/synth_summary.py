@@ -91,34 +91,75 @@ def read_results(path):
     return values
 
 
+def read_run(prefix, macro_names):
+    log = read_log(pathlib.Path(f"{prefix}.log"))
+    cells, macros = read_stat(pathlib.Path(f"{prefix}.stat"), macro_names)
+    results = read_results(pathlib.Path(f"{prefix}.results"))
+    if cells != log["cells"]:
+        raise ReportError(f"{prefix.name}: {cells} cells in the stat file, {log['cells']} in the log")
+    return log, macros, results
+
+
+def slack_text(log):
+    timed_by = "a timing of the whole design" if log["whole"] else "the layout estimate"
+    return (f"{log['slack']:+.0f} ps at {log['period']} ps by {timed_by}, "
+            f"from {log['start']} to {log['end']}"
+            + (f" in {log['module']}" if log["module"] else ""))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("prefix", type=pathlib.Path, help="PREFIX of PREFIX.log, .stat, .results")
     parser.add_argument("--macro", action="append", default=[], help="name of a macro cell")
+    parser.add_argument("--part", action="append", default=[],
+                        help="a module built alone into PREFIX.MODULE.* and placed in the top as "
+                             "a cell of its timing model")
     parser.add_argument("--seconds", type=int, help="wall time of the run")
     args = parser.parse_args()
 
     name = args.prefix.name
+    macro_names = set(args.macro)
     try:
-        log = read_log(pathlib.Path(f"{args.prefix}.log"))
-        cells, macros = read_stat(pathlib.Path(f"{args.prefix}.stat"), set(args.macro))
-        results = read_results(pathlib.Path(f"{args.prefix}.results"))
-        if cells != log["cells"]:
-            raise ReportError(f"{name}: {cells} cells in the stat file, {log['cells']} in the log")
+        log, macros, results = read_run(args.prefix, macro_names)
+        parts = {}
+        for part in args.part:
+            part_prefix = args.prefix.with_name(f"{name}.{part}")
+            part_log, part_macros, part_results = read_run(part_prefix, macro_names)
+            _, places = read_stat(pathlib.Path(f"{args.prefix}.stat"), {part})
+            if not places.get(part):
+                raise ReportError(f"{name}: no cell {part} in the stat file")
+            parts[part] = (places[part], part_log, part_macros, part_results)
     except (OSError, ReportError) as error:
         print(f"synth summary: {error}", file=sys.stderr)
         return 1
 
+    # the top counts each part as one cell of the area of its netlist
+    cells = log["cells"]
+    registers = log["registers"]
+    cpu = results["cpu"]
+    memory = results["peak memory"]
+    for places, part_log, part_macros, part_results in parts.values():
+        cells += places * (part_log["cells"] - 1)
+        registers += places * part_log["registers"]
+        for macro, count in part_macros.items():
+            macros[macro] = macros.get(macro, 0) + places * count
+        cpu += part_results["cpu"]
+        memory = max(memory, part_results["peak memory"])
+
     macro_text = ", ".join(f"{count} {macro}" for macro, count in sorted(macros.items())) or "none"
-    run_text = f"cpu {results['cpu']:.0f} s, peak memory {results['peak memory'] / 1024:.1f} GB"
+    run_text = f"cpu {cpu:.0f} s, peak memory {memory / 1024:.1f} GB"
     if args.seconds is not None:
         run_text = f"wall {args.seconds} s, " + run_text
-    print(f"{name}: {log['cells']} cells ({log['registers']} registers), area {log['area']:.1f} um2")
+    print(f"{name}: {cells} cells ({registers} registers), area {log['area']:.1f} um2")
     print(f"{name}: macros {macro_text}")
-    timed_by = "a timing of the whole design" if log["whole"] else "the layout estimate"
-    print(f"{name}: worst setup slack {log['slack']:+.0f} ps at {log['period']} ps "
-          f"by {timed_by}, from {log['start']} to {log['end']}"
-          + (f" in {log['module']}" if log["module"] else ""))
+    worst = log["slack"]
+    print(f"{name}: worst setup slack {slack_text(log)}"
+          + (", borders of the parts timed through their models" if parts else ""))
+    for part, (places, part_log, _, _) in parts.items():
+        worst = min(worst, part_log["slack"])
+        print(f"{name}: {part} ({places} places) worst setup slack {slack_text(part_log)}")
+    if parts:
+        print(f"{name}: worst setup slack of all runs {worst:+.0f} ps")
     if log["borders"]:
         print(f"{name}: paths across the borders of kept modules are not timed")
     print(f"{name}: {run_text}")
