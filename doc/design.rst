@@ -245,7 +245,10 @@ Each stage (``gd_cfr_stage``) holds its working settings, the commit and
 notice counters, the blackout, the lowest-free claim and the overflow logic,
 and a 34-cycle main-path delay. ``gd_cfr_peak`` computes the power, the
 window decision with a fixed two-sample lookahead and the cancellation
-amplitude of every sample from one reciprocal square-root read.
+amplitude of every sample from one reciprocal square-root read. It squares
+the input in byte halves (``x^2 = h^2 2^16 + 2 h l 2^8 + l^2``) and adds the
+six partial squares with the power, so the top's input register and the
+valid gate meet an 8 by 8 product in their cycle, not a 16 by 16 one.
 ``gd_cfr_alloc`` is one allocator with its 64-cycle count, tap lookup and
 products. ``gd_cfr_sum`` reduces the eight products and the main path to two
 rows, adds, rounds and saturates in one stage. ``gd_cfr_clip`` delivers the
@@ -265,7 +268,11 @@ interpolation, multiply, one carry-save tree, one 39-bit carry-propagate add,
 and rounding with saturation and bypass. ``m_gen`` and ``m_sat_hit`` are
 aligned with ``m_data`` and ``m_pwr`` follows 2 cycles later. The raw envelope is delayed
 and shifted at the read, so a new shift applies to every lagged envelope of
-sample B.
+sample B. The bank's read data enters the interpolation without a register.
+That cycle holds the macro read, the bank select of ``gd_ram_banked``, the
+slope by fraction product with the value added in its tree, and the gain
+register. The path crosses from ``gd_bank`` into ``gd_act`` and is timed
+through the units' timing models in the synthesis of 64 chains.
 
 gd_bank
 ~~~~~~~
@@ -359,8 +366,11 @@ Each memory has one port, and a write takes it ahead of a read. The aligner
 reads only a held capture and the export only under its grant, which is given
 in the idle state, so no read ever meets a capture write. An abort stops the
 writes at once and leaves the part written over the previous capture.
-Alignment passes 1 and 2 take 8,117 to 8,141 cycles from capture done to the
-verdict request. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
+Alignment passes 1 and 2 take 8,116 to 8,146 cycles from capture done to the
+verdict request in the unit test. Each correlator lane registers its two
+operands after the power select, so the select and the multiply each have a
+cycle of their own, and the correlator delays its add, its pass end and the
+power step by that cycle. ``m_sv_drive`` is ``Sxx * 17476 / 2^26``. The exponent of
 the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
 the gain is only known at the end of pass 2.
 
@@ -524,3 +534,9 @@ count plus one, saturating at 7. ``m_busy_acc`` is high from the grant of an
 accumulated stream to the end of its drain (27,030 cycles per stream in the
 unit test), and ``m_busy_fact`` from the hand-over to the result (about
 5,400 cycles, of which about 4,400 are the two factorizations).
+
+``gd_solve_update`` selects the column of the solution, its shift and its
+exponent through a one-hot copy of the column count, so each select bit
+drives one column. It checks the bound as the signs of ``bound - w`` and
+``bound + w``, one carry chain each, instead of negating ``w`` and then
+comparing.
