@@ -61,7 +61,8 @@ module gd_cfr_peak #(
   reg rise2_d3_reg;
   reg rise2_d4_reg;
   reg peak_reg;
-  reg [15:0] reduce_reg;
+  reg reduce_full_reg;
+  reg [UNITY_SHIFT-1:0] reduce_low_reg;
   reg [SAMPLE_W-1:0] amp_i_reg;
   reg [SAMPLE_W-1:0] amp_q_reg;
 
@@ -155,8 +156,10 @@ module gd_cfr_peak #(
   wire [UNITY_SHIFT-1:0] scale_low = scale_down[UNITY_SHIFT-1:0];
   wire scale_full = |(scale & full_mask);
 
+  // the full-scale choice is made in the next stage, as a select ahead of the multiply
   always @(posedge clk) begin
-    reduce_reg <= scale_full ? UNITY : {1'b0, scale_low};
+    reduce_full_reg <= scale_full;
+    reduce_low_reg  <= scale_low;
   end
 
   gd_delay #(
@@ -172,13 +175,16 @@ module gd_cfr_peak #(
 
   wire signed [SAMPLE_W-1:0] late_i = $signed(data_late[SAMPLE_W-1:0]);
   wire signed [SAMPLE_W-1:0] late_q = $signed(data_late[2*SAMPLE_W-1:SAMPLE_W]);
-  wire        [        15:0] gain = UNITY - reduce_reg;
-  wire signed [        16:0] gain_signed = $signed({1'b0, gain});
-  // The gain is at most one, so the amplitude fits the sample width once the
-  // fraction is dropped.
+  wire [16:0] reduce_value = reduce_full_reg ? {1'b0, UNITY} : {2'b00, reduce_low_reg};
+  wire signed [16:0] reduce = $signed(reduce_value);
+  wire signed [2*SAMPLE_W:0] late_i_unity = $signed({late_i, {UNITY_SHIFT{1'b0}}});
+  wire signed [2*SAMPLE_W:0] late_q_unity = $signed({late_q, {UNITY_SHIFT{1'b0}}});
+  // The gain 1 - reduce is at most one, so the amplitude fits the sample width once the
+  // fraction is dropped. It is taken as x - x reduce, which puts the subtraction into the
+  // product's tree.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*SAMPLE_W:0] amp_i = late_i * gain_signed;
-  wire signed [2*SAMPLE_W:0] amp_q = late_q * gain_signed;
+  wire signed [2*SAMPLE_W:0] amp_i = late_i_unity - late_i * reduce;
+  wire signed [2*SAMPLE_W:0] amp_q = late_q_unity - late_q * reduce;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
