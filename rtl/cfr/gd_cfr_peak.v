@@ -177,8 +177,12 @@ module gd_cfr_peak #(
   wire signed [SAMPLE_W-1:0] late_q = $signed(data_late[2*SAMPLE_W-1:SAMPLE_W]);
   wire [16:0] reduce_value = reduce_full_reg ? {1'b0, UNITY} : {2'b00, reduce_low_reg};
   wire signed [16:0] reduce = $signed(reduce_value);
-  wire signed [2*SAMPLE_W:0] late_i_unity = $signed({late_i, {UNITY_SHIFT{1'b0}}});
-  wire signed [2*SAMPLE_W:0] late_q_unity = $signed({late_q, {UNITY_SHIFT{1'b0}}});
+  wire signed [2*SAMPLE_W:0] late_i_unity = $signed(
+      {{2{late_i[SAMPLE_W-1]}}, late_i, {UNITY_SHIFT{1'b0}}}
+  );
+  wire signed [2*SAMPLE_W:0] late_q_unity = $signed(
+      {{2{late_q[SAMPLE_W-1]}}, late_q, {UNITY_SHIFT{1'b0}}}
+  );
   // The gain 1 - reduce is at most one, so the amplitude fits the sample width once the
   // fraction is dropped. It is taken as x - x reduce, which puts the subtraction into the
   // product's tree.
