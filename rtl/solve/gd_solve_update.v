@@ -162,6 +162,22 @@ module gd_solve_update #(
   end
 
   // stage 3: new coefficient
+  // The add is split at bit SPLIT_W with both upper sums formed and one picked by the lower
+  // carry. Built as one sum it came out as a ripple of 44 full adders that missed the clock.
+  localparam SPLIT_W = 24;
+  localparam HIGH_W = W_W - SPLIT_W;
+
+  wire [W_W-1:0] coef_i_wide = {{(W_W - 32) {s2_coef_reg[31]}}, s2_coef_reg[31:0]};
+  wire [W_W-1:0] coef_q_wide = {{(W_W - 32) {s2_coef_reg[63]}}, s2_coef_reg[63:32]};
+  wire [W_W-1:0] step_i_wide = {s2_step_i_reg[DW_W-1], s2_step_i_reg};
+  wire [W_W-1:0] step_q_wide = {s2_step_q_reg[DW_W-1], s2_step_q_reg};
+  wire [SPLIT_W:0] low_i = {1'b0, coef_i_wide[SPLIT_W-1:0]} + {1'b0, step_i_wide[SPLIT_W-1:0]};
+  wire [SPLIT_W:0] low_q = {1'b0, coef_q_wide[SPLIT_W-1:0]} + {1'b0, step_q_wide[SPLIT_W-1:0]};
+  wire [HIGH_W-1:0] high_i = coef_i_wide[W_W-1:SPLIT_W] + step_i_wide[W_W-1:SPLIT_W];
+  wire [HIGH_W-1:0] high_q = coef_q_wide[W_W-1:SPLIT_W] + step_q_wide[W_W-1:SPLIT_W];
+  wire [HIGH_W-1:0] high_i_carry = coef_i_wide[W_W-1:SPLIT_W] + step_i_wide[W_W-1:SPLIT_W] + 1'b1;
+  wire [HIGH_W-1:0] high_q_carry = coef_q_wide[W_W-1:SPLIT_W] + step_q_wide[W_W-1:SPLIT_W] + 1'b1;
+
   reg s3_valid_reg;
   reg [5:0] s3_col_reg;
   reg signed [W_W-1:0] s3_w_i_reg;
@@ -171,16 +187,8 @@ module gd_solve_update #(
     if (!rst_n) s3_valid_reg <= 1'b0;
     else s3_valid_reg <= s2_valid_reg;
     s3_col_reg <= s2_col_reg;
-    s3_w_i_reg <= $signed(
-        {{(W_W - 32) {s2_coef_reg[31]}}, s2_coef_reg[31:0]}
-    ) + $signed(
-        {s2_step_i_reg[DW_W-1], s2_step_i_reg}
-    );
-    s3_w_q_reg <= $signed(
-        {{(W_W - 32) {s2_coef_reg[63]}}, s2_coef_reg[63:32]}
-    ) + $signed(
-        {s2_step_q_reg[DW_W-1], s2_step_q_reg}
-    );
+    s3_w_i_reg <= {low_i[SPLIT_W] ? high_i_carry : high_i, low_i[SPLIT_W-1:0]};
+    s3_w_q_reg <= {low_q[SPLIT_W] ? high_q_carry : high_q, low_q[SPLIT_W-1:0]};
   end
 
   // stage 4: bound check and write back
