@@ -539,4 +539,5 @@ unit test), and ``m_busy_fact`` from the hand-over to the result (about
 exponent through a one-hot copy of the column count, so each select bit
 drives one column. It checks the bound as the signs of ``bound - w`` and
 ``bound + w``, one carry chain each, instead of negating ``w`` and then
-comparing.
+comparing. The 45-bit sum of the coefficient and the step is split at bit
+24, and both upper sums are formed, so the lower carry only picks one.
