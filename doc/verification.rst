@@ -712,12 +712,14 @@ cannot be taken for the chain's own.
        inits, and while it builds, with the scheduler running
      - the waiting step dropped (result 4), the building step swapped in,
        no pick of the chain before that swap and a pick after it
-   * - ``temp_meet``
+   * - ``temp_meet``, ``temp_meet_obs2``, ``temp_meet_rollback_started``,
+       ``temp_meet_grid_building``
      - each row of Outcome where requests meet that involves a step, a point
        or a reading, from a reset each: rollback, init, image and table load,
        ``SAVE``, mute, invalidation and grid commit against a waiting or a
        started step, readings in every cycle around a step's start, and a
-       grid commit placed from 0 to 400 cycles after a table load's last beat
+       grid commit placed from 0 to 400 cycles after a table load's last beat;
+       ``+ROWS`` names the rows that a list entry runs
      - the outcome of the row, or either outcome where the order is free
    * - ``temp_revisit``, ``temp_revisit_obs2``
      - every chain adapting with ``TEMP_EN`` set and points loaded, random

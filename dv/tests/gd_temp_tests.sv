@@ -933,7 +933,7 @@ package gd_temp_tests_pkg;
       check_temp(0, "invalidation with a step waiting");
     endtask
 
-    task row_grid_commit();
+    task row_grid_building();
       fresh("grid commit with a step building");
       reading(0, 100, 0);
       step_started(0, "grid commit with a step building");
@@ -944,7 +944,9 @@ package gd_temp_tests_pkg;
       wait_ready(0);
       check_temp(0, "grid commit: points cleared, started step built");
       swap("step read before the grid commit swapped in");
+    endtask
 
+    task row_grid_waiting();
       fresh("grid commit with a step waiting");
       step_waiting(100, "grid commit with a step waiting");
       write_expect(RegTempGrid, 32'h0006_0ec0, 0, "TEMP_GRID step moved");
@@ -1015,23 +1017,41 @@ package gd_temp_tests_pkg;
       if (!invalid_seen) report_error("no clear left the point invalid");
     endtask
 
+    // +ROWS=name,name runs those rows only
+    function bit wanted(string rows, string name);
+      string word = "";
+      if (rows == "") return 1;
+      for (int k = 0; k <= rows.len(); k++) begin
+        if (k == rows.len() || rows[k] == ",") begin
+          if (word == name) return 1;
+          word = "";
+        end else begin
+          word = {word, string'(rows[k])};
+        end
+      end
+      return 0;
+    endfunction
+
     task run();
+      string rows = "";
+      void'($value$plusargs("ROWS=%s", rows));
       set_budget(20000000);
       bring_up();
       observed_traffic();
       start_watch();
-      row_rollback_started();
-      row_rollback_waiting();
-      row_init_waiting();
-      row_init_started();
-      row_load_in_transfer();
-      row_point_read();
-      row_save_building();
-      row_mute();
-      row_invalidate();
-      row_grid_commit();
-      row_reading_at_start();
-      row_clear_in_write();
+      if (wanted(rows, "rollback_started")) row_rollback_started();
+      if (wanted(rows, "rollback_waiting")) row_rollback_waiting();
+      if (wanted(rows, "init_waiting")) row_init_waiting();
+      if (wanted(rows, "init_started")) row_init_started();
+      if (wanted(rows, "load_in_transfer")) row_load_in_transfer();
+      if (wanted(rows, "point_read")) row_point_read();
+      if (wanted(rows, "save_building")) row_save_building();
+      if (wanted(rows, "mute")) row_mute();
+      if (wanted(rows, "invalidate")) row_invalidate();
+      if (wanted(rows, "grid_building")) row_grid_building();
+      if (wanted(rows, "grid_waiting")) row_grid_waiting();
+      if (wanted(rows, "reading_at_start")) row_reading_at_start();
+      if (wanted(rows, "clear_in_write")) row_clear_in_write();
       check_counters_quiet();
     endtask
   endclass
