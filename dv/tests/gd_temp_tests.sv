@@ -780,6 +780,43 @@ package gd_temp_tests_pkg;
       swap("step after the init swapped in");
     endtask
 
+    task row_image_waiting();
+      fresh("image load with a step waiting");
+      step_waiting(100, "image load with a step waiting");
+      random_set();
+      load_image_dma(0, set, 32'h0010_0000);
+      model_image(0, set);
+      for (int c = 0; c < Chains; c++) wait_ready(c);
+      env.wait_cycles(200);
+      expect_result(0, StepDropped, "image load with a step waiting");
+      swap("image load with a step waiting, boundary");
+      expect_no_step(1, 2000, "image set carries T");
+    endtask
+
+    task row_image_started();
+      fresh("image load with a step started");
+      reading(0, 100, 0);
+      step_started(0, "image load with a step started");
+      random_set();
+      load_image_dma(0, set, 32'h0010_0000);
+      model_image(0, set);
+      env.wait_cycles(20000);
+      wait_ready(0);
+      swap("image replaces the step's result");
+      expect_no_step(1, 2000, "image set carries T");
+    endtask
+
+    task row_save_point_read();
+      fresh("SAVE of a point a waiting step reads", 1);
+      step_waiting(100, "SAVE of a point a waiting step reads");
+      save(0, 2, 0, "SAVE of a point a waiting step reads");
+      follow_steps(1, "step reads the saved point");
+      for (int c = 1; c < Chains; c++) wait_ready(c);
+      swap("step with the saved point swapped in");
+      env.wait_cycles(4000);
+      table_export(0, "saved point");
+    endtask
+
     task row_load_in_transfer();
       bit [31:0] addr = table_address();
       bit [31:0] status;
@@ -1043,6 +1080,9 @@ package gd_temp_tests_pkg;
       if (wanted(rows, "rollback_waiting")) row_rollback_waiting();
       if (wanted(rows, "init_waiting")) row_init_waiting();
       if (wanted(rows, "init_started")) row_init_started();
+      if (wanted(rows, "image_waiting")) row_image_waiting();
+      if (wanted(rows, "image_started")) row_image_started();
+      if (wanted(rows, "save_point_read")) row_save_point_read();
       if (wanted(rows, "load_in_transfer")) row_load_in_transfer();
       if (wanted(rows, "point_read")) row_point_read();
       if (wanted(rows, "save_building")) row_save_building();
