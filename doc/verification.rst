@@ -246,8 +246,9 @@ accepts either answer and follows the one the design gave.
 
 The model does not see some events at the ports, so the tests report them to
 it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), the
-start of a temperature step (seen as ``CH_TSTAT.STEP_STARTED``, or as ``HOLD``
-with ``STEP_RESULT`` 2 for a step that failed its bound check), a
+start of a temperature step (seen as ``CH_TSTAT.STEP_STARTED``, which the
+design also shows while the step reads and computes, so the test reports it
+once the shadow is ready or ``HOLD`` shows a failed bound check), a
 coefficient image or table point delivered by the DMA without error, the judged bit set by a
 passing observation (which also stores a metric), and whether the observation
 loop is running. The other outcomes of the loop are read from ``CH_STATUS``
