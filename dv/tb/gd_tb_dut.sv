@@ -518,9 +518,11 @@ module gd_tb_dut (
       point_write_end <= -1;
     end else begin
       foreach (reading_run[c])
-        reading_run[c] <= tb_if.s_temp_valid && int'(tb_if.s_temp_chain) == c ? reading_run[c] + 1 : 0;
+      reading_run[c] <= tb_if.s_temp_valid && int'(tb_if.s_temp_chain) == c ? reading_run[c] + 1 : 0;
       if (apb_accepted_write && apb_word == 16'h050)
-        grid_shadow <= 20'(merge_lanes({12'd0, grid_shadow}, tb_if.pwdata, tb_if.pstrb) & 32'h000f0fff);
+        grid_shadow <= 20'(merge_lanes(
+            {12'd0, grid_shadow}, tb_if.pwdata, tb_if.pstrb
+        ) & 32'h000f0fff);
       if (tb_if.slot_strobe && commit_waiting) grid_active <= grid_shadow;
       if (tb_if.rvalid && tb_if.rready && table_beats_counting) begin
         table_beats <= table_beats + 1;
@@ -587,8 +589,10 @@ module gd_tb_dut (
     end
     if (tb_if.rst_n && tb_if.slot_strobe) begin
       for (int c = 0; c < `GD_NUM_CHAINS; c++) begin
-        if (recent_tstat(c, 1)) hit_temp_corner(commit_waiting ? TempCommitWaiting : TempStrobeWaiting);
-        if (recent_tstat(c, 2)) hit_temp_corner(commit_waiting ? TempCommitStarted : TempStrobeStarted);
+        if (recent_tstat(c, 1))
+          hit_temp_corner(commit_waiting ? TempCommitWaiting : TempStrobeWaiting);
+        if (recent_tstat(c, 2))
+          hit_temp_corner(commit_waiting ? TempCommitStarted : TempStrobeStarted);
       end
       if (commit_waiting && grid_shadow != grid_active && point_write_end >= 0
           && tb_if.cycle <= point_write_end)

@@ -164,19 +164,19 @@ package gd_temp_tests_pkg;
         if (done != chains) env.wait_cycles(16);
       end
       for (int c = 0; c < Chains; c++)
-      if (chains[c] && !done[c]) begin
-        tstat_of(c, tstat);
-        report_error($sformatf(
-                     "%s: chain %0d did not step in %0d cycles, CH_TSTAT 0x%08h, model due %0d",
-                     where,
-                     c,
-                     limit,
-                     tstat,
-                     gd_model_step_due(
-                         c
-                     )
-                     ));
-      end
+        if (chains[c] && !done[c]) begin
+          tstat_of(c, tstat);
+          report_error($sformatf(
+                       "%s: chain %0d did not step in %0d cycles, CH_TSTAT 0x%08h, model due %0d",
+                       where,
+                       c,
+                       limit,
+                       tstat,
+                       gd_model_step_due(
+                           c
+                       )
+                       ));
+        end
     endtask
 
     // a started step ends in a ready shadow (1) or a failed bound check (2); the design shows it
@@ -208,8 +208,8 @@ package gd_temp_tests_pkg;
       longint start = vif.cycle;
       bit [Chains-1:0] reported = '0;
       for (int c = 0; c < Chains; c++)
-      if (chains[c] && !blocked && gd_model_step_due(c))
-        report_error($sformatf("%s: chain %0d is due in the model", where, c));
+        if (chains[c] && !blocked && gd_model_step_due(c))
+          report_error($sformatf("%s: chain %0d is due in the model", where, c));
       do begin
         for (int c = 0; c < Chains; c++)
         if (chains[c] && !reported[c]) begin
@@ -247,8 +247,8 @@ package gd_temp_tests_pkg;
       end
       outcome = gd_model_step_start(chain);
       if (outcome != 1)
-        report_error($sformatf("%s: chain %0d started a step, the model gives %0d", where, chain,
-                               outcome));
+        report_error($sformatf(
+                     "%s: chain %0d started a step, the model gives %0d", where, chain, outcome));
     endtask
 
     task expect_result_either(int chain, int first, int second, string where);
@@ -317,8 +317,9 @@ package gd_temp_tests_pkg;
       dma_count(count);
       dma_command(addr, 0, {18'd0, 6'(chain), 5'd0, 3'(KindTableExport)}, done);
       dma_wait((count + 1) % 256, status);
-      if (status[16]) report_error($sformatf("%s: table export of chain %0d ended in error", where, chain));
-      valid = gd_model_point_valid(chain, mask);
+      if (status[16])
+        report_error($sformatf("%s: table export of chain %0d ended in error", where, chain));
+      valid   = gd_model_point_valid(chain, mask);
       trailer = env.axi.mem.exists(base + 160) ? env.axi.mem[base+160] : 'x;
       if (trailer[127:14] !== '0 || trailer[13:8] !== 6'(chain) ||
           ((trailer[7:0] ^ 8'(valid)) & 8'(mask)) != 0)
@@ -673,7 +674,8 @@ package gd_temp_tests_pkg;
       env.wait_cycles(20000);
       picks = 0;
       for (int k = 0; k < obs_chain[0].size(); k++) if (obs_chain[0][k] == 0) picks++;
-      if (picks != 0) report_error($sformatf("chain 0 picked %0d times with its step ready", picks));
+      if (picks != 0)
+        report_error($sformatf("chain 0 picked %0d times with its step ready", picks));
       single_strobe(10);
       env.wait_cycles(20000);
       picks = 0;
@@ -1047,8 +1049,10 @@ package gd_temp_tests_pkg;
         read(chain_reg(1, ChTemp), temp);
         $display("clear %0d cycles after the last beat: point 4 valid %0b", offsets[n], temp[28]);
         if (invalid_seen && temp[28])
-          report_error($sformatf("point valid with its clear %0d cycles after the last beat, invalid earlier",
-                                 offsets[n]));
+          report_error($sformatf(
+                       "point valid with its clear %0d cycles after the last beat, invalid earlier",
+                       offsets[n]
+                       ));
         invalid_seen |= !temp[28];
       end
       if (!invalid_seen) report_error("no clear left the point invalid");
@@ -1120,7 +1124,8 @@ package gd_temp_tests_pkg;
       end
       for (int c = 0; c < Chains; c++) reading(c, 100);
       follow_steps('1, "steps at the bound");
-      for (int c = 0; c < Chains; c++) expect_result(c, c % 4 == 2 ? StepBuilt : StepBound, "bound edge");
+      for (int c = 0; c < Chains; c++)
+        expect_result(c, c % 4 == 2 ? StepBuilt : StepBound, "bound edge");
       check_temp_all("steps at the bound");
       irq_hold_expect(1, "holds at the bound");
       swap("step within the bound swapped in");
@@ -1150,8 +1155,7 @@ package gd_temp_tests_pkg;
       env.radio.period = 30000;
       env.radio.start(100);
       repeat (120) begin
-        for (int c = 0; c < Chains; c++)
-          env.temp.offer(c, 12'($urandom_range(0, 1400) - 400));
+        for (int c = 0; c < Chains; c++) env.temp.offer(c, 12'($urandom_range(0, 1400) - 400));
         env.wait_cycles(2000);
         for (int c = 0; c < Chains; c++) begin
           tstat_of(c, tstat);
@@ -1164,8 +1168,11 @@ package gd_temp_tests_pkg;
       for (int c = 0; c < Chains; c++) begin
         read(chain_reg(c, ChObs), observations);
         if (int'(observations[15:0]) - counted[c] < 1)
-          report_error($sformatf("chain %0d: %0d observations with readings moving", c,
-                                 int'(observations[15:0]) - counted[c]));
+          report_error($sformatf(
+                       "chain %0d: %0d observations with readings moving",
+                       c,
+                       int'(observations[15:0]) - counted[c]
+                       ));
       end
       check_temp_all("end");
       check_counters_quiet();
