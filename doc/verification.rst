@@ -246,8 +246,9 @@ accepts either answer and follows the one the design gave.
 
 The model does not see some events at the ports, so the tests report them to
 it: a shadow bank becoming ready (seen as ``CH_STATUS.SHADOW`` equal to 2), the
-start of a temperature step (seen as ``CH_TSTAT.STEP_STARTED``, or as ``HOLD``
-with ``STEP_RESULT`` 2 for a step that failed its bound check), a
+start of a temperature step (seen as ``CH_TSTAT.STEP_STARTED``, which the
+design also shows while the step reads and computes, so the test reports it
+once the shadow is ready or ``HOLD`` shows a failed bound check), a
 coefficient image or table point delivered by the DMA without error, the judged bit set by a
 passing observation (which also stores a metric), an init queued with a
 rollback whose build starts only after the rollback has taken effect
@@ -867,12 +868,14 @@ cannot be taken for the chain's own.
        inits, and while it builds, with the scheduler running
      - the waiting step dropped (result 4), the building step swapped in,
        no pick of the chain before that swap and a pick after it
-   * - ``temp_meet``
+   * - ``temp_meet``, ``temp_meet_obs2``, ``temp_meet_rollback_started``,
+       ``temp_meet_grid_building``
      - each row of Outcome where requests meet that involves a step, a point
        or a reading, from a reset each: rollback, init, image and table load,
        ``SAVE``, mute, invalidation and grid commit against a waiting or a
        started step, readings in every cycle around a step's start, and a
-       grid commit placed from 0 to 400 cycles after a table load's last beat
+       grid commit placed from 0 to 400 cycles after a table load's last beat;
+       ``+ROWS`` names the rows that a list entry runs
      - the outcome of the row, or either outcome where the order is free
    * - ``temp_revisit``, ``temp_revisit_obs2``
      - every chain adapting with ``TEMP_EN`` set and points loaded, random
