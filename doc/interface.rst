@@ -845,8 +845,8 @@ coefficient is, separately for I and Q:
 * delta, otherwise: ``w = sat32(w_a + c(T) - c(T_set))``, with the sum
   computed exactly before the saturation.
 
-Both table sets use the valid points and values at the start of the step's
-table reads, which no point write overlaps. The step
+Both table sets use the grid, the valid points and the values at the start of
+the step's table reads, which no point write overlaps. The step
 fails the bound check when a coefficient of ``w`` has ``|I|`` or ``|Q|``
 above ``SOLVE_COEF_BOUND``. A failed step builds nothing and leaves the
 shadow empty. Otherwise ``w`` is written into the coefficient set of the
@@ -1034,7 +1034,7 @@ Outcome where requests meet
        builds
      - every point is cleared; a waiting step is dropped at its start
        (result 4), and a step whose reads have begun completes with the
-       values it read
+       grid, the valid points and the values of the start of its reads
    * - commit setting ``ADAPT_EN`` while a step of the chain is started
      - the step goes on, and the chain is not picked until the step's set is
        swapped in or the step ends without a swap

@@ -101,6 +101,8 @@ module gd_temp_interp (
   reg                        grid_start_reg;
   reg                        grid_done_reg;
   reg  [`GD_TEMP_POINTS-1:0] points_reg;
+  reg  [         TEMP_W-1:0] base_reg;
+  reg  [`GD_TEMP_STEP_W-1:0] step_reg;
   reg  [          CNT_W-1:0] count_reg;
   reg  [         COEF_W-1:0] wr_col_reg;
   reg                        fail_reg;
@@ -124,8 +126,8 @@ module gd_temp_interp (
       .rst_n   (rst_n),
       .s_valid (grid_start_reg),
       .s_points(points_reg),
-      .s_base  (s_base),
-      .s_step  (s_step),
+      .s_base  (base_reg),
+      .s_step  (step_reg),
       .s_temp  (temp_reg),
       .m_valid (grid_valid),
       .m_found (found_temp),
@@ -139,8 +141,8 @@ module gd_temp_interp (
       .rst_n   (rst_n),
       .s_valid (grid_start_reg),
       .s_points(points_reg),
-      .s_base  (s_base),
-      .s_step  (s_step),
+      .s_base  (base_reg),
+      .s_step  (step_reg),
       .s_temp  (tset_reg),
       .m_valid (unused_grid_valid),
       .m_found (found_set),
@@ -180,6 +182,8 @@ module gd_temp_interp (
       grid_start_reg <= 1'b0;
       grid_done_reg  <= 1'b0;
       points_reg     <= {`GD_TEMP_POINTS{1'b0}};
+      base_reg       <= {TEMP_W{1'b0}};
+      step_reg       <= {`GD_TEMP_STEP_W{1'b0}};
       count_reg      <= {CNT_W{1'b0}};
       none_reg       <= 1'b0;
       done_reg       <= 1'b0;
@@ -201,6 +205,8 @@ module gd_temp_interp (
         STATE_REQ: begin
           if (s_tab_grant) begin
             points_reg     <= s_tab_points;
+            base_reg       <= s_base;
+            step_reg       <= s_step;
             grid_start_reg <= 1'b1;
             grid_done_reg  <= 1'b0;
             state_reg      <= STATE_SETUP;
