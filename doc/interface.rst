@@ -908,15 +908,21 @@ When the builder starts it, the step is
   pending,
 * otherwise started: it takes ``T`` held in that cycle, reads the active
   set, ``T_set`` and the table points, computes ``w`` and writes it into the
-  shadow's set (about 250 cycles), and the build follows.
+  shadow's set, and the build follows.
+
+The compute phase of a step ends at most 530 cycles after the builder
+starts it. This
+bound covers the wait for the table port and for a ``SAVE`` copy's read of
+the coefficient store. With both free, it takes about 180 cycles.
 
 ``CH_CMD.INIT`` and an image load that the builder accepts for a chain drop
 a step of it that has not started. A commit that sets ``ADAPT_EN`` or clears
 ``TEMP_EN`` drops a step of the chain that has not started. A step that has
 started goes on, and the scheduler does not pick the chain while its step is
-building or ready, so an adapting chain waits at most one build and one slot
-for its first pick. A started step is aborted like any build by a rollback,
-and a bank generation change while it builds drops it as stale.
+computing, building or ready, so an adapting chain waits at most one build and one slot
+for its first pick. A rollback aborts a started step like any build once its
+compute phase has ended, and a bank generation change while it builds drops
+it as stale.
 
 A step swaps in at a boundary like an image load, with the rules of LUT
 banks. A chain that does not adapt is never observed, so a step's set is not
@@ -998,12 +1004,12 @@ Outcome where requests meet
        with them
    * - rollback of a chain while a step of it waits in the builder
      - the step is dropped at its start (result 3 or 4); no hold
-   * - rollback accepted while a step of the chain is started
+   * - rollback accepted while a step of the chain builds or is ready
      - the build is aborted in that cycle, result 5; no hold
-   * - rollback accepted while a started step computes its set, before its
-       build starts
+   * - rollback accepted while a started step computes its set
      - the step ends without a build when its set is written, result 5; no
-       hold
+       hold. ``STEP_STARTED`` falls and ``STEP_RESULT`` shows 5 by the end of
+       the compute phase (When a step runs)
    * - every point of the chain cleared after a step started and before its
        first table read
      - the step finds no valid point and ends without a build, result 4
@@ -1386,7 +1392,7 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - ``CH_TSTAT``
      - RO
      - 0
-     - [0] DUE, [1] STEP_QUEUED, [2] STEP_STARTED (building or ready),
+     - [0] DUE, [1] STEP_QUEUED, [2] STEP_STARTED (computing, building or ready),
        [3] HOLD, [4] HELD, [7:5] STEP_RESULT, [19:8] HOLD_T; HELD is sticky
        and cleared by ``CH_CMD.TEMP_CLEAR``
 

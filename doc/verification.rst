@@ -876,7 +876,9 @@ cannot be taken for the chain's own.
        started step, readings in every cycle around a step's start, and a
        grid commit placed from 0 to 400 cycles after a table load's last beat;
        ``+ROWS`` names the rows that a list entry runs
-     - the outcome of the row, or either outcome where the order is free
+     - the outcome of the row, or either outcome where the order is free,
+       and for a rollback of a computing step ``STEP_STARTED`` low with
+       ``STEP_RESULT`` 5 by the end of the compute phase
    * - ``temp_revisit``, ``temp_revisit_obs2``
      - every chain adapting with ``TEMP_EN`` set and points loaded, random
        readings every 2,000 cycles for 240,000 cycles with the scheduler

@@ -9,6 +9,7 @@
 #define TEMP_SETTLE 16
 #define SAVE_SURE_BUSY 40
 #define SAVE_LONGEST 4000
+#define STEP_COMPUTE_LONGEST 530
 
 typedef struct {
   int temp;
@@ -21,6 +22,8 @@ typedef struct {
   int cleared_in_load[TEMP_POINTS];
 
   int step_started;
+  int64_t step_start;
+  int64_t step_settle;
   int result;
   int result_known;
   int hold;
@@ -234,7 +237,10 @@ void temp_invalidated(int c, int step_building) {
   }
 }
 
+/* a step aborted while it may still compute shows STEP_STARTED and its old result until its set is
+   written */
 void temp_step_aborted(int c) {
+  if (tch[c].step_started) tch[c].step_settle = tch[c].step_start + STEP_COMPUTE_LONGEST;
   tch[c].step_started = 0;
   tch[c].result = STEP_RESULT_ABORTED;
   tch[c].result_known = 1;
@@ -334,6 +340,7 @@ int gd_model_step_start(int chain) {
   }
   core_step_build(chain, (const int32_t(*)[2])result, ch->temp);
   ch->step_started = 1;
+  ch->step_start = core_time();
   return 1;
 }
 
@@ -414,12 +421,12 @@ int gd_model_ch_tstat(int chain, int *mask) {
   } else if (!eligible(chain) && settled) {
     known |= 0x1u;
   }
-  known |= 0x4u;
+  if (core_time() >= ch->step_settle) known |= 0x4u;
   value |= (uint32_t)ch->hold << 3;
   value |= (uint32_t)ch->held << 4;
   if (settled) known |= 0x18u;
   value |= (uint32_t)ch->result << 5;
-  if (ch->result_known) known |= 0xe0u;
+  if (ch->result_known && core_time() >= ch->step_settle) known |= 0xe0u;
   value |= (uint32_t)(ch->hold_temp & 0xfff) << 8;
   known |= 0xfff00u;
   *mask = (int)known;

@@ -216,6 +216,7 @@ package gd_tb_pkg;
   localparam int StepStale = 3;
   localparam int StepDropped = 4;
   localparam int StepAborted = 5;
+  localparam int StepComputeLongest = 530;
 
   int error_count;
 

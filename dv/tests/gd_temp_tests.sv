@@ -739,17 +739,30 @@ package gd_temp_tests_pkg;
       swap("step after the rollback swapped in");
     endtask
 
+    // the step is still computing when the rollback lands, so it ends when its set is written
     task row_rollback_started();
       bit [31:0] tstat;
+      longint start;
       fresh("rollback with a step started", 1);
       install_image(0, set, 32'h0010_0000);
       swap("image swapped in");
       reading(0, 100, 0);
       step_started(0, "rollback with a step started");
+      start = vif.cycle;
       command(0, CmdRollback);
-      env.wait_cycles(50);
+      $display("rollback with a step started: rollback %0d cycles after STEP_STARTED was seen",
+               vif.cycle - start);
+      do tstat_of(0, tstat); while (tstat[2] && vif.cycle - start <= StepComputeLongest);
+      $display("rollback with a step started: STEP_STARTED fell %0d cycles after it was seen",
+               vif.cycle - start);
+      if (tstat[2])
+        report_error($sformatf(
+                     "rollback with a step started: STEP_STARTED still set after %0d cycles",
+                     StepComputeLongest
+                     ));
+      expect_result(0, StepAborted, "rollback with a step started");
       check_status(0, "rollback with a step started");
-      check_temp(0, "rollback with a step started: result 5, no hold");
+      check_temp(0, "rollback with a step started: no hold");
       env.wait_cycles(2000);
       tstat_of(0, tstat);
       $display("rollback with a step started: CH_TSTAT 0x%08h 2,000 cycles later", tstat);
