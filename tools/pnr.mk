@@ -4,7 +4,7 @@ EQCHECK ?= eqcheck
 # layout of the 4-chain builds, unit by unit, smallest first
 PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
-PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align \
+PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align gd_temp \
 	gd_solve_arb gd_solve_store gd_solve_update gd_solve_fetch gd_solve_lane gd_solve_mac \
 	gd_solve_prep gd_solve_basis gd_solve_coef gd_solve_post
 PNR_STEPS    ?= synth layout equiv
