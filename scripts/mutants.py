@@ -4,7 +4,9 @@
 draw: candidate lines of the unit RTL are shuffled with shuf (fixed random
 source) and the first lines that one of the fixed operators applies to are
 taken, half of them control lines unless --control and --data say otherwise,
-and none whose text a row already holds. Rows are only appended.
+and none whose text a row already holds. --files limits a draw to the named
+files (shell patterns) and --since to the lines changed since a revision.
+Rows are only appended.
 run: each row is applied to a copy of rtl/, dv/ and tools/, the copy is
 elaborated by the synthesis lint at 4 chains, and the row's test is run there
 with its first seed. A row's line is found by its text, nearest to its
@@ -26,10 +28,12 @@ import shutil
 import subprocess
 import sys
 import concurrent.futures
+import fnmatch
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
-UNITS = ["regs", "cfr", "act", "bank", "lutb", "obs", "cap", "align", "solve", "guard", "dma"]
+UNITS = ["regs", "cfr", "act", "bank", "lutb", "obs", "cap", "align", "solve", "guard", "dma",
+         "temp"]
 GENERATED = {"gd_power_table.v"}
 
 # fixed operator list: (class, pattern, replacement)
@@ -56,13 +60,30 @@ HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
 TIME_LIMIT = 3600
 
 
-def candidates(cls):
+def changed_lines(path, since):
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                          stdout=subprocess.PIPE, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start = int(match[1])
+        count = int(match[2]) if match[2] is not None else 1
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(cls, files=(), since=None):
     rows = []
     for unit in UNITS:
         for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
+            name = str(path.relative_to(ROOT))
             if path.name in GENERATED:
                 continue
+            if files and not any(fnmatch.fnmatch(name, pattern) for pattern in files):
+                continue
+            changed = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if changed is not None and number not in changed:
+                    continue
                 code = text.split("//", 1)[0]
                 if not code.strip() or code.strip().startswith(("input", "output", "`", "parameter",
                                                                  "localparam")):
@@ -107,13 +128,14 @@ def read_table():
     return rows
 
 
-def draw(counts, seed):
+def draw(counts, seed, files=(), since=None):
     rows = read_table()
     taken = {(row["file"], row["old"]) for row in rows}
     tests = read_tests()
     added = []
     for cls in ("control", "data"):
-        pool = [c for c in candidates(cls) if (c.split(":")[0], line_text(c)) not in taken]
+        pool = [c for c in candidates(cls, files, since)
+                if (c.split(":")[0], line_text(c)) not in taken]
         source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}{cls}",
                                  "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
                                 stdout=subprocess.PIPE, check=True).stdout
@@ -264,6 +286,9 @@ def main():
                         help="control rows to draw, with --data in place of --count")
     parser.add_argument("--data", type=int)
     parser.add_argument("--seed", default="gorontalo")
+    parser.add_argument("--files", default="",
+                        help="draw only from these files, comma-separated shell patterns")
+    parser.add_argument("--since", help="draw only from lines changed since this revision")
     parser.add_argument("--tests", default="")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--out", default=str(ROOT / "build" / "mutants"),
@@ -274,7 +299,7 @@ def main():
             counts = {"control": args.control or 0, "data": args.data or 0}
         else:
             counts = {"control": args.count // 2, "data": args.count - args.count // 2}
-        draw(counts, args.seed)
+        draw(counts, args.seed, list(filter(None, args.files.split(","))), args.since)
         return 0
     return run(set(filter(None, args.tests.split(","))), args.jobs,
                pathlib.Path(args.out).resolve())
