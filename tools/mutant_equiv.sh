@@ -24,6 +24,12 @@ libs=(
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
 
+# the RAM wrapper's macros come last, because the first file sets the time unit
+models=$(cd "$(dirname "$0")/../rtl/sim" && pwd)
+for model in "$models"/fake*.v; do
+  libs+=("$lib_dir/$(basename "$model" .v).lib")
+done
+
 # the checker takes its inputs from a folder below the one it runs in
 mkdir -p "$work/in"
 cd "$work"
@@ -32,7 +38,7 @@ rm -rf in/ref.v in/ref.v.boxes in/net.v in/stages
 lib_args=()
 for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
 
-"$gatesyn" ref --top "$top" -o in/ref.v --findings in/ref.findings -f "$golden"
+"$gatesyn" ref --top "$top" "${lib_args[@]}" -o in/ref.v --findings in/ref.findings -f "$golden"
 "$gatesyn" --top "$top" "${lib_args[@]}" --threads "${THREADS:-2}" --same-polarity \
   --stages in/stages -o in/net.v -f "$mutant"
 
