@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/mutant_equiv.sh WORK TOP GOLDEN.f MUTANT.f
+# usage: [RESET=NAME] tools/mutant_equiv.sh WORK TOP GOLDEN.f MUTANT.f
 # Exits 0 only when the mutated RTL of MUTANT.f is proved equal to GOLDEN.f at the ports of TOP.
 set -euo pipefail
 
@@ -56,6 +56,10 @@ for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
+  if [ -n "${RESET:-}" ]; then
+    echo "reset: {$RESET: 0}"
+    echo "reset_cycles: 1"
+  fi
   echo "budget_wall_s: ${BUDGET_SECONDS:-1800}"
 } > job.yaml
 
