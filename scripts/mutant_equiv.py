@@ -9,6 +9,7 @@ only when its proof passes.
 """
 
 import argparse
+import os
 import pathlib
 import shlex
 import shutil
@@ -111,8 +112,11 @@ def prove(mutant, out, entries=None, rows=None):
         command = netlist_command(work, entry)
     else:
         command = induct_command(work, entry)
+    environment = dict(os.environ, TMPDIR="/tmp")
+    if "reset" in entry["options"]:
+        environment["RESET"] = entry["options"]["reset"]
     with (work / "equiv.log").open("w") as log:
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, env=environment)
     return "equivalent" if result.returncode == 0 else "not proved"
 
 
