@@ -113,7 +113,7 @@ module gd_lutb_sva #(
   // the bank checks the generation again when it takes the start, and only for these jobs
   a_start_tagged :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_bld_start |-> m_bld_check == tagged_job && m_bld_gen == job_gen_reg);
+      m_bld_start |-> m_bld_check == tagged_job && (!tagged_job || m_bld_gen == job_gen_reg));
 
   a_stale_answer_tagged :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_bld_stale |-> tagged_job);

@@ -482,7 +482,6 @@ module gd_lutb #(
       report_kind_reg    <= `GD_JOB_UPDATE;
       report_ok_reg      <= 1'b0;
       job_stale_reg      <= 1'b0;
-      job_gen_reg        <= {GEN_W{1'b0}};
       step_active_reg    <= {`GD_BANK_W{1'b0}};
       step_base_reg      <= {STORE_ADDR_W{1'b0}};
       step_go_reg        <= 1'b0;
@@ -507,14 +506,12 @@ module gd_lutb #(
           if (pick_upd) begin
             job_kind_reg  <= `GD_JOB_UPDATE;
             job_chain_reg <= upd_chain_reg;
-            job_gen_reg   <= upd_gen_reg;
           end else if (pick_img) begin
             job_kind_reg  <= `GD_JOB_IMAGE;
             job_chain_reg <= img_chain_reg;
           end else if (pick_step) begin
             job_kind_reg  <= `GD_JOB_STEP;
             job_chain_reg <= step_chain_reg;
-            job_gen_reg   <= step_gen_reg;
           end else if (init_head) begin
             job_kind_reg  <= `GD_JOB_INIT;
             job_chain_reg <= init_fifo_data[`GD_CHAIN_W-1:0];
@@ -646,6 +643,18 @@ module gd_lutb #(
 
         default: job_state_reg <= JOB_IDLE;
       endcase
+    end
+  end
+
+  // generation tag of an update or step job; the bank reads it only with the check, so it
+  // carries no reset, like the other data registers
+  always @(posedge clk) begin
+    if (rst_n && job_state_reg == JOB_IDLE) begin
+      if (pick_upd) begin
+        job_gen_reg <= upd_gen_reg;
+      end else if (!pick_img && pick_step) begin
+        job_gen_reg <= step_gen_reg;
+      end
     end
   end
 
