@@ -722,6 +722,71 @@ package loop_case_pkg;
       end
     endtask
 
+    // a failed verdict rolls the chain back, and its recheck is picked ahead of the oldest chains
+    task case_recheck();
+      localparam int Chain = 1;
+      counts_t earlier, later;
+      bit [31:0] value;
+      int index, recheck, input_index = Chain / Served, others = 0;
+      longint failed, rolled, picked, updated;
+      scheduler(1);
+      wait_counts(Chain, base[Chain] + 2, 0, 0, earlier);
+      status(Chain, value);
+      if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
+
+      // The margin is held at zero from the end of the capture to its verdict. The verdict of the
+      // chain picked before is made by then, because this capture waited for the buffer.
+      next_pick(Chain, input_index, picks.size(), index);
+      if (index < 0) return;
+      wait_fall(index);
+      counts(Chain, earlier);
+      write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
+      do begin
+        env.wait_cycles(200);
+        status(Chain, value);
+      end while (value[22:20] != 3'd6 && vif.cycle - picks[index].rise < 200000);
+      failed = vif.cycle;
+      write_expect(RegGuardMargin, 32'h60, 0, "GUARD_MARGIN");
+      if (value[22:20] != 3'd6) begin
+        fail($sformatf("verdict did not fail, CH_STATUS 0x%08h", value));
+        return;
+      end
+
+      // the rollback takes effect at the next boundary and ends the flight
+      do begin
+        env.wait_cycles(200);
+        counts(Chain, later);
+      end while (later.rollbacks == earlier.rollbacks && vif.cycle - failed < 4 * slot_period);
+      rolled = vif.cycle;
+      status(Chain, value);
+      if (later.rollbacks != earlier.rollbacks + 1) begin
+        fail($sformatf("%0d rollbacks after the failed verdict", later.rollbacks - earlier.rollbacks
+             ));
+        return;
+      end
+      if (value[3]) fail($sformatf("on probation after the rollback, CH_STATUS 0x%08h", value));
+
+      // the flagged chain takes the next pick of its input
+      next_pick(Chain, input_index, index + 1, recheck);
+      if (recheck < 0) return;
+      picked = picks[recheck].rise;
+      for (int k = index + 1; k < recheck; k++)
+        if (picks[k].obs_input == input_index && picks[k].rise > rolled) others++;
+      wait_counts(Chain, later.swaps + 1, 0, 0, later);
+      updated = vif.cycle;
+      $display("failed verdict %0d, rollback %0d, recheck pick %0d, update %0d", failed, rolled,
+               picked, updated);
+      $display("rollback after %0d, pick after %0d, update after %0d cycles, %0d other picks",
+               rolled - failed, picked - failed, updated - failed, others);
+      $fdisplay(fd_events, "recheck %0d %0d %0d %0d %0d", Chain, rolled - failed, picked - failed,
+                updated - failed, others);
+      if (others > 0)
+        fail($sformatf("%0d picks of other chains after the rollback ahead of the recheck", others
+             ));
+      if (picked - rolled > 2 * (Settle + delay_setting + CaptureLength) + 60000)
+        fail($sformatf("recheck picked %0d cycles after the rollback", picked - rolled));
+    endtask
+
     // revisit in picks and in cycles against the bounds of the specification
     task case_revisit();
       counts_t now;
@@ -793,6 +858,7 @@ package loop_case_pkg;
         "overrange": case_overrange();
         "starved": case_starved();
         "revisit": case_revisit();
+        "recheck": case_recheck();
         default: fail("no such case");
       endcase
       void'(gd_plant_finish());

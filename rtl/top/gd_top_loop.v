@@ -221,6 +221,33 @@ module gd_top_loop #(
 
   // observation pipelines
   wire [NUM_OBS-1:0] obs_pick;
+
+  // The guard flags a chain for a recheck with a pulse, mostly while the chain is still in flight,
+  // so the flag is held until the chain is next picked.
+  reg [N-1:0] flag_hold_reg;
+  reg [N-1:0] picked_hit;
+  integer pick_index;
+  integer pick_obs;
+
+  always @(*) begin
+    for (pick_index = 0; pick_index < N; pick_index = pick_index + 1) begin
+      picked_hit[pick_index] = 1'b0;
+      for (pick_obs = 0; pick_obs < NUM_OBS; pick_obs = pick_obs + 1) begin
+        if (obs_pick[pick_obs] &&
+            m_obs_chain[CHAIN_W*pick_obs+:CHAIN_W] == pick_index[CHAIN_W-1:0]) begin
+          picked_hit[pick_index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flag_hold_reg <= {N{1'b0}};
+    end else begin
+      flag_hold_reg <= (flag_hold_reg & ~picked_hit) | s_guard_flag;
+    end
+  end
   wire [N*NUM_OBS-1:0] in_flight_part;
   wire [N*NUM_OBS-1:0] faulted_part;
 
@@ -317,7 +344,7 @@ module gd_top_loop #(
           .s_settle          (s_obs_settle),
           .s_cdelay          (s_obs_cdelay),
           .s_elig            (elig_reg),
-          .s_flag            (s_guard_flag),
+          .s_flag            (flag_hold_reg),
           .s_force           (force_vec),
           .s_release         (loop_release_reg),
           .s_clear_fault     (clear_fault_vec),
