@@ -498,3 +498,18 @@ listed here with its fix, including one that turned out to lie in the test.
        reaches the depth of four.
      - ``top_dpd_init_n8``, ``regs_n4`` (init written behind another into
        the last free entry)
+   * - 46
+     - At 64 chains a chain whose verdict failed waited a whole round of
+       picks for its next update (4.98 M and 3.50 M cycles in the 64-chain
+       ``revisit`` runs). The guard flags a chain for a recheck with a
+       one-cycle pulse, at the failed verdict and again when the rollback
+       takes effect, and in both cycles the chain is still in flight. The
+       scheduler took the flag only from an eligible chain, and a pick tree
+       result only after its inputs had been still for its latency, so the
+       flag was lost and the chain, whose age was renewed at its capture,
+       queued as the youngest.
+     - high
+     - The observation loop holds each chain's flag from the guard's pulse
+       until the chain is next picked.
+     - ``loop_case_recheck`` and ``loop_case_recheck_obs2`` (recheck picked
+       next on its input after the rollback, then updated)

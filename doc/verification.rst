@@ -468,6 +468,12 @@ receivers while it runs.
      - ``dl_gate`` cut inside every capture of chain 0
      - every other chain picked within ``(1 + T) * N + ceil(N / R)`` picks of
        becoming eligible, chain 0 renewed
+   * - ``recheck``
+     - ``GUARD_MARGIN`` of zero from the end of a capture of chain 1, on
+       probation after two updates, until its verdict fails (``RESULT`` 6)
+     - one rollback, the chain is off probation, no pick of another chain on
+       its input starts between the rollback and the chain's next pick, and
+       that observation leads to an update
    * - ``revisit``
      - every chain adapting for three updates
      - picks and cycles between updates within the bounds of the
@@ -476,6 +482,13 @@ receivers while it runs.
 
 Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.
+In ``recheck`` the verdict and the rollback are polled every 200 cycles. No
+flagged or forced pick is made before the one it checks, so the share rule
+leaves the recheck free to take the next pick. A verdict of another chain of
+the same input cannot fall in the window of zero margin, because the capture
+of chain 1 waited for the buffer until the observation before it had been
+judged. With two inputs a chain of the other input can fail too, which does
+not matter, because each input keeps its own share count.
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
