@@ -223,8 +223,11 @@ module gd_top_loop #(
   wire [NUM_OBS-1:0] obs_pick;
 
   // The guard flags a chain for a recheck with a pulse, mostly while the chain is still in flight,
-  // so the flag is held until the chain is next picked.
+  // so the flag is held until the chain is next picked. A flag raised outside flight is held only
+  // when it comes from a rollback that has taken effect, so a chain released with its rollback
+  // still pending is not rechecked on the set about to be replaced.
   reg [N-1:0] flag_hold_reg;
+  reg [N-1:0] rollback_seen_reg;
   reg [N-1:0] picked_hit;
   integer pick_index;
   integer pick_obs;
@@ -244,10 +247,14 @@ module gd_top_loop #(
   always @(posedge clk) begin
     if (!rst_n) begin
       flag_hold_reg <= {N{1'b0}};
+      rollback_seen_reg <= {N{1'b0}};
     end else begin
-      flag_hold_reg <= (flag_hold_reg & ~picked_hit) | s_guard_flag;
+      flag_hold_reg <= (flag_hold_reg & ~picked_hit) |
+          (s_guard_flag & (m_in_flight | rollback_seen_reg));
+      rollback_seen_reg <= s_rollback_done;
     end
   end
+
   wire [N*NUM_OBS-1:0] in_flight_part;
   wire [N*NUM_OBS-1:0] faulted_part;
 
