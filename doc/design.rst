@@ -203,9 +203,10 @@ gd_obs, gd_cap and gd_align
 
 * ``s_elig`` has every eligibility condition except in-flight, which
   ``gd_obs`` keeps, and the step block. ``s_release`` pulses end in-flight.
-* ``s_flag`` is taken as a level. The guard's flag is a
-  pulse that mostly comes while the chain is in flight, so ``gd_top_loop``
-  holds it until ``m_pick`` names the chain.
+* ``s_flag`` is taken as a level. The guard's flag is a pulse that mostly
+  comes while the chain is in flight, so ``gd_top_loop`` holds it until
+  ``m_pick`` names the chain. Outside flight it holds only the pulse that
+  follows ``s_rollback_done``.
 * A chain whose ``s_step_block`` bit is high is left out of the candidates
   like one that is not eligible. The top registers ``m_step_block`` of
   ``gd_temp`` once on its way.

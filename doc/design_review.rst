@@ -510,6 +510,11 @@ listed here with its fix, including one that turned out to lie in the test.
        queued as the youngest.
      - high
      - The observation loop holds each chain's flag from the guard's pulse
-       until the chain is next picked.
+       until the chain is next picked. A pulse that comes while the chain is
+       not in flight is held only when a rollback of the chain has just
+       taken effect, so a chain released by a renewal with its rollback
+       still pending is not picked again on the set about to be replaced.
      - ``loop_case_recheck`` and ``loop_case_recheck_obs2`` (recheck picked
-       next on its input after the rollback, then updated)
+       next on its input after the rollback, then updated),
+       ``safety_guard_rollback_obs2`` (no pick between a renewal on
+       probation and its rollback)
