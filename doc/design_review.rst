@@ -5,9 +5,9 @@ The plan was reviewed against the customer's requirements before design
 work, by working concrete cases through it. A second set of cases came from a
 later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
-and the runs that closed them, and rows from 46 on from the review of the
-plan for temperature-indexed coefficient interpolation, made in the same way
-before its design work. Each row gives the failing case, its severity, the change made to the
+and the runs that closed them, rows 46 to 52 from the review of the plan
+for temperature-indexed coefficient interpolation, made in the same way
+before its design work, and rows from 53 on from the closed-loop runs. Each row gives the failing case, its severity, the change made to the
 plan or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -576,3 +576,23 @@ listed here with its fix, including one that turned out to lie in the test.
      - A table load is staged whole in the DMA and written into the point
        only after every beat arrived with OKAY.
      - ``temp_table`` (SLVERR and DECERR on a middle beat), ``dma_unit``
+   * - 53
+     - At 64 chains a chain whose verdict failed waited a whole round of
+       picks for its next update (4.98 M and 3.50 M cycles in the 64-chain
+       ``revisit`` runs). The guard flags a chain for a recheck with a
+       one-cycle pulse, at the failed verdict and again when the rollback
+       takes effect, and in both cycles the chain is still in flight. The
+       scheduler took the flag only from an eligible chain, and a pick tree
+       result only after its inputs had been still for its latency, so the
+       flag was lost and the chain, whose age was renewed at its capture,
+       queued as the youngest.
+     - high
+     - The observation loop holds each chain's flag from the guard's pulse
+       until the chain is next picked. A pulse that comes while the chain is
+       not in flight is held only when a rollback of the chain has just
+       taken effect, so a chain released by a renewal with its rollback
+       still pending is not picked again on the set about to be replaced.
+     - ``loop_case_recheck`` and ``loop_case_recheck_obs2`` (recheck picked
+       next on its input after the rollback, then updated),
+       ``safety_guard_rollback_obs2`` (no pick between a renewal on
+       probation and its rollback)
