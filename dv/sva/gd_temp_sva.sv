@@ -37,11 +37,14 @@ module gd_temp_sva #(
   end
 
   // the handover is decided a cycle before the job shows
+  logic step_chain_adapting;
+  assign step_chain_adapting = (m_step_chain < NUM_CHAINS) ? s_ch_adapt_en[m_step_chain] : 1'b0;
+
   a_no_step_for_adapting :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(
       m_step_valid
   ) |-> m_step_chain < NUM_CHAINS && !$past(
-      s_ch_adapt_en[m_step_chain]
+      step_chain_adapting
   ));
 
   a_step_held :

@@ -196,7 +196,8 @@ module tb_gd_lutb;
       .m_job_valid      (m_job_valid),
       .m_job_chain      (m_job_chain),
       .m_job_kind       (m_job_kind),
-      .m_job_ok         (m_job_ok)
+      .m_job_ok         (m_job_ok),
+      .m_init_level     ()
   );
 
   int errors = 0;

@@ -105,6 +105,7 @@ module tb_gd_solve;
       .m_upd_coef   (upd_coef),
       .m_upd_last   (upd_last),
       .m_upd_count  (upd_count),
+      .m_upd_gen    (),
       .m_res_valid  (res_valid),
       .m_res_chain  (res_chain),
       .m_res_code   (res_code),
