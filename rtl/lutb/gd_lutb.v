@@ -151,6 +151,15 @@ module gd_lutb #(
   localparam [CRD_STATE_W-1:0] CRD_BASE = 2'd2;
   localparam [CRD_STATE_W-1:0] CRD_READ = 2'd3;
 
+  // first store word of a chain's set in a physical bank
+  function [STORE_ADDR_W-1:0] set_base;
+    input [`GD_CHAIN_W-1:0] chain;
+    input [`GD_BANK_W-1:0] bank;
+    begin
+      set_base = chain * CHAIN_STRIDE + bank * SET_STRIDE;
+    end
+  endfunction
+
   integer chain_index;
   integer bank_index;
 
@@ -545,8 +554,8 @@ module gd_lutb #(
         end
 
         JOB_STEP_BASE: begin
-          job_base_reg  <= job_chain_reg * CHAIN_STRIDE + job_bank_reg * SET_STRIDE;
-          step_base_reg <= job_chain_reg * CHAIN_STRIDE + step_active_reg * SET_STRIDE;
+          job_base_reg  <= set_base(job_chain_reg, job_bank_reg);
+          step_base_reg <= set_base(job_chain_reg, step_active_reg);
           step_go_reg   <= 1'b1;
           job_state_reg <= JOB_STEP;
         end
@@ -592,7 +601,7 @@ module gd_lutb #(
         end
 
         JOB_BASE: begin
-          job_base_reg  <= job_chain_reg * CHAIN_STRIDE + job_bank_reg * SET_STRIDE;
+          job_base_reg  <= set_base(job_chain_reg, job_bank_reg);
           job_state_reg <= abort_now ? JOB_DRAIN : JOB_INTAKE;
         end
 
@@ -814,7 +823,7 @@ module gd_lutb #(
           crd_state_reg <= CRD_BASE;
         end
         CRD_BASE: begin
-          crd_base_reg <= crd_chain_reg * CHAIN_STRIDE + crd_bank_reg * SET_STRIDE;
+          crd_base_reg <= set_base(crd_chain_reg, crd_bank_reg);
           crd_count_reg <= (crd_bank_reg == 2'd2) ? crd_counts[2*ACQ_W+:ACQ_W] :
               (crd_bank_reg == 2'd1) ? crd_counts[ACQ_W+:ACQ_W] : crd_counts[0+:ACQ_W];
           crd_col_reg <= {COL_W{1'b0}};
