@@ -487,6 +487,17 @@ longer that generation, the job is dropped without a build, with
 ``CH_TSTAT.STEP_RESULT`` 3 for a step. A generation change while the job
 builds aborts it like a rollback.
 
+A job whose build would start while a rollback of its chain is pending, from
+the cycle in which the rollback is accepted until the boundary that applies
+it, is dropped without a build. The generation check comes first, so an
+update or step whose generation is no longer the chain's is dropped as stale.
+Otherwise an init, an image load or an adaptive update ends with
+``CH_STATUS.RESULT`` 7 (superseded), and a step is not started (When a step
+runs). Nothing is written into the shadow bank or its coefficient set, the
+shadow stays empty, and the boundary applies the rollback alone, so
+``CH_UPDATES`` counts the rollback and no swap. A job that reaches its start
+after that boundary is built as usual, unless its generation is then stale.
+
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
 rollback, so the chain stays in DPD bypass until an init or image load builds
@@ -1059,14 +1070,45 @@ Outcome where requests meet
        dropped, with ``CH_STATUS.RESULT`` superseded, and an init that waits
        behind builds of other chains until after that boundary is built as
        usual. If it is refused, the init is built
+   * - ``CH_CMD.INIT`` whose build would start while a rollback of the chain
+       is pending
+     - the init is dropped without a build and ``CH_STATUS.RESULT`` shows
+       superseded. The chain keeps its stored metric, and the boundary
+       applies the rollback alone
+   * - image load whose build would start while a rollback of the chain is
+       pending
+     - the image is dropped without a build and ``CH_STATUS.RESULT`` shows
+       superseded. The builder still takes its 40 coefficients, so the DMA
+       command ends without an error (``IRQ_STATUS.DMA_DONE``, counted in
+       ``DMA_STATUS``), and no coefficient set changes. The boundary applies
+       the rollback alone
+   * - adaptive update whose build would start while a rollback of the chain
+       is pending
+     - the update is dropped without a build, ``CH_STATUS.RESULT`` shows
+       superseded and the chain leaves flight. An update that waits until
+       after that boundary is dropped at its start as a stale capture
+       (result 5)
    * - ``CH_CMD.ROLLBACK`` accepted while the chain's shadow builds an
        adaptive update
      - ``CH_STATUS.RESULT`` shows superseded from cycle ``w + 64`` at the
        latest, ``w`` being the cycle in which the write completes
    * - strobe with a count above its limit while the chain is muted already
-       and on probation
-     - its rollback is requested as at the strobe that muted it, and a ready
-       shadow is dropped
+       and on probation (a set was swapped in during the mute)
+     - its rollback is requested as at the strobe that muted it, probation
+       ends with the request, and a ready shadow is dropped if the rollback
+       is accepted
+   * - rollback requested by a mute on probation and refused
+     - ``CH_STATUS.RB_REFUSED`` is set and probation stays ended. The chain
+       stays muted until a ``CH_CMD.CLEAR_FAULT`` written after the refusal,
+       or, if the refusal was because another rollback is pending, after the
+       boundary that applies that rollback. A later strobe over a limit mutes
+       the chain again if it is not muted, and requests no rollback unless a
+       swap has put the chain on probation again
+   * - strobe over a limit of a chain on probation whose check falls in the
+       cycle of a swap of the chain (``BANK_GEN`` changes in cycle ``t + 3``)
+     - the rollback is requested with the new generation, so an accepted
+       rollback removes the set just swapped in. Probation ends with the
+       request, also when that swap would start it
    * - capture that is stale and below ``SOLVE_MIN_DRIVE``
      - ``CH_STATUS.RESULT`` is stale capture
    * - capture waiting for its input's buffer after the chain of the
@@ -1114,10 +1156,14 @@ neighbors take them again from the sample whose own output leaves in cycle
 ``w + 11``. The next strobe whose counts are above a limit mutes the chain
 again.
 
-If the chain was on probation when it was muted its rollback is requested,
-and a ``CH_CMD.CLEAR_FAULT`` written before the rollback has taken effect or
-been refused is ignored. ``CH_CMD.ROLLBACK`` requests a rollback through the
-same path.
+If the chain is on probation at a strobe whose counts are above a limit, its
+rollback is requested, also when the chain is muted already. The request ends
+probation at once, so ``CH_STATUS.PROBATION`` is clear from cycle ``t + 4``
+on, whether the rollback is then accepted, refused or dropped as stale. A
+later strobe over a limit requests no further rollback unless a swap has put
+the chain on probation again. A ``CH_CMD.CLEAR_FAULT`` written before the
+rollback has taken effect or been refused is ignored. ``CH_CMD.ROLLBACK``
+requests a rollback through the same path.
 
 Registers
 ---------
