@@ -265,7 +265,9 @@ gd_guard
 * Every slot check above a limit requests the rollback of a chain on
   probation, also when the chain is muted already, so a set swapped in during
   a mute is judged by the limits. Only the check that raises the mute pulses
-  ``m_mute_rise``.
+  ``m_mute_rise``. The request ends probation in its cycle, also against a
+  swap seen in that cycle, whose new generation the request then names, so a
+  refused or stale request is not repeated at the next check.
 * ``m_release`` pulses end in-flight for outcomes decided in the guard (stale
   at the verdict, rollback refused or dropped as stale). The top adds withheld
   or stale solver results, failed builder jobs, and bank swaps and rollbacks

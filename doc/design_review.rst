@@ -7,9 +7,11 @@ later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
-before its design work, and rows from 53 on from the closed-loop runs. Each row gives the failing case, its severity, the change made to the
-plan or the reason for none, and the test or run that covers it. A row whose
-test does not exist yet says so.
+before its design work, and rows from 53 on from the closed-loop runs and
+from comparing the design with the reference model. Each row gives the
+failing case, its severity, the change made to the plan or the reason for
+none, and the test or run that covers it. A row whose test does not exist yet
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -596,3 +598,16 @@ listed here with its fix, including one that turned out to lie in the test.
        next on its input after the rollback, then updated),
        ``safety_guard_rollback_obs2`` (no pick between a renewal on
        probation and its rollback)
+   * - 54
+     - A strobe over a limit whose check fell in the cycle of a swap of a
+       chain on probation requested the rollback with the new generation but
+       left the chain on probation, because the swap took priority. If the
+       rollback was refused, every later strobe over a limit requested it
+       again, where a mute's request is to end probation in its cycle.
+     - low
+     - A mute's rollback request ends probation ahead of a swap in the same
+       cycle. A failed verdict, an overrange fault or a renewal in that cycle
+       is unchanged.
+     - ``guard_n4_obs2`` and ``guard_n64`` (mute at a swap, refused mute
+       followed by strobes over a limit), assertion
+       ``a_mute_request_ends_probation``

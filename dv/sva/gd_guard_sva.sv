@@ -165,10 +165,11 @@ module gd_guard_sva #(
     a_judge_after_go :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) judge[chain] |-> $past(go_chain[chain]));
 
-    // probation starts at a swap, and only with a stored metric
+    // probation starts at a swap, and only with a stored metric, unless a mute's rollback
+    // request in the same cycle ends it (checked inside the chain)
     a_swap_with_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        swap[chain] && has_metric[chain] |=> probation[chain]);
+        swap[chain] && has_metric[chain] |=> probation[chain] || rollback_req[chain]);
 
     a_swap_without_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -243,7 +244,12 @@ module gd_guard_chain_sva (
     input logic       renew,
     input logic       res_valid,
     input logic       rb_refused,
-    input logic [2:0] result
+    input logic [2:0] result,
+    input logic       swap,
+    input logic       stored_valid,
+    input logic       new_set,
+    input logic       mute_rollback,
+    input logic       probation
 );
 
   // a build replacing a ready shadow counts the waiting result as superseded
@@ -258,20 +264,34 @@ module gd_guard_chain_sva (
       clear_take && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
       !rb_refused);
 
+  // a mute's rollback request ends probation in its cycle, also against a swap
+  a_mute_request_ends_probation :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      mute_rollback |=> rollback_req && !probation);
+
+  a_swap_starts_probation :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      swap && stored_valid && !new_set && !mute_rollback |=> probation);
+
 endmodule
 
 bind gd_guard_chain gd_guard_chain_sva u_gd_guard_chain_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .replaced    (s_replaced),
-    .cmd_rollback(s_cmd_rollback),
-    .cmd_clear   (s_cmd_clear),
-    .clear_take  (clear_take),
-    .rollback_req(m_rollback_req),
-    .vrd_done    (s_vrd_done),
-    .ovr_fault   (s_ovr_fault),
-    .renew       (s_renew),
-    .res_valid   (s_res_valid),
-    .rb_refused  (m_rb_refused),
-    .result      (m_result)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .replaced     (s_replaced),
+    .cmd_rollback (s_cmd_rollback),
+    .cmd_clear    (s_cmd_clear),
+    .clear_take   (clear_take),
+    .rollback_req (m_rollback_req),
+    .vrd_done     (s_vrd_done),
+    .ovr_fault    (s_ovr_fault),
+    .renew        (s_renew),
+    .res_valid    (s_res_valid),
+    .rb_refused   (m_rb_refused),
+    .result       (m_result),
+    .swap         (s_swap),
+    .stored_valid (stored_valid_reg),
+    .new_set      (new_set),
+    .mute_rollback(mute_rollback),
+    .probation    (m_probation)
 );

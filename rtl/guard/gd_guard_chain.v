@@ -322,13 +322,14 @@ module gd_guard_chain (
         mute_reg <= 1'b0;
       end
 
-      // with no stored metric yet there is nothing to judge a swap against
-      if (new_set) begin
+      // A mute's request in the cycle of a swap names the new generation, so it ends the
+      // probation that the swap would start. With no stored metric there is nothing to judge
+      // a swap against.
+      if (new_set || mute_rollback) begin
         probation_reg <= 1'b0;
       end else if (s_swap) begin
         probation_reg <= stored_valid_reg;
-      end else if (vrd_pass || vrd_fail || ovr_fail || renew_fail || mute_rollback ||
-                   s_rollback_done) begin
+      end else if (vrd_pass || vrd_fail || ovr_fail || renew_fail || s_rollback_done) begin
         probation_reg <= 1'b0;
       end
 

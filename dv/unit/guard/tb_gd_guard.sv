@@ -1204,6 +1204,97 @@ module tb_gd_guard;
     lg_valid[chain] = 1'b1;
   endtask
 
+  // one slot with a saturation over a zero limit; probation must read clear from the cycle in
+  // which a rollback request leaves the guard
+  task automatic strobe_over_limit(int chain, string what);
+    s_sat_limit = 16'd0;
+    s_sat_hit[chain] = 1'b1;
+    tick();
+    s_sat_hit[chain] = 1'b0;
+    tick(2);
+    s_bnd = 1'b1;
+    tick();
+    s_bnd = 1'b0;
+    for (int i = 0; i < MUTE_DELAY_MAX; i++) begin
+      tick();
+      if (m_rollback_req[chain] && m_probation[chain])
+        fail($sformatf("%s: probation set in the cycle of the rollback request", what));
+    end
+    s_sat_limit = 16'hffff;
+  endtask
+
+  // a refused rollback of a mute on probation ends probation, so later strobes over a limit
+  // request nothing until a swap puts the chain on probation again
+  task automatic check_refused_mute_then_limit();
+    int chain = chain_of(3);
+    logic [7:0] decided;
+    clear_counts();
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+    start_probation(chain);
+    expect_status_bit(chain, ST_PROBATION, 1'b1, "probation before the refused mute");
+
+    refuse_all = 1'b1;
+    strobe_over_limit(chain, "refused mute");
+    refuse_all = 1'b0;
+    if (!m_mute[chain] || rollback_reqs[chain] != 1 || refusals[chain] != 1)
+      fail("refused rollback of a mute on probation");
+    expect_status_bit(chain, ST_PROBATION, 1'b0, "probation after the refused rollback");
+    expect_status_bit(chain, ST_RB_REFUSED, 1'b1, "refusal of the mute's rollback");
+
+    // still muted, then unmuted: no second request, which would now be accepted
+    strobe_over_limit(chain, "strobe while muted");
+    if (rollback_reqs[chain] != 1 || rb_pending[chain])
+      fail("strobe over a limit while muted after a refusal requested a rollback");
+    command(chain, CMD_CLEAR);
+    if (m_mute[chain]) fail("clear fault after the refusal did not unmute");
+    strobe_over_limit(chain, "strobe after the clear");
+    if (!m_mute[chain] || fault_events != 2) fail("strobe over a limit after the clear did not mute");
+    if (rollback_reqs[chain] != 1 || rb_pending[chain])
+      fail("strobe over a limit after a refusal requested a rollback");
+    expect_status_bit(chain, ST_PROBATION, 1'b0, "probation after the second mute");
+
+    // a swap during the mute puts the chain on probation again
+    swap_in(chain);
+    if (!m_probation[chain]) fail("swap during the mute did not start probation");
+    decided = gen[chain];
+    strobe_over_limit(chain, "strobe on probation again");
+    if (rollback_reqs[chain] != 2 || last_rb_gen[chain] !== decided || !rb_pending[chain])
+      fail("strobe over a limit on probation again");
+    if (m_probation[chain]) fail("probation kept after the accepted request");
+    boundary();
+    tick(3);
+    command(chain, CMD_CLEAR);
+    if (m_mute[chain]) fail("mute kept after the rollback");
+    lg_valid[chain] = 1'b1;
+  endtask
+
+  // the check of a strobe over a limit falls in the cycle of a swap: the request names the new
+  // generation and probation ends with it
+  task automatic check_mute_at_swap();
+    int chain = chain_of(3);
+    bit muted;
+    clear_counts();
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+    start_probation(chain);
+    swap_ready[chain] = 1'b1;
+    s_sat_limit = 16'd0;
+    slot_with(chain, 0, 1, 0, 16'h0, muted);
+    s_sat_limit = 16'hffff;
+    tick(4);
+    if (swap_events != 2) fail($sformatf("swap at the check: %0d swaps", swap_events));
+    if (!muted || rollback_reqs[chain] != 1 || last_rb_gen[chain] !== gen[chain] ||
+        !rb_pending[chain])
+      fail("rollback requested at the swap");
+    if (m_probation[chain]) fail("probation kept after a mute request in the cycle of a swap");
+    expect_status_bit(chain, ST_PROBATION, 1'b0, "probation after a mute at a swap");
+    boundary();
+    tick(3);
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ seed;
@@ -1290,6 +1381,8 @@ module tb_gd_guard;
     check_renewal();
     check_overrange_limits();
     check_new_set();
+    check_refused_mute_then_limit();
+    check_mute_at_swap();
     if (foreign_events != 0) fail("dma, commit or hold event bits driven");
     tick(4);
 
