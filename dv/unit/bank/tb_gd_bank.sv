@@ -1006,6 +1006,60 @@ module tb_gd_bank;
     tick();
     expect_table(1, 0, 2, 3'b001, 0, EMPTY, 0, 17);
     check_active(1);
+
+    // starts of an init or image and of a checked job while a rollback waits are refused, and
+    // their writes and done are dropped
+    judge_now();
+    build(13, 0);
+    boundary();
+    tick();
+    expect_table(0, 2, 1, 3'b101, 0, EMPTY, 0, 18);
+    rollback_request(1);
+    nxt.build_start = 1'b1;
+    tick();
+    tick();
+    tick();
+    expect_now("unchecked start refused", m_build_refused, 1);
+    expect_now("unchecked start taken", m_build_started, 0);
+    for (int e = 0; e < ENTRIES; e++) begin
+      nxt.wr_en = 1'b1;
+      nxt.wr_branch = 4'(e % NUM_BRANCH);
+      nxt.wr_entry = 6'(e);
+      nxt.wr_data = image_word(14, e % NUM_BRANCH, e);
+      tick();
+    end
+    nxt.build_done = 1'b1;
+    tick();
+    settle();
+    expect_table(0, 2, 1, 3'b101, 0, EMPTY, 1, 18);
+    nxt.build_start = 1'b1;
+    nxt.build_check = 1'b1;
+    nxt.build_gen = 8'd18;
+    tick();
+    tick();
+    tick();
+    expect_now("checked start refused", m_build_refused, 1);
+    settle();
+    boundary();
+    expect_now("rollback at the boundary", m_rollback_done, 1);
+    expect_now("swap at the boundary", m_swap, 0);
+    tick();
+    expect_table(1, 2, 0, 3'b001, 1, EMPTY, 0, 19);
+    check_active(1);
+
+    // bank 2 still holds image 10, which an empty build brings in
+    nxt.build_start = 1'b1;
+    tick();
+    tick();
+    tick();
+    expect_now("start after the rollback", m_build_started, 1);
+    nxt.build_done = 1'b1;
+    tick();
+    settle();
+    boundary();
+    tick();
+    expect_table(2, 0, 1, 3'b101, 0, EMPTY, 0, 20);
+    check_active(2);
   endtask
 
   // mostly the generation in force, sometimes one behind or ahead

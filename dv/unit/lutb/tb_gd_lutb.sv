@@ -341,7 +341,7 @@ module tb_gd_lutb;
           if (answer_check && answer_gen != s_ch_gen[8*answer_chain+:8]) begin
             s_bld_stale <= 1'b1;
             stale_answers++;
-          end else if (refuse[answer_chain]) begin
+          end else if (refuse[answer_chain] || s_ch_rb_pending[answer_chain]) begin
             s_bld_refused <= 1'b1;
           end else begin
             s_bld_started <= 1'b1;
@@ -1417,6 +1417,68 @@ module tb_gd_lutb;
     s_upd_gen = '0;
   endtask
 
+  // An init, an image and an update whose builds would start while a rollback of their chain
+  // waits are dropped. The image's coefficients are still taken, so its command can end, and
+  // no coefficient set changes. After the boundary an image builds as usual.
+  task automatic test_rollback_wait();
+    int chain = 2;
+    int taken;
+    int starts;
+    coef_set_t kept = random_set(0);
+    coef_set_t image = random_set(2);
+    coef_set_t update = random_set(1);
+    coef_set_t after = random_set(0);
+
+    set_roles(chain, 0, 1, 2);
+    run_build(KIND_IMAGE, chain, kept, "set ahead of the rollback");
+    set_roles(chain, 0, 1, 2);
+    @(negedge clk);
+    s_ch_rb_pending[chain] = 1'b1;
+    starts = bld_start_count;
+    taken = img_beats_taken;
+    s_upd_gen = s_ch_gen[8*chain+:8];
+
+    send_init(chain);
+    wait_jobs(1);
+    expect_job(chain, KIND_INIT, 1'b0);
+    send_image(chain, image);
+    wait_jobs(1);
+    expect_job(chain, KIND_IMAGE, 1'b0);
+    if (img_beats_taken != taken + NUM_COEF) begin
+      $error("dropped image: %0d coefficients taken", img_beats_taken - taken);
+      errors++;
+    end
+    send_update(chain, update);
+    wait_jobs(1);
+    expect_job(chain, KIND_UPDATE, 1'b0);
+    repeat (10) @(posedge clk);
+    if (bld_start_count != starts + 3 || shadow_state[chain] != SHADOW_EMPTY ||
+        stale_log.size() != 0) begin
+      $error("jobs during a rollback: %0d starts, shadow state %0d, %0d stale results",
+             bld_start_count - starts, shadow_state[chain], stale_log.size());
+      errors++;
+    end
+    stale_log.delete();
+
+    // the shadow's set is the one built before the rollback, with the image's count
+    set_roles(chain, 1, 0, 2);
+    request_read(chain);
+    check_read(kept, 7, "set behind the dropped jobs");
+
+    // the rollback takes effect; a later image builds
+    @(negedge clk);
+    s_ch_rb_pending[chain] = 1'b0;
+    s_ch_gen[8*chain+:8] = s_ch_gen[8*chain+:8] + 8'd1;
+    set_roles(chain, 2, 1, 0);
+    run_build(KIND_IMAGE, chain, after, "image after the rollback");
+    swap_chain(chain);
+    request_read(chain);
+    check_read(after, 7, "image after the rollback");
+    s_upd_gen = '0;
+    s_ch_gen[8*chain+:8] = '0;
+    set_roles(chain, 0, 1, 2);
+  endtask
+
   initial begin
     build_tables();
     rst_n             = 1'b0;
@@ -1504,6 +1566,8 @@ module tb_gd_lutb;
     test_stale_update();
     $display("%0d: start window", cycle);
     test_start_window();
+    $display("%0d: rollback wait", cycle);
+    test_rollback_wait();
     $display("%0d: reset in build", cycle);
     test_reset_in_build();
 
