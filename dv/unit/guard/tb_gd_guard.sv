@@ -1206,7 +1206,7 @@ module tb_gd_guard;
 
   // one slot with a saturation over a zero limit; probation must read clear from the cycle in
   // which a rollback request leaves the guard
-  task automatic strobe_over_limit(int chain, string what);
+  task automatic strobe_over_limit(int chain, string what, bit move_gen = 1'b0);
     s_sat_limit = 16'd0;
     s_sat_hit[chain] = 1'b1;
     tick();
@@ -1219,6 +1219,10 @@ module tb_gd_guard;
       tick();
       if (m_rollback_req[chain] && m_probation[chain])
         fail($sformatf("%s: probation set in the cycle of the rollback request", what));
+      if (m_rollback_req[chain] && move_gen) begin
+        gen[chain] = gen[chain] + 8'd1;
+        s_ch_gen[8*chain+:8] = gen[chain];
+      end
     end
     s_sat_limit = 16'hffff;
   endtask
@@ -1267,6 +1271,20 @@ module tb_gd_guard;
     command(chain, CMD_CLEAR);
     if (m_mute[chain]) fail("mute kept after the rollback");
     lg_valid[chain] = 1'b1;
+
+    // the same with the request dropped as stale
+    start_probation(chain);
+    bank_delay = 2;
+    strobe_over_limit(chain, "stale mute", 1'b1);
+    bank_delay = 0;
+    if (rollback_reqs[chain] != 3 || stales[chain] != 1 || rb_pending[chain])
+      fail("stale rollback of a mute on probation");
+    expect_status_bit(chain, ST_PROBATION, 1'b0, "probation after the stale rollback");
+    command(chain, CMD_CLEAR);
+    strobe_over_limit(chain, "strobe after the stale request");
+    if (!m_mute[chain] || rollback_reqs[chain] != 3)
+      fail("strobe over a limit after a stale request");
+    command(chain, CMD_CLEAR);
   endtask
 
   // the check of a strobe over a limit falls in the cycle of a swap: the request names the new
