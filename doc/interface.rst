@@ -490,13 +490,14 @@ builds aborts it like a rollback.
 A job whose build would start while a rollback of its chain is pending, from
 the cycle in which the rollback is accepted until the boundary that applies
 it, is dropped without a build. The generation check comes first, so an
-update or step whose generation is no longer the chain's is dropped as stale.
+update whose generation is no longer the chain's is dropped as stale.
 Otherwise an init, an image load or an adaptive update ends with
-``CH_STATUS.RESULT`` 7 (superseded). Steps follow their own rules (When a
-step runs). Nothing is written into the shadow bank or its coefficient set,
-the shadow stays empty, and the boundary applies the rollback alone, so
-``CH_UPDATES`` counts the rollback and no swap. A job that reaches its start
-after that boundary is built as usual, unless its generation is then stale.
+``CH_STATUS.RESULT`` 7 (superseded). Nothing of it is written into the
+shadow bank or its coefficient set, the shadow stays empty, and the boundary
+applies the rollback alone, so ``CH_UPDATES`` counts the rollback and no
+swap. Such a job that reaches its start after that boundary is built as
+usual, unless its generation is then stale. Steps follow their own rules
+(When a step runs).
 
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
