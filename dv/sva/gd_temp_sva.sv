@@ -19,11 +19,27 @@ module gd_temp_sva #(
     input logic                  m_save_busy,
     input logic                  m_tex_valid,
     input logic                  m_tex_last,
+    input logic                  s_tld_valid,
+    input logic                  s_tld_ready,
     input logic [NUM_CHAINS-1:0] m_step_block
 );
 
+  localparam int STEP_LIMIT = 530;
+
   logic [5:0] tex_words_reg;
   logic       datapath_busy_reg;
+  int         step_cycles_reg;
+
+  // cycles from the start of a step, without those in which a running load is offered no word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_cycles_reg <= 0;
+    end else if (s_go) begin
+      step_cycles_reg <= 1;
+    end else if (datapath_busy_reg && !(s_tld_ready && !s_tld_valid)) begin
+      step_cycles_reg <= step_cycles_reg + 1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -63,6 +79,10 @@ module gd_temp_sva #(
       s_go && s_go_chain < NUM_CHAINS |=> m_step_block[$past(
       s_go_chain
   )]);
+
+  a_step_compute_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      datapath_busy_reg |-> step_cycles_reg <= STEP_LIMIT);
 
   a_store_granted :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
@@ -105,5 +125,7 @@ bind gd_temp gd_temp_sva #(
     .m_save_busy  (m_save_busy),
     .m_tex_valid  (m_tex_valid),
     .m_tex_last   (m_tex_last),
+    .s_tld_valid  (s_tld_valid),
+    .s_tld_ready  (s_tld_ready),
     .m_step_block (m_step_block)
 );

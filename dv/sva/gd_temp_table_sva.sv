@@ -5,6 +5,11 @@ module gd_temp_table_sva #(
     input logic                    rst_n,
     input logic                    busy_reg,
     input logic                    grant,
+    input logic [             3:0] waiting,
+    input logic [             1:0] grant_kind,
+    input logic [             1:0] kind_reg,
+    input logic [             1:0] last_kind_reg,
+    input logic                    s_tld_valid,
     input logic                    ram_en,
     input logic                    point_write,
     input logic                    point_last,
@@ -19,6 +24,8 @@ module gd_temp_table_sva #(
     input logic                    s_clear_all,
     input logic [8*NUM_CHAINS-1:0] points_reg
 );
+
+  localparam int WAIT_LIMIT = 300;
 
   logic written_reg;
   logic clobbered_reg;
@@ -38,6 +45,52 @@ module gd_temp_table_sva #(
       if ((point_write || written_reg) && op_cleared) clobbered_reg <= 1'b1;
     end
   end
+
+  // a load whose source pauses holds the port through its gaps, so those cycles are not counted,
+  // and the DMA hands a load over without gaps
+  logic load_gap;
+  int   wait_count_reg[4];
+
+  assign load_gap = running_load && !s_tld_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_count_reg <= '{default: 0};
+    end else begin
+      for (int kind = 0; kind < 4; kind++) begin
+        if (!waiting[kind] || (grant && grant_kind == 2'(kind)) ||
+            (busy_reg && kind_reg == 2'(kind))) begin
+          wait_count_reg[kind] <= 0;
+        end else if (!load_gap) begin
+          wait_count_reg[kind] <= wait_count_reg[kind] + 1;
+        end
+      end
+    end
+  end
+
+  // kinds passed over between the last one served and the grant
+  logic [1:0] grant_distance;
+  logic       skipped_waiting;
+
+  always_comb begin
+    grant_distance  = grant_kind - last_kind_reg;
+    skipped_waiting = 1'b0;
+    for (int offset = 1; offset < 4; offset++) begin
+      if (grant_distance == 2'd0 || offset < int'(grant_distance)) begin
+        skipped_waiting = skipped_waiting || waiting[2'(last_kind_reg+2'(offset))];
+      end
+    end
+  end
+
+  // port order and waits
+  a_cyclic_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      grant |-> waiting[grant_kind] && !skipped_waiting);
+
+  a_port_wait :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wait_count_reg[0] <= WAIT_LIMIT && wait_count_reg[1] <= WAIT_LIMIT &&
+      wait_count_reg[2] <= WAIT_LIMIT && wait_count_reg[3] <= WAIT_LIMIT);
 
   // one operation at a time on the port
   a_grant_when_free :
@@ -74,21 +127,26 @@ endmodule
 bind gd_temp_table gd_temp_table_sva #(
     .NUM_CHAINS(NUM_CHAINS)
 ) u_gd_temp_table_sva (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .busy_reg    (busy_reg),
-    .grant       (grant),
-    .ram_en      (ram_en),
-    .point_write (point_write),
-    .point_last  (point_last),
-    .running_load(running_load),
-    .running_save(running_save),
-    .running_step(running_step),
-    .s_step_rd_en(s_step_rd_en),
-    .op_first_reg(op_first_reg),
-    .op_cleared  (op_cleared),
-    .op_chain_reg(op_chain_reg),
-    .op_point_reg(op_point_reg),
-    .s_clear_all (s_clear_all),
-    .points_reg  (points_reg)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .busy_reg     (busy_reg),
+    .grant        (grant),
+    .waiting      (waiting),
+    .grant_kind   (grant_kind),
+    .kind_reg     (kind_reg),
+    .last_kind_reg(last_kind_reg),
+    .s_tld_valid  (s_tld_valid),
+    .ram_en       (ram_en),
+    .point_write  (point_write),
+    .point_last   (point_last),
+    .running_load (running_load),
+    .running_save (running_save),
+    .running_step (running_step),
+    .s_step_rd_en (s_step_rd_en),
+    .op_first_reg (op_first_reg),
+    .op_cleared   (op_cleared),
+    .op_chain_reg (op_chain_reg),
+    .op_point_reg (op_point_reg),
+    .s_clear_all  (s_clear_all),
+    .points_reg   (points_reg)
 );

@@ -5,6 +5,7 @@ module tb_gd_temp;
   localparam int NUM_COEF = 40;
   localparam int POINTS = 8;
   localparam int WAIT_LIMIT = 300;
+  localparam int STEP_LIMIT = 530;
 
   localparam int STEP_NONE = 0;
   localparam int STEP_BUILT = 1;
@@ -305,6 +306,9 @@ module tb_gd_temp;
   int        step_cycles_max = 0;
   int        step_cycles_min = 1000000;
   int        go_cycle;
+  int        go_gaps;
+  int        load_gaps = 0;
+  int        compute_max = 0;
   int        step_checks;
   bit        go_hold;
   int        go_delay;
@@ -374,10 +378,21 @@ module tb_gd_temp;
     s_go = 1'b0;
     step_starts++;
     go_cycle = cycle;
+    go_gaps  = load_gaps;
 
     while (!m_done) @(negedge clk);
     if (cycle - go_cycle > step_cycles_max) step_cycles_max = cycle - go_cycle;
     if (cycle - go_cycle < step_cycles_min) step_cycles_min = cycle - go_cycle;
+
+    // from the start to the last word written, without the gaps of a load
+    begin
+      int compute = cycle - go_cycle - (load_gaps - go_gaps);
+      if (compute > compute_max) compute_max = compute;
+      if (compute > STEP_LIMIT) begin
+        $error("step of chain %0d: compute phase of %0d cycles", chain, compute);
+        errors++;
+      end
+    end
     step_checks++;
     if (m_none != expect_none) begin
       $error("step of chain %0d: no-point flag %0d, expected %0d", chain, m_none, expect_none);
@@ -444,12 +459,14 @@ module tb_gd_temp;
   end
 
   // the active-set copy of a save, a few cycles after the request
+  int save_rd_delay = 3;
+
   always @(posedge clk) begin
     if (rst_n && m_save_rd_req) begin
       fork
         begin
           automatic int chain = m_save_rd_chain;
-          repeat (3) @(negedge clk);
+          repeat (save_rd_delay) @(negedge clk);
           for (int c = 0; c < NUM_COEF; c++) begin
             s_save_rd_valid = 1'b1;
             s_save_rd_coef  = active_model[chain][c];
@@ -461,6 +478,82 @@ module tb_gd_temp;
         end
       join_none
     end
+  end
+
+  // table port grants, seen from the ports one cycle late
+  localparam int KIND_LOAD = 0;
+  localparam int KIND_SAVE = 1;
+  localparam int KIND_EXPORT = 2;
+  localparam int KIND_STEP = 3;
+
+  int request_since[4] = '{default: -1};
+  int request_gaps[4] = '{default: 0};
+  int port_wait_max[4] = '{default: 0};
+  int last_kind = KIND_STEP;
+  logic tld_ready_seen = 1'b0;
+  logic tex_ready_seen = 1'b0;
+  logic store_req_seen = 1'b0;
+
+  function automatic bit port_waiting(int kind, int at);
+    return request_since[kind] >= 0 && request_since[kind] <= at;
+  endfunction
+
+  function automatic void port_grant(int kind, int at);
+    for (int offset = 1; offset < 4; offset++) begin
+      int passed = (last_kind + offset) % 4;
+      if (passed == kind) break;
+      if (port_waiting(passed, at)) begin
+        $error("table port: kind %0d granted in cycle %0d while kind %0d waited", kind, at, passed);
+        errors++;
+      end
+    end
+    if (!port_waiting(kind, at)) begin
+      $error("table port: kind %0d granted in cycle %0d with no request", kind, at);
+      errors++;
+    end else begin
+      int waited = at - request_since[kind] - (load_gaps - request_gaps[kind]);
+      if (waited > port_wait_max[kind]) port_wait_max[kind] = waited;
+      if (waited > WAIT_LIMIT) begin
+        $error("table port: kind %0d waited %0d cycles", kind, waited);
+        errors++;
+      end
+    end
+    request_since[kind] = -1;
+    last_kind = kind;
+  endfunction
+
+  // the gaps of a load are not counted in a wait, because the DMA hands a load over without gaps
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      bit gap;
+      gap = s_tld_ready && !s_tld_valid;
+
+      if (s_tld_ready && !tld_ready_seen) port_grant(KIND_LOAD, cycle - 1);
+      if (m_save_rd_req) port_grant(KIND_SAVE, cycle - 1);
+      if (tex_ready_seen) port_grant(KIND_EXPORT, cycle - 1);
+      if (m_store_req && !store_req_seen) port_grant(KIND_STEP, cycle - 1);
+
+      if (s_tld_valid && !s_tld_ready && request_since[KIND_LOAD] < 0) begin
+        request_since[KIND_LOAD] = cycle;
+        request_gaps[KIND_LOAD]  = load_gaps;
+      end
+      if (s_save_valid && !m_save_busy) begin
+        request_since[KIND_SAVE] = cycle + 1;
+        request_gaps[KIND_SAVE]  = load_gaps + gap;
+      end
+      if (s_tex_valid && !tex_ready_seen && request_since[KIND_EXPORT] < 0) begin
+        request_since[KIND_EXPORT] = cycle;
+        request_gaps[KIND_EXPORT]  = load_gaps;
+      end
+      if (s_go) begin
+        request_since[KIND_STEP] = cycle + 1;
+        request_gaps[KIND_STEP]  = load_gaps + gap;
+      end
+      load_gaps += gap;
+    end
+    tld_ready_seen <= s_tld_ready;
+    tex_ready_seen <= s_tex_ready;
+    store_req_seen <= m_store_req;
   end
 
   // stimulus
@@ -893,14 +986,13 @@ module tb_gd_temp;
         s_save_point = 3'd1;
         @(negedge clk);
         s_save_valid = 1'b0;
-        s_tex_valid  = 1'b1;
-        s_tex_chain  = 6'(chain);
-        s_tex_point  = 3'd1;
-        while (!first_load_done) @(negedge clk);
-        waiting_from = cycle;
+
+        // the export can be granted in the gaps after the load's last word
         fork
-          load_point(3, 5, random_set(0));
           begin
+            s_tex_valid = 1'b1;
+            s_tex_chain = 6'(chain);
+            s_tex_point = 3'd1;
             #1;
             while (!s_tex_ready) begin
               @(negedge clk);
@@ -908,6 +1000,11 @@ module tb_gd_temp;
             end
             @(negedge clk);
             s_tex_valid = 1'b0;
+          end
+          begin
+            while (!first_load_done) @(negedge clk);
+            waiting_from = cycle;
+            load_point(3, 5, random_set(0));
           end
         join
       end
@@ -928,6 +1025,81 @@ module tb_gd_temp;
     $display("waits behind the port: save %0d, export %0d, step %0d, load %0d cycles",
              start_save - waiting_from, start_export - waiting_from, start_step - waiting_from,
              start_load - waiting_from);
+  endtask
+
+  // every kind kept waiting at once, with the longest save read of the builder
+  task automatic test_port_worst();
+    bit points[POINTS];
+    int chain = 0;
+    int other = 3;
+    int temps[2] = '{4, 40};
+    bit running = 1'b1;
+    set_grid(0, 3);
+    points_of(8'b0000_0110, points);
+    clear_chain(chain);
+    for (int k = 0; k < POINTS; k++) if (points[k]) load_point(chain, k, random_set(0));
+    clear_chain(other);
+    load_point(other, 6, random_set(0));
+    active_model[chain] = random_set(0);
+    active_model[other] = random_set(0);
+    tset_model[chain] = -100000;
+    s_ch_active_valid[chain] = 1'b1;
+
+    // an active-set read of the solver that has just started delays the first word of a save to
+    // 46 cycles after its request
+    save_rd_delay = 46;
+    fork
+      while (running) begin
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+        load_point(other, 5, random_set(0));
+      end
+      while (running) begin
+        @(negedge clk);
+        if (!m_save_busy) begin
+          s_save_valid = 1'b1;
+          s_save_chain = 6'(other);
+          s_save_point = 3'd1;
+          @(negedge clk);
+          s_save_valid = 1'b0;
+        end
+      end
+      while (running) begin
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+        export_point(other, 6, "export beside the other kinds");
+      end
+      begin
+        for (int round = 0; round < 30; round++) begin
+          int checks = step_checks;
+          int waited = 0;
+          go_delay = $urandom_range(1, 60);
+          go_hold  = round % 2 == 0;
+          reading(chain, temps[round%2]);
+          s_ch_temp_en[chain] = 1'b1;
+
+          // every other step starts just after a load is granted, its longest wait
+          if (go_hold) begin
+            wait (handed);
+            @(posedge s_tld_ready);
+            go_hold = 1'b0;
+          end
+          while ((step_checks == checks || handed) && waited < 4000) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (waited >= 4000) begin
+            $error("round %0d of the port worst case: no step", round);
+            errors++;
+          end
+        end
+        s_ch_temp_en[chain] = 1'b0;
+        running = 1'b0;
+      end
+    join
+    save_rd_delay = 3;
+    go_delay = 2;
+    while (m_save_busy) @(negedge clk);
+    table_model[other][1] = active_model[other];
+    valid_model[other][1] = 1'b1;
   endtask
 
   initial begin
@@ -1007,12 +1179,18 @@ module tb_gd_temp;
     test_save_and_export();
     $display("%0d: port arbitration", cycle);
     test_arbitration();
+    $display("%0d: port worst case", cycle);
+    test_port_worst();
     $display("%0d: loads in transfer", cycle);
     test_xfer_block();
 
     repeat (20) @(negedge clk);
     $display("%0d steps checked, %0d to %0d cycles from start to the set written", step_checks,
              step_cycles_min, step_cycles_max);
+    $display("longest waits on the port: load %0d, save %0d, export %0d, step %0d cycles",
+             port_wait_max[KIND_LOAD], port_wait_max[KIND_SAVE], port_wait_max[KIND_EXPORT],
+             port_wait_max[KIND_STEP]);
+    $display("longest compute phase without the gaps of a table load: %0d cycles", compute_max);
     if (errors == 0) begin
       $display("PASS");
     end else begin
