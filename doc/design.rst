@@ -524,12 +524,47 @@ that point ends the step before the bank is asked to build.
 A save copy takes the table port and then reads the active set through the
 builder's active-set read, whose words go to the table instead of the
 solver. While a save waits or runs, and from a step's start to its end, the
-solver's active-set reads wait in their queue. The longest operations on
-the port are then a step (about 168 cycles), a save (up to about 89 cycles
-with an active-set read in flight), an export and a table load (40 cycles
-each, when the DMA hands the load over without gaps). With the idle cycle
-between operations, the longest wait comes to about 300 cycles, at the
-limit that the interface states.
+solver's active-set reads wait in their queue. An operation holds the port
+from its grant until the next grant can be made:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Cycles
+     - Made up of
+   * - table load
+     - 41
+     - the grant and 40 words, which the DMA offers without gaps
+   * - export
+     - 41
+     - the grant and 40 reads
+   * - save
+     - 47 to 87
+     - the grant, two cycles until the builder starts its read, two cycles
+       of set-up, 40 reads and two cycles until the last word arrives, and
+       40 cycles more when an active-set read of the solver started just
+       before the save was accepted
+   * - step
+     - 167
+     - the grant, six cycles of grid lookup and 160 reads
+
+A request waits for at most one operation of each other kind. The longest
+wait is that of a table load or an export behind a save, a step and the
+other of the two (87 + 167 + 41 = 295 cycles), inside the 300 cycles that
+the interface states. An accepted save waits at most 249 cycles. A step
+asks for the port in the cycle after its start and waits at most 169
+cycles (41 + 87 + 41), so its last word is written at most 346 cycles
+(177 + 169) after its start, inside the 530 cycles of the interface. In
+``make test TESTS=temp_unit``, with every kind kept waiting at once and
+every save as slow as above, the longest waits were 294 cycles for loads
+and exports, 248 for saves and 167 for steps, and the last word of a step
+was written at most 344 cycles after its start.
+
+A load whose source pauses holds the port through its gaps, and every wait
+behind it grows by as much. The DMA never pauses a load, because it stages
+the whole point first. The unit testbench does, and its checks and the
+bound checkers do not count those cycles.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,8 @@ later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
-before its design work, and rows from 53 on from the closed-loop runs. Each row gives the failing case, its severity, the change made to the
+before its design work, row 53 from the closed-loop runs and row 54 from
+the coverage run. Each row gives the failing case, its severity, the change made to the
 plan or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -596,3 +597,24 @@ listed here with its fix, including one that turned out to lie in the test.
        next on its input after the rollback, then updated),
        ``safety_guard_rollback_obs2`` (no pick between a renewal on
        probation and its rollback)
+   * - 54
+     - In the coverage run, whose Verilator build starts every variable at
+       random, ``temp_random_start`` saw the table port serve an export after
+       a step and a load, and a step took 1,066 cycles from its start to its
+       set written, against the 530 stated.
+     - none
+     - No design fault. Every register of ``gd_temp`` that steers the port or
+       a step has a reset, and the same build failed in the same way without
+       the random start, so the random stimulus of that seed was the cause.
+       The port had served save, export, step and load in the cyclic order.
+       The case raised its export request while a table load with long gaps
+       held the port, but watched for the grant only after the load's last
+       gap, so it missed the grant and a second export was served after the
+       load. The step had waited behind that load, whose 40 words came with
+       gaps of 95 %, while the DMA hands a load over without gaps. The case
+       now watches the grant from the request on. The waits were derived
+       again (design, gd_temp) as at most 295 cycles on the port and 346
+       from a step's start to its last word written.
+     - ``temp_unit`` and ``temp_random_start`` (every kind kept waiting at
+       once, longest waits 294 and 344 cycles), assertions
+       ``a_cyclic_order``, ``a_port_wait`` and ``a_step_compute_bound``
