@@ -611,3 +611,24 @@ listed here with its fix, including one that turned out to lie in the test.
      - ``guard_n4_obs2`` and ``guard_n64`` (mute at a swap, refused mute
        followed by strobes over a limit), assertion
        ``a_mute_request_ends_probation``
+   * - 55
+     - In the coverage run, whose Verilator build starts every variable at
+       random, ``temp_random_start`` saw the table port serve an export after
+       a step and a load, and a step took 1,066 cycles from its start to its
+       set written, against the 530 stated.
+     - none
+     - No design fault. Every register of ``gd_temp`` that steers the port or
+       a step has a reset, and the same build failed in the same way without
+       the random start, so the random stimulus of that seed was the cause.
+       The port had served save, export, step and load in the cyclic order.
+       The case raised its export request while a table load with long gaps
+       held the port, but watched for the grant only after the load's last
+       gap, so it missed the grant and a second export was served after the
+       load. The step had waited behind that load, whose 40 words came with
+       gaps of 95 %, while the DMA hands a load over without gaps. The case
+       now watches the grant from the request on. The waits were derived
+       again (design, gd_temp) as at most 295 cycles on the port and 346
+       from a step's start to its last word written.
+     - ``temp_unit`` and ``temp_random_start`` (every kind kept waiting at
+       once, longest waits 294 and 344 cycles), assertions
+       ``a_cyclic_order``, ``a_port_wait`` and ``a_step_compute_bound``
