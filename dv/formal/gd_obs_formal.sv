@@ -19,6 +19,8 @@ module gd_obs_formal #(
     input logic [NUM_CHAINS-1:0] s_force,
     input logic [NUM_CHAINS-1:0] s_release,
     input logic [NUM_CHAINS-1:0] s_clear_fault,
+    input logic [NUM_CHAINS-1:0] s_mute,
+    input logic [NUM_CHAINS-1:0] s_cancel,
     input logic                  s_dl_gate,
     input logic [          31:0] s_obs_data,
     input logic                  s_cap_live,
@@ -60,7 +62,8 @@ module gd_obs_formal #(
       .s_force           (s_force),
       .s_release         (s_release),
       .s_clear_fault     (s_clear_fault),
-      .s_step_block      ({NUM_CHAINS{1'b0}}),
+      .s_mute            (s_mute),
+      .s_cancel          (s_cancel),
       .s_dl_gate         (s_dl_gate),
       .s_obs_data        (s_obs_data),
       .s_cap_live        (s_cap_live),
@@ -99,6 +102,77 @@ module gd_obs_formal #(
   localparam logic [2:0] STATE_TAIL = 3'd4;
 
   wire [2:0] state = u_obs.state_reg;
+
+  // held requests against the requests the ports show, with the pick, abort and overrange fault
+  // that change them seen a cycle after the decision
+  logic [COUNT-1:0] flag_seen_reg;
+  logic [COUNT-1:0] force_seen_reg;
+  logic [COUNT-1:0] faulted_last_reg;
+  logic             taken_flag_reg;
+  logic             taken_force_reg;
+  logic [COUNT-1:0] dropped;
+  logic [COUNT-1:0] flag_back;
+  logic [COUNT-1:0] force_back;
+  logic [COUNT-1:0] flag_view;
+  logic [COUNT-1:0] force_view;
+
+  wire event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
+  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
+  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+
+  always_comb begin
+    dropped = fault_rise;
+    flag_back = '0;
+    force_back = '0;
+    if (m_pick && event_local) dropped[int'(m_event_chain)-BASE] = 1'b1;
+    if (m_abort && event_local && !fault_rise[int'(m_event_chain)-BASE]) begin
+      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg;
+      force_back[int'(m_event_chain)-BASE] = taken_force_reg;
+    end
+    flag_view  = (flag_seen_reg & ~dropped) | flag_back;
+    force_view = (force_seen_reg & ~dropped) | force_back;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_seen_reg    <= '0;
+      force_seen_reg   <= '0;
+      faulted_last_reg <= '0;
+      taken_flag_reg   <= 1'b0;
+      taken_force_reg  <= 1'b0;
+    end else begin
+      flag_seen_reg    <= (flag_view | s_flag[BASE+:COUNT]) & ~cancel_now;
+      force_seen_reg   <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      faulted_last_reg <= m_faulted[BASE+:COUNT];
+      if (m_pick && event_local) begin
+        taken_flag_reg  <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_force_reg <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+      end else if (event_cancel) begin
+        taken_flag_reg  <= 1'b0;
+        taken_force_reg <= 1'b0;
+      end
+    end
+  end
+
+  // the chain on the switch is not faulted, so a fault on it always shows as a rise
+  busy_not_faulted :
+  assert property (@(posedge clk) init || state == STATE_IDLE ||
+      !u_obs.faulted_reg[u_obs.sel_reg]);
+
+  // the abort and pick events name the chain on the switch, and the requests its pick ended
+  // match from the cycle after the pick shows
+  event_names_sel :
+  assert property (@(posedge clk) init || (m_event_chain == 6'(BASE + int'(u_obs.sel_reg)) &&
+      m_obs_sel == m_event_chain));
+
+  taken_matches :
+  assert property (@(posedge clk) init || !rst_n || m_pick ||
+      (taken_flag_reg == u_obs.taken_flag_reg && taken_force_reg == u_obs.taken_force_reg));
+
+  request_kept :
+  assert property (@(posedge clk) init || !rst_n ||
+      (flag_view == u_obs.flag_hold_reg && force_view == u_obs.force_hold_reg));
 
   // the switch proof, or the revisit bound for one watched chain
   if (REVISIT == 0) begin : g_switch

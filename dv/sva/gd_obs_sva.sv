@@ -12,6 +12,11 @@ module gd_obs_sva #(
     input logic [          15:0] s_settle,
     input logic [           7:0] s_cdelay,
     input logic [NUM_CHAINS-1:0] s_elig,
+    input logic [NUM_CHAINS-1:0] s_flag,
+    input logic [NUM_CHAINS-1:0] s_force,
+    input logic [NUM_CHAINS-1:0] s_cancel,
+    input logic [     COUNT-1:0] flag_hold,
+    input logic [     COUNT-1:0] force_hold,
     input logic                  s_dl_gate,
     input logic                  s_cap_free,
     input logic                  s_cap_done,
@@ -241,6 +246,66 @@ module gd_obs_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) &within_bound)
   else $error("revisit bound passed for chains %b", ~within_bound);
 
+  // Requests as the ports show them. A pick, an abort or an overrange fault is seen one cycle
+  // after the decision, so the previous cycle's requests are corrected by them. An aborted pick
+  // gives back the requests it ended, unless a cancel came while it ran or the abort faulted it.
+  logic [COUNT-1:0] flag_seen_reg;
+  logic [COUNT-1:0] force_seen_reg;
+  logic [COUNT-1:0] faulted_last_reg;
+  logic             taken_flag_reg;
+  logic             taken_force_reg;
+  logic [COUNT-1:0] dropped;
+  logic [COUNT-1:0] flag_back;
+  logic [COUNT-1:0] force_back;
+  logic [COUNT-1:0] flag_view;
+  logic [COUNT-1:0] force_view;
+
+  wire [COUNT-1:0] faulted_now = m_faulted[BASE+:COUNT];
+  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire [COUNT-1:0] fault_rise = faulted_now & ~faulted_last_reg;
+  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+
+  always_comb begin
+    dropped = fault_rise;
+    flag_back = '0;
+    force_back = '0;
+    if (m_pick && event_local) dropped[int'(m_event_chain)-BASE] = 1'b1;
+    if (m_abort && event_local && !fault_rise[int'(m_event_chain)-BASE]) begin
+      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg;
+      force_back[int'(m_event_chain)-BASE] = taken_force_reg;
+    end
+    flag_view  = (flag_seen_reg & ~dropped) | flag_back;
+    force_view = (force_seen_reg & ~dropped) | force_back;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flag_seen_reg    <= '0;
+      force_seen_reg   <= '0;
+      faulted_last_reg <= '0;
+      taken_flag_reg   <= 1'b0;
+      taken_force_reg  <= 1'b0;
+    end else begin
+      flag_seen_reg    <= (flag_view | s_flag[BASE+:COUNT]) & ~cancel_now;
+      force_seen_reg   <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      faulted_last_reg <= faulted_now;
+      if (m_pick && event_local) begin
+        taken_flag_reg  <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_force_reg <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+      end else if (event_cancel) begin
+        taken_flag_reg  <= 1'b0;
+        taken_force_reg <= 1'b0;
+      end
+    end
+  end
+
+  // a held request is kept until the chain is picked, faulted or the request is cancelled
+  request_kept :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      $past(rst_n) |-> flag_view == flag_hold && force_view == force_hold)
+  else $error("held requests flag %b force %b, ports show flag %b force %b", flag_hold,
+              force_hold, flag_view, force_view);
+
 endmodule
 
 bind gd_obs gd_obs_sva #(
@@ -254,7 +319,12 @@ bind gd_obs gd_obs_sva #(
     .s_share      (s_share),
     .s_settle     (s_settle),
     .s_cdelay     (s_cdelay),
-    .s_elig       (s_elig & ~s_step_block),
+    .s_elig       (s_elig),
+    .s_flag       (s_flag),
+    .s_force      (s_force),
+    .s_cancel     (s_cancel),
+    .flag_hold    (flag_hold_reg),
+    .force_hold   (force_hold_reg),
     .s_dl_gate    (s_dl_gate),
     .s_cap_free   (s_cap_free),
     .s_cap_done   (s_cap_done),

@@ -10,6 +10,7 @@ dv/sva/gd_temp_table_sva.sv
 dv/sva/gd_temp_sva.sv
 dv/sva/gd_obs_monitor.sv
 dv/sva/gd_obs_sva.sv
+dv/sva/gd_top_loop_sva.sv
 dv/sva/gd_cap_sva.sv
 dv/sva/gd_solve_sva.sv
 dv/sva/gd_guard_sva.sv

@@ -23,7 +23,8 @@ module gd_obs #(
     input wire [NUM_CHAINS-1:0] s_force,
     input wire [NUM_CHAINS-1:0] s_release,
     input wire [NUM_CHAINS-1:0] s_clear_fault,
-    input wire [NUM_CHAINS-1:0] s_step_block,
+    input wire [NUM_CHAINS-1:0] s_mute,
+    input wire [NUM_CHAINS-1:0] s_cancel,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // radio timing and receiver
@@ -147,6 +148,12 @@ module gd_obs #(
   reg  [        COUNT-1:0] in_flight_next;
   reg  [        COUNT-1:0] faulted_reg;
   reg  [        COUNT-1:0] faulted_next;
+  reg  [        COUNT-1:0] flag_hold_reg;
+  reg  [        COUNT-1:0] flag_hold_next;
+  reg  [        COUNT-1:0] force_hold_reg;
+  reg  [        COUNT-1:0] force_hold_next;
+  reg  [        COUNT-1:0] clear_free_reg;
+  reg  [        COUNT-1:0] clear_muted_reg;
   reg  [  COUNT*OVR_W-1:0] ovr_count_reg;
   reg  [  COUNT*OVR_W-1:0] ovr_count_next;
   reg  [COUNT*LOCAL_W-1:0] rank_reg;
@@ -155,6 +162,10 @@ module gd_obs #(
   reg  [COUNT*RETRY_W-1:0] retry_next;
   reg                      priority_reg;
   reg                      priority_next;
+  reg                      taken_flag_reg;
+  reg                      taken_flag_next;
+  reg                      taken_force_reg;
+  reg                      taken_force_next;
   reg                      age_renew_reg;
   reg                      age_renew_next;
 
@@ -177,20 +188,24 @@ module gd_obs #(
   reg  [  `GD_CHAIN_W-1:0] event_chain_reg;
   reg  [  `GD_CHAIN_W-1:0] event_chain_next;
 
-  // eligibility of the served chains, a chain whose step is building or ready is not picked
-  wire [        COUNT-1:0] elig_in;
+  // eligibility and requests of the served chains
   wire [        COUNT-1:0] elig_now;
+  wire [        COUNT-1:0] flag_req;
+  wire [        COUNT-1:0] force_req;
   wire [        COUNT-1:0] flag_now;
   wire [        COUNT-1:0] force_now;
   wire [        COUNT-1:0] release_now;
   wire [        COUNT-1:0] clear_now;
+  wire [        COUNT-1:0] cancel_now;
 
-  assign elig_in     = s_elig[BASE+:COUNT] & ~s_step_block[BASE+:COUNT];
-  assign elig_now    = elig_in & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
-  assign flag_now    = elig_now & s_flag[BASE+:COUNT];
-  assign force_now   = elig_now & s_force[BASE+:COUNT];
+  assign elig_now    = s_elig[BASE+:COUNT] & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
+  assign cancel_now  = s_cancel[BASE+:COUNT];
+  assign flag_req    = (flag_hold_reg | s_flag[BASE+:COUNT]) & ~cancel_now;
+  assign force_req   = (force_hold_reg | s_force[BASE+:COUNT]) & ~cancel_now;
+  assign flag_now    = elig_now & flag_req;
+  assign force_now   = elig_now & force_req;
   assign release_now = s_release[BASE+:COUNT];
-  assign clear_now   = s_clear_fault[BASE+:COUNT];
+  assign clear_now   = clear_free_reg | (clear_muted_reg & ~s_mute[BASE+:COUNT]);
 
   wire candidates_changed = (elig_now != cand_elig_reg) ||
                             (flag_now != cand_flag_reg) ||
@@ -313,6 +328,7 @@ module gd_obs #(
   wire [LOCAL_W-1:0] sel_rank = rank_reg[sel_reg*LOCAL_W+:LOCAL_W];
   wire [RETRY_W-1:0] sel_retry = retry_reg[sel_reg*RETRY_W+:RETRY_W];
   wire sel_renew = sel_retry >= RETRY_LAST;
+  wire sel_cancel = cancel_now[sel_reg];
 
   integer chain;
 
@@ -327,10 +343,14 @@ module gd_obs #(
     share_count_next = share_count_reg;
     in_flight_next   = in_flight_reg & ~release_now;
     faulted_next     = faulted_reg & ~clear_now;
+    flag_hold_next   = flag_req;
+    force_hold_next  = force_req;
     ovr_count_next   = ovr_count_reg;
     rank_next        = rank_reg;
     retry_next       = retry_reg;
     priority_next    = priority_reg;
+    taken_flag_next  = taken_flag_reg && !sel_cancel;
+    taken_force_next = taken_force_reg && !sel_cancel;
     age_renew_next   = 1'b0;
     cap_abort_next   = 1'b0;
     pick_next        = 1'b0;
@@ -369,13 +389,17 @@ module gd_obs #(
     case (state_reg)
       STATE_IDLE: begin
         if (pick_go) begin
-          state_next                 = STATE_SWITCH;
-          sel_next                   = pick_index;
-          chain_next                 = pick_chain;
-          in_flight_next[pick_index] = 1'b1;
-          pick_next                  = 1'b1;
-          event_chain_next           = pick_chain;
-          priority_next              = priority_pick;
+          state_next                  = STATE_SWITCH;
+          sel_next                    = pick_index;
+          chain_next                  = pick_chain;
+          in_flight_next[pick_index]  = 1'b1;
+          flag_hold_next[pick_index]  = 1'b0;
+          force_hold_next[pick_index] = 1'b0;
+          pick_next                   = 1'b1;
+          event_chain_next            = pick_chain;
+          priority_next               = priority_pick;
+          taken_flag_next             = flag_req[pick_index];
+          taken_force_next            = force_req[pick_index];
         end
       end
 
@@ -421,9 +445,17 @@ module gd_obs #(
             end else if (sel_fault) begin
               ovr_count_next[sel_reg*OVR_W+:OVR_W] = {OVR_W{1'b0}};
               faulted_next[sel_reg]                = 1'b1;
+              flag_hold_next[sel_reg]              = 1'b0;
+              force_hold_next[sel_reg]             = 1'b0;
               ovr_fault_next                       = 1'b1;
             end else begin
               ovr_count_next[sel_reg*OVR_W+:OVR_W] = sel_ovr_inc;
+            end
+
+            // an aborted pick gives back the requests it ended, unless it faults the chain
+            if (!(ovr_abort && sel_fault)) begin
+              flag_hold_next[sel_reg]  = flag_req[sel_reg] | (taken_flag_reg && !sel_cancel);
+              force_hold_next[sel_reg] = force_req[sel_reg] | (taken_force_reg && !sel_cancel);
             end
           end else if (cap_last) begin
             state_next = STATE_TAIL;
@@ -448,6 +480,19 @@ module gd_obs #(
     endcase
   end
 
+  // The guard ignores a clear while the rollback of a mute waits, and only the mute staying on
+  // shows that here. Every clear is therefore taken one cycle late, and one written to a muted
+  // chain only if the mute has dropped.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_free_reg  <= {COUNT{1'b0}};
+      clear_muted_reg <= {COUNT{1'b0}};
+    end else begin
+      clear_free_reg  <= s_clear_fault[BASE+:COUNT] & ~s_mute[BASE+:COUNT];
+      clear_muted_reg <= s_clear_fault[BASE+:COUNT] & s_mute[BASE+:COUNT];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg       <= STATE_IDLE;
@@ -461,10 +506,14 @@ module gd_obs #(
       share_count_reg <= SHARE_MAX;
       in_flight_reg   <= {COUNT{1'b0}};
       faulted_reg     <= {COUNT{1'b0}};
+      flag_hold_reg   <= {COUNT{1'b0}};
+      force_hold_reg  <= {COUNT{1'b0}};
       ovr_count_reg   <= {(COUNT * OVR_W) {1'b0}};
       rank_reg        <= RANK_RESET;
       retry_reg       <= {(COUNT * RETRY_W) {1'b0}};
       priority_reg    <= 1'b0;
+      taken_flag_reg  <= 1'b0;
+      taken_force_reg <= 1'b0;
       age_renew_reg   <= 1'b0;
       cand_elig_reg   <= {COUNT{1'b0}};
       cand_flag_reg   <= {COUNT{1'b0}};
@@ -488,10 +537,14 @@ module gd_obs #(
       share_count_reg <= share_count_next;
       in_flight_reg   <= in_flight_next;
       faulted_reg     <= faulted_next;
+      flag_hold_reg   <= flag_hold_next;
+      force_hold_reg  <= force_hold_next;
       ovr_count_reg   <= ovr_count_next;
       rank_reg        <= rank_next;
       retry_reg       <= retry_next;
       priority_reg    <= priority_next;
+      taken_flag_reg  <= taken_flag_next;
+      taken_force_reg <= taken_force_next;
       age_renew_reg   <= age_renew_next;
       cand_elig_reg   <= elig_now;
       cand_flag_reg   <= flag_now;

@@ -126,16 +126,18 @@ module gd_top_loop #(
   reg [N-1:0] nbr_a_live_reg;
   reg [N-1:0] nbr_b_live_reg;
   reg [N-1:0] elig_reg;
-  reg [N-1:0] step_block_reg;
+  wire [N-1:0] active_valid;
   wire [N-1:0] dpd_live;
   integer state_chain;
 
   genvar live_chain;
   generate
     for (live_chain = 0; live_chain < N; live_chain = live_chain + 1) begin : g_live
-      assign dpd_live[live_chain] = s_role_valid[3*live_chain] & s_ch_dpd_en[live_chain];
+      assign active_valid[live_chain] = s_role_valid[3*live_chain];
     end
   endgenerate
+
+  assign dpd_live = active_valid & s_ch_dpd_en;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -143,19 +145,46 @@ module gd_top_loop #(
       nbr_a_live_reg <= {N{1'b0}};
       nbr_b_live_reg <= {N{1'b0}};
       elig_reg       <= {N{1'b0}};
-      step_block_reg <= {N{1'b0}};
     end else begin
       live_all_reg <= s_enable_out & ~s_mute;
       for (state_chain = 0; state_chain < N; state_chain = state_chain + 1) begin
         nbr_a_live_reg[state_chain] <= live_all_reg[s_ch_nbr_a[6*state_chain+:IDX_W]];
         nbr_b_live_reg[state_chain] <= live_all_reg[s_ch_nbr_b[6*state_chain+:IDX_W]];
       end
-      elig_reg <= s_ch_enable & s_ch_dpd_en & s_ch_adapt_en & dpd_live & ~s_mute & ~s_fault_vec;
-      step_block_reg <= s_step_block;
+      elig_reg <= s_ch_enable & s_ch_dpd_en & s_ch_adapt_en & dpd_live & ~s_mute & ~s_fault_vec &
+          ~s_step_block;
     end
   end
 
   assign m_dpd_live = dpd_live;
+
+  // held requests are cancelled when the chain is disabled, muted or loses its active bank
+  reg  [N-1:0] enable_last_reg;
+  reg  [N-1:0] dpd_last_reg;
+  reg  [N-1:0] adapt_last_reg;
+  reg  [N-1:0] valid_last_reg;
+  reg  [N-1:0] mute_last_reg;
+  wire [N-1:0] cancel_vec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enable_last_reg <= {N{1'b0}};
+      dpd_last_reg    <= {N{1'b0}};
+      adapt_last_reg  <= {N{1'b0}};
+      valid_last_reg  <= {N{1'b0}};
+      mute_last_reg   <= {N{1'b0}};
+    end else begin
+      enable_last_reg <= s_ch_enable;
+      dpd_last_reg    <= s_ch_dpd_en;
+      adapt_last_reg  <= s_ch_adapt_en;
+      valid_last_reg  <= active_valid;
+      mute_last_reg   <= s_mute;
+    end
+  end
+
+  assign cancel_vec = (enable_last_reg & ~s_ch_enable) | (dpd_last_reg & ~s_ch_dpd_en) |
+      (adapt_last_reg & ~s_ch_adapt_en) | (valid_last_reg & ~active_valid) |
+      (s_mute & ~mute_last_reg);
 
   // software commands decoded per chain
   reg [N-1:0] force_vec;
@@ -222,38 +251,21 @@ module gd_top_loop #(
   // observation pipelines
   wire [NUM_OBS-1:0] obs_pick;
 
-  // The guard flags a chain for a recheck with a pulse, mostly while the chain is still in flight,
-  // so the flag is held until the chain is next picked. A flag raised outside flight is held only
-  // when it comes from a rollback that has taken effect, so a chain released with its rollback
-  // still pending is not rechecked on the set about to be replaced.
-  reg [N-1:0] flag_hold_reg;
+  // A guard flag outside flight is a recheck request only when it follows a rollback that has
+  // taken effect, so a chain released with its rollback still pending is not rechecked on the set
+  // about to be replaced.
   reg [N-1:0] rollback_seen_reg;
-  reg [N-1:0] picked_hit;
-  integer pick_index;
-  integer pick_obs;
-
-  always @(*) begin
-    for (pick_index = 0; pick_index < N; pick_index = pick_index + 1) begin
-      picked_hit[pick_index] = 1'b0;
-      for (pick_obs = 0; pick_obs < NUM_OBS; pick_obs = pick_obs + 1) begin
-        if (obs_pick[pick_obs] &&
-            m_obs_chain[CHAIN_W*pick_obs+:CHAIN_W] == pick_index[CHAIN_W-1:0]) begin
-          picked_hit[pick_index] = 1'b1;
-        end
-      end
-    end
-  end
+  wire [N-1:0] recheck_vec;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flag_hold_reg <= {N{1'b0}};
       rollback_seen_reg <= {N{1'b0}};
     end else begin
-      flag_hold_reg <= (flag_hold_reg & ~picked_hit) |
-          (s_guard_flag & (m_in_flight | rollback_seen_reg));
       rollback_seen_reg <= s_rollback_done;
     end
   end
+
+  assign recheck_vec = s_guard_flag & (m_in_flight | rollback_seen_reg);
 
   wire [N*NUM_OBS-1:0] in_flight_part;
   wire [N*NUM_OBS-1:0] faulted_part;
@@ -351,11 +363,12 @@ module gd_top_loop #(
           .s_settle          (s_obs_settle),
           .s_cdelay          (s_obs_cdelay),
           .s_elig            (elig_reg),
-          .s_flag            (flag_hold_reg),
+          .s_flag            (recheck_vec),
           .s_force           (force_vec),
           .s_release         (loop_release_reg),
           .s_clear_fault     (clear_fault_vec),
-          .s_step_block      (step_block_reg),
+          .s_mute            (s_mute),
+          .s_cancel          (cancel_vec),
           .s_dl_gate         (s_dl_gate),
           .s_obs_data        (s_obs_data[IQ*obs+:IQ]),
           .s_cap_live        (cap_live_reg),

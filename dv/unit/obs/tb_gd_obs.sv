@@ -28,7 +28,9 @@ module tb_gd_obs #(
   logic [NUM_CHAINS-1:0] force_pick;
   logic [NUM_CHAINS-1:0] release_chain;
   logic [NUM_CHAINS-1:0] clear_fault;
-  logic [NUM_CHAINS-1:0] step_block;
+  logic [NUM_CHAINS-1:0] mute;
+  logic [NUM_CHAINS-1:0] cancel;
+  logic [NUM_CHAINS-1:0] paused;
   logic                  dl_gate;
   logic [          31:0] obs_data;
   logic                  cap_live;
@@ -64,12 +66,13 @@ module tb_gd_obs #(
       .s_ovr_limit       (ovr_limit),
       .s_settle          (settle),
       .s_cdelay          (cdelay),
-      .s_elig            (elig),
+      .s_elig            (elig & ~paused),
       .s_flag            (flag),
       .s_force           (force_pick),
       .s_release         (release_chain),
       .s_clear_fault     (clear_fault),
-      .s_step_block      (step_block),
+      .s_mute            (mute),
+      .s_cancel          (cancel),
       .s_dl_gate         (dl_gate),
       .s_obs_data        (obs_data),
       .s_cap_live        (cap_live),
@@ -139,6 +142,8 @@ module tb_gd_obs #(
   bit                    model_fault     [COUNT];
   int                    ovr_count       [COUNT];
   int                    retries         [COUNT];
+  bit                    clear_free      [COUNT];
+  bit                    clear_muted     [COUNT];
   int                    sequence_number;
   int                    share_count;
   int                    picks_total;
@@ -149,6 +154,15 @@ module tb_gd_obs #(
   int                    renew_total;
   int                    renew_ovr_total;
   int                    pick_log        [    $];
+
+  // requests held by the scheduler, as of the last cycle seen, before the pick or fault of that
+  // cycle shows
+  logic [NUM_CHAINS-1:0] held_flag;
+  logic [NUM_CHAINS-1:0] held_force;
+
+  // requests that the current pick ended, given back if it aborts
+  bit                    taken_flag;
+  bit                    taken_force;
 
   // a pick seen in one cycle was decided in the cycle before, so it is judged on those inputs
   logic                  enable_prev;
@@ -163,7 +177,7 @@ module tb_gd_obs #(
     if (use_prev) begin
       return enable_prev && elig_prev[chain] && !model_flight[local_index] && !model_fault[local_index];
     end
-    return enable && elig[chain] && !step_block[chain] && !model_flight[local_index] &&
+    return enable && elig[chain] && !paused[chain] && !model_flight[local_index] &&
         !model_fault[local_index];
   endfunction
 
@@ -173,8 +187,8 @@ module tb_gd_obs #(
     logic [NUM_CHAINS-1:0] flags;
     logic [NUM_CHAINS-1:0] forces;
     logic [4:0] share_value;
-    flags = use_prev ? flag_prev : flag;
-    forces = use_prev ? force_prev : force_pick;
+    flags = use_prev ? flag_prev : (held_flag | flag) & ~cancel;
+    forces = use_prev ? force_prev : (held_force | force_pick) & ~cancel;
     share_value = use_prev ? share_prev : share;
     limit = (share_value == 0) ? 1 : int'(share_value);
     priority_class = 1'b0;
@@ -240,6 +254,15 @@ module tb_gd_obs #(
     if (!rst_n) begin
       sw_state   = SW_IDLE;
       idle_ready = 0;
+      held_flag  = '0;
+      held_force = '0;
+      taken_flag = 1'b0;
+      taken_force = 1'b0;
+      current = 0;
+      foreach (clear_free[i]) begin
+        clear_free[i]  = 1'b0;
+        clear_muted[i] = 1'b0;
+      end
 
       // a synchronous reset clears the enable from the first edge on
       if (obs_en && reset_edges > 0) fail("switch enabled in reset");
@@ -258,6 +281,10 @@ module tb_gd_obs #(
         if (obs_en) fail("enable high in the pick cycle");
         current = int'(event_chain) - BASE;
         model_flight[current] = 1'b1;
+        taken_flag = flag_prev[event_chain];
+        taken_force = force_prev[event_chain];
+        held_flag[event_chain] = 1'b0;
+        held_force[event_chain] = 1'b0;
         // a retry of an aborted chain earns no share credit
         if (priority_class) begin
           share_count = 0;
@@ -326,6 +353,8 @@ module tb_gd_obs #(
           if (ovr_count[current] >= ovr_limit) begin
             ovr_count[current]   = 0;
             model_fault[current] = 1'b1;
+            taken_flag = 1'b0;
+            taken_force = 1'b0;
             if (!ovr_fault) fail("overrange limit reached without a fault");
             fault_total++;
           end else if (ovr_fault) begin
@@ -335,6 +364,12 @@ module tb_gd_obs #(
           ovr_count[current] = 0;
           if (ovr_fault) fail("fault on an abort that was not an overrange");
         end
+        if (model_fault[current]) begin
+          held_flag[BASE+current]  = 1'b0;
+          held_force[BASE+current] = 1'b0;
+        end
+        held_flag[BASE+current]  |= taken_flag;
+        held_force[BASE+current] |= taken_force;
         sw_state = SW_IDLE;
       end else if (cap_abort || abort || ovr_fault || renew || renew_ovr) begin
         fail("abort without a condition");
@@ -373,18 +408,27 @@ module tb_gd_obs #(
       end
 
       enable_prev = enable;
-      elig_prev   = elig & ~step_block;
-      flag_prev   = flag;
-      force_prev  = force_pick;
+      elig_prev   = elig & ~paused;
+      if (cancel[BASE+current]) begin
+        taken_flag  = 1'b0;
+        taken_force = 1'b0;
+      end
+      flag_prev   = (held_flag | flag) & ~cancel;
+      force_prev  = (held_force | force_pick) & ~cancel;
+      held_flag   = flag_prev;
+      held_force  = force_prev;
       share_prev  = share;
 
-      // requests of this cycle take effect in the next
+      // requests of this cycle take effect in the next, a clear one cycle later, and a clear
+      // of a muted chain only if the mute drops
       for (int i = 0; i < COUNT; i++) begin
         if (release_chain[BASE+i]) model_flight[i] = 1'b0;
-        if (clear_fault[BASE+i]) begin
+        if (clear_free[i] || (clear_muted[i] && !mute[BASE+i])) begin
           model_fault[i] = 1'b0;
           ovr_count[i]   = 0;
         end
+        clear_free[i]  = clear_fault[BASE+i] && !mute[BASE+i];
+        clear_muted[i] = clear_fault[BASE+i] && mute[BASE+i];
       end
     end
   end
@@ -418,7 +462,7 @@ module tb_gd_obs #(
     int limit;
     int bound;
     for (int i = 0; i < COUNT; i++) begin
-      now_elig[i] = enable && elig[BASE+i] && !step_block[BASE+i] && !in_flight[BASE+i] &&
+      now_elig[i] = enable && elig[BASE+i] && !paused[BASE+i] && !in_flight[BASE+i] &&
           !faulted[BASE+i];
     end
     limit = (share == 0) ? 1 : int'(share);
@@ -503,6 +547,28 @@ module tb_gd_obs #(
     release_chain = '0;
   endtask
 
+  task automatic pulse_flag(input int chain);
+    flag[chain] = 1'b1;
+    step();
+    flag[chain] = 1'b0;
+  endtask
+
+  task automatic pulse_force(input int chain);
+    force_pick[chain] = 1'b1;
+    step();
+    force_pick[chain] = 1'b0;
+  endtask
+
+  // one picked capture to its end and the release of its chain, not the given one
+  task automatic run_other(input int avoid, input string text);
+    int chain;
+    wait_pick(chain);
+    if (chain == avoid) fail(text);
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+  endtask
+
   task automatic release_all();
     for (int i = 0; i < COUNT; i++) release_chain[BASE+i] = model_flight[i];
     step();
@@ -583,13 +649,16 @@ module tb_gd_obs #(
     release_local(other - BASE);
   endtask
 
-  // release and clear every chain with the scheduler held off, so that no pick goes unseen
+  // release and clear every chain and drop every held request with the scheduler held off, so
+  // that no pick goes unseen
   task automatic restart_all();
     enable = 1'b0;
     release_all();
     for (int i = 0; i < COUNT; i++) clear_fault[BASE+i] = model_fault[i];
+    cancel = '1;
     step();
     clear_fault = '0;
+    cancel = '0;
     step(2);
     enable = 1'b1;
   endtask
@@ -639,6 +708,7 @@ module tb_gd_obs #(
 
   initial begin
     int chain;
+    int other;
     int first;
     int done_before;
     int abort_before;
@@ -656,7 +726,9 @@ module tb_gd_obs #(
     force_pick = '0;
     release_chain = '0;
     clear_fault = '0;
-    step_block = '0;
+    mute = '0;
+    cancel = '0;
+    paused = '0;
     dl_gate = 1'b1;
     obs_data = 32'h0100_0200;
     cap_live = 1'b1;
@@ -777,9 +849,28 @@ module tb_gd_obs #(
     if (!faulted[chain]) fail("faulted chain not reported");
     run_plain(COUNT - 1, 1'b1);
     if (pick_log[$] == chain) fail("faulted chain picked");
+
+    // a clear of a chain that stays muted is ignored, and one that drops the mute is taken
+    mute[chain] = 1'b1;
+    wait_pick(other);
+    wait_start();
     clear_fault[chain] = 1'b1;
     step();
     clear_fault = '0;
+    step(10);
+    if (!faulted[chain]) fail("clear taken while the chain stayed muted");
+    wait_idle();
+    release_local(other - BASE);
+    wait_pick(other);
+    if (other == chain) fail("faulted chain picked after an ignored clear");
+    wait_start();
+    clear_fault[chain] = 1'b1;
+    step();
+    clear_fault = '0;
+    mute = '0;
+    wait_idle();
+    release_local(other - BASE);
+    if (faulted[chain]) fail("clear not taken when the mute dropped");
     wait_pick(first);
     if (first != chain) fail("cleared chain is not the oldest pick");
     wait_start();
@@ -895,44 +986,86 @@ module tb_gd_obs #(
       fail("youngest chain waited past the bound");
     restart_all();
 
-    // a chain whose step is building or ready is passed over, as oldest and as flagged, and
-    // is the oldest pick once the block drops; chains of another input are not affected
-    first = 0;
-    for (int i = 1; i < COUNT; i++) begin
-      if (stamp[i] < stamp[first]) first = i;
-    end
-    step_block = ~'0;
-    for (int i = 0; i < COUNT; i++) step_block[BASE+i] = i == first;
-    flag[BASE+first] = 1'b1;
+    // a flag raised while the chain is not eligible is held, and the chain is passed over until
+    // it is eligible again, then picked ahead of older chains. Completed captures first bring
+    // every abort count back to zero, so each oldest pick earns its share credit.
+    run_plain(COUNT, 1'b1);
+    first = pick_log[$] - BASE;
+    paused[BASE+first] = 1'b1;
     share = 5'd1;
-    done_before = pick_log.size();
-    run_plain(COUNT - 1, 1'b1);
-    for (int i = done_before; i < pick_log.size(); i++) begin
-      if (pick_log[i] == BASE + first) fail("chain picked while its step blocks it");
-    end
-    if (pick_log.size() != done_before + COUNT - 1) fail("other chains not picked around a block");
-    enable = 1'b0;
-    step(50);
-    if (picks_total != pick_log.size()) fail("pick while disabled");
-    step_block = '0;
-    step(2);
-    enable = 1'b1;
+    pulse_flag(BASE + first);
+    run_other(BASE + first, "chain picked while not eligible");
+    wait_pick(chain);
+    if (chain == BASE + first) fail("chain picked while not eligible");
+    wait_start();
+    paused = '0;
+    wait_idle();
+    release_local(chain - BASE);
     wait_pick(chain);
     if (chain != BASE + first)
-      fail($sformatf("unblocked chain %0d not picked, %0d was", BASE + first, chain));
-    flag  = '0;
-    share = 5'd16;
+      fail($sformatf("held flag of %0d lost while not eligible, %0d picked", BASE + first, chain));
+    wait_start();
+
+    // a force written while the chain is in flight is held until it is picked again
+    pulse_force(chain);
+    first = chain;
+    wait_idle();
+    wait_pick(chain);
+    if (chain == first) fail("chain picked while in flight");
+    release_local(first - BASE);
     wait_start();
     wait_idle();
-    release_local(first);
+    release_local(chain - BASE);
+    wait_pick(chain);
+    if (chain != first) fail($sformatf("held force of %0d lost in flight, %0d picked", first, chain));
 
-    // random aborts, flags, forces, shares and step blocks under the pick bound
+    // a flag held after a priority pick waits for SHARE oldest picks that earn credit
+    share = 5'd2;
+    wait_start();
+    pulse_flag(first);
+    wait_idle();
+    run_other(first, "flagged chain picked in flight");
+    release_local(first - BASE);
+    run_other(first, "flagged chain picked ahead of the share credit");
+    wait_pick(chain);
+    if (chain != first)
+      fail($sformatf("held flag of %0d not picked after two credits, %0d picked", first, chain));
+    wait_start();
+
+    // a cancel drops the held request, so the chain waits for its age
+    pulse_force(first);
+    cancel[first] = 1'b1;
+    step();
+    cancel = '0;
+    wait_idle();
+    release_local(first - BASE);
+    for (int n = 0; n < COUNT - 1; n++) run_other(first, "cancelled force picked");
+
+    // an aborted pick gives back the flag it ended
+    share = 5'd1;
+    run_plain(COUNT, 1'b1);
+    first = pick_log[$];
+    pulse_flag(first);
+    abort_pick("gate", 3, chain);
+    if (chain != first) fail($sformatf("flagged chain %0d not picked, %0d was", first, chain));
+    run_other(first, "aborted chain picked again before the share credit");
+    wait_pick(chain);
+    if (chain != first) fail($sformatf("flag of aborted chain %0d lost, %0d picked", first, chain));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+    share = 5'd16;
+    restart_all();
+
+    // random aborts, flags, forces, cancels, shares and pauses under the pick bound
     for (int n = 0; n < RANDOM_PICKS; n++) begin
-      if ($urandom_range(7) == 0) step_block[BASE+$urandom_range(COUNT-1)] ^= 1'b1;
+      cancel = '0;
+      if ($urandom_range(7) == 0) paused[BASE+$urandom_range(COUNT-1)] ^= 1'b1;
+      if ($urandom_range(7) == 0) cancel[BASE+$urandom_range(COUNT-1)] = 1'b1;
       first = 0;
       for (int i = 0; i < COUNT; i++) first += candidate(i, 1'b0);
       if (first == 0) begin
-        step_block = '0;
+        paused = '0;
         restart_all();
       end
       if ($urandom_range(7) == 0) flag[BASE+$urandom_range(COUNT-1)] = 1'b1;
@@ -953,7 +1086,8 @@ module tb_gd_obs #(
     end
     flag = '0;
     force_pick = '0;
-    step_block = '0;
+    cancel = '0;
+    paused = '0;
     share = 5'd16;
     ovr_limit = 4'd4;
     restart_all();
