@@ -202,15 +202,24 @@ gd_lutb
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``s_elig`` has every eligibility condition except in-flight, which
-  ``gd_obs`` keeps, and the step block. ``s_release`` pulses end in-flight.
-* ``s_flag`` is taken as a level. The guard's flag is a pulse that mostly
-  comes while the chain is in flight, so ``gd_top_loop`` holds it until
-  ``m_pick`` names the chain. Outside flight it holds only the pulse that
-  follows ``s_rollback_done``.
-* A chain whose ``s_step_block`` bit is high is left out of the candidates
-  like one that is not eligible. The top registers ``m_step_block`` of
-  ``gd_temp`` once on its way.
+* ``s_elig`` has every eligibility condition except in-flight and the
+  overrange fault, which ``gd_obs`` keeps. ``gd_top_loop`` registers it
+  with ``m_step_block`` of ``gd_temp`` already folded in, so a chain whose
+  step is building or ready is not eligible. ``s_release`` pulses end
+  in-flight.
+* ``s_flag`` and ``s_force`` are request pulses, which ``gd_obs`` holds in
+  ``flag_hold_reg`` and ``force_hold_reg`` until it picks the chain and the
+  capture of that pick does not abort. The top
+  passes the guard's flag only while the chain is in flight or in the cycle
+  after ``s_rollback_done``. ``s_cancel`` drops the held requests of a chain
+  and is raised by the top in the cycle a commit clears ``CH_CTRL`` enable,
+  DPD or adaptation, the guard mutes the chain or its active bank becomes
+  invalid. ``gd_obs`` drops them itself when it faults the chain.
+* ``s_clear_fault`` is taken one cycle after the command, and for a chain
+  that ``s_mute`` shows muted in the command cycle only if the mute has
+  dropped by then. The guard keeps a chain muted when it ignores the clear
+  (rollback of a mute waiting), and this is the only sign of it outside the
+  guard.
 * ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
   which sets ``CH_STATUS.RENEWED``, raises ``IRQ_STATUS.RENEWED`` and, on
   ``m_renew_ovr``, treats a chain on probation as failed.
@@ -557,6 +566,17 @@ picks of other chains, and its own pick comes ``T - 1`` picks inside the
 specification's bound or earlier. If every oldest pick earned credit, a
 priority pick could follow every retry, and with ``R = 1`` and 4 chains a
 chain could be picked 17th against a bound of 16.
+
+A request pulse joins the candidates in the cycle it arrives, ORed with the
+held bit, and a pick decided in that cycle ends it. ``taken_flag_reg`` and
+``taken_force_reg`` keep the requests that the current pick ended, and an
+abort that does not fault the chain sets them back into its held bits. A
+cancel of the chain while it is on the switch clears them. The proofs of the
+pick bound take ``s_flag``, ``s_force`` and ``s_cancel`` as free inputs, so
+they hold for any pattern of held requests, and they also prove that the held
+bits follow the requests, picks, aborts, faults and cancels seen at the ports.
+The recheck bound ``P_r`` of the specification is derived from the kinds of
+picks above and is not proved.
 
 The capture memories are one 4,096 by 129 reference array, with the clip hit
 above the four streams, and one 4,096 by 32 observation array. The aligner

@@ -7,8 +7,10 @@ later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
-before its design work, and rows from 53 on from the closed-loop runs. Each row gives the failing case, its severity, the change made to the
-plan or the reason for none, and the test or run that covers it. A row whose
+before its design work, row 53 from the closed-loop runs, and rows 54 to 56
+from a reading of the scheduler's RTL and the specification after it. Each
+row gives the failing case, its severity, the change made to the plan or the
+reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
 .. list-table::
@@ -596,3 +598,37 @@ listed here with its fix, including one that turned out to lie in the test.
        next on its input after the rollback, then updated),
        ``safety_guard_rollback_obs2`` (no pick between a renewal on
        probation and its rollback)
+   * - 54
+     - A ``CH_CMD.FORCE`` reached the scheduler as a one-cycle pulse, like
+       the recheck flag of row 53, and was lost when the chain was in flight
+       or not eligible in that cycle. Found by reading the RTL.
+     - medium
+     - ``gd_obs`` holds the force and the recheck flag of each chain until it
+       picks the chain, and gives them back if the capture of that pick
+       aborts. A commit that disables the chain, a mute, an overrange fault
+       or an invalidation cancels them. The hold moved from ``gd_top_loop``
+       into ``gd_obs``, and the step block moved into the eligibility that
+       ``gd_top_loop`` registers.
+     - ``obs_sched`` (flag held while not eligible, force held in flight, a
+       held flag waiting for the share credit, a cancelled force, a flag
+       given back by an abort), ``request_kept`` in ``gd_obs_sva`` and the
+       ``gd_obs`` proofs, the step block assertions of ``gd_top_loop_sva``.
+       No top-level test of a force exists yet.
+   * - 55
+     - ``gd_obs`` cleared ``CH_STATUS.FAULTED`` and the overrange count on a
+       ``CH_CMD.CLEAR_FAULT`` that the guard ignored because the rollback of
+       a mute was waiting. Found by reading the RTL.
+     - low
+     - ``gd_obs`` takes a clear one cycle late, and for a chain that was muted
+       in the command cycle only if the mute has dropped.
+     - ``obs_sched`` (clear ignored while the mute stays, taken when it
+       drops). No top-level test of the case exists yet.
+   * - 56
+     - The revisit bound of the specification did not count a failed
+       verdict, which adds a rollback boundary and a recheck pick to the
+       interval between two updates.
+     - medium
+     - The specification (Scheduling) states the recheck bound ``P_r`` and
+       the cycle bound with one failed verdict. At the default settings of
+       64 chains the bound exceeds the target with one input and with two.
+     - no test of the 64-chain bound with a failed verdict exists yet

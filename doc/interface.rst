@@ -608,6 +608,32 @@ pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest pick
 of a chain whose abort count is not zero (a retry) earns no share credit,
 because otherwise a flagged or forced pick could follow every retry.
 
+The recheck flag and the force are requests that the scheduler holds for each
+chain until the chain is picked. It holds the flag that the guard raises at a
+failed verdict, while the chain is in flight, and the one raised when a
+rollback of the chain takes effect. A flag raised outside flight for another
+reason (an overrange fault or a renewal on probation) is not held, so a chain
+whose rollback is still pending is not rechecked on the set about to be
+replaced. A ``CH_CMD.FORCE`` is held from its write, so a force on a chain
+that is in flight or not eligible, or written while ``OBS_CTRL.ENABLE`` is
+low, waits for the chain to become eligible. Any pick of the chain ends both
+of its requests, an oldest pick included, and a capture of that pick that
+aborts gives them back, so an aborted recheck is picked again as a recheck. A
+held request is cancelled when, after it was raised, one of these happens to
+the chain:
+
+* a commit clears its ``CH_CTRL`` enable, DPD or adaptation bit,
+* the guard mutes it,
+* it is faulted on overrange,
+* its active bank becomes invalid (invalidation).
+
+A request raised while the chain is already disabled, muted or faulted is
+held, and the chain is picked for it once it is eligible again. A held request
+does not bypass the share rule. The chain is taken as a flagged or forced pick
+only when a share credit is available, and until then it can still be taken
+as the oldest pick, which ends its requests and earns credit like any oldest
+pick. A held force waits behind every held flag of its input.
+
 An aborted chain keeps its age for ``T = 2`` consecutive aborts of any cause.
 At its third consecutive abort its age is renewed as if it had been observed,
 its abort count restarts, ``CH_STATUS.RENEWED`` is set and
@@ -632,6 +658,53 @@ and the default settings this is at most
 the solver is the bottleneck at about 27,000 cycles per chain, retries of one
 input are hidden behind the accumulation of the other, and the bound is
 ``68 * 27,000 + 184,320``, about 2.02 M cycles.
+
+A failed verdict in the interval adds the rollback boundary and a second
+pick. The chain stays in flight until its rollback takes effect at the next
+boundary, at most ``slot`` after the verdict, and is then eligible with its
+recheck flag held. Before the flagged pick at most R oldest picks earn credit,
+the L chains of the input whose abort count is not zero when the rollback
+takes effect can be picked without earning any, every chain picked is picked
+at most ``1 + T`` times, and one more chain may be picked by the decision made
+in the cycle the chain became eligible. The recheck is therefore picked
+within::
+
+   P_r = min(P, (1 + T) * (R + L + 1) + 1)
+
+picks after its rollback takes effect, as long as no chain of a lower index at
+that input holds a flag. Each such flag, and each abort of the recheck's own
+capture, can put R more oldest picks ahead of the recheck, and P holds in
+every case. With the downlink gate held open the update that follows is
+swapped in within::
+
+   (P_full + F_r) * t_obs + (P_abort + A_r) * t_abort + 2 * slot
+
+cycles of the previous update, with ``t_abort = OBS_SETTLE + OBS_CDELAY +
+4096``, ``F_r = min(P_full, R + L + 2)`` full picks and ``A_r = min(P_abort,
+T * (R + L + 1))`` aborted picks in the wait for the recheck, and one
+``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is
+``2 * 27,000``, because the solver alternates between the inputs, and the
+retries are hidden. At the default settings, with L = 0, the bound is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Chains and inputs
+     - ``P``, ``P_r`` (picks)
+     - Bound (cycles)
+     - Target (cycles)
+   * - 64 chains, one input (N = 64)
+     - 196, 52
+     - ``86 * 40,100 + 162 * 5,375 + 2 * 184,320``, 4,687,990
+     - 4,000,000, exceeded
+   * - 64 chains, two inputs (N = 32 each)
+     - 98, 52
+     - ``52 * 54,000 + 2 * 184,320``, 3,176,640
+     - 2,200,000, exceeded
+
+Neither build keeps an interval with a failed verdict inside the target in the
+worst case, because the recheck can wait a full share window of R picks at
+``t_obs`` each.
 
 Switch protocol
 ~~~~~~~~~~~~~~~
@@ -1116,8 +1189,9 @@ again.
 
 If the chain was on probation when it was muted its rollback is requested,
 and a ``CH_CMD.CLEAR_FAULT`` written before the rollback has taken effect or
-been refused is ignored. ``CH_CMD.ROLLBACK`` requests a rollback through the
-same path.
+been refused is ignored. It leaves the mute, ``CH_STATUS.FAULTED`` and the
+chain's overrange count as they were. ``CH_CMD.ROLLBACK`` requests a rollback
+through the same path.
 
 Registers
 ---------

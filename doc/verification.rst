@@ -1018,6 +1018,11 @@ expects, an undecided proof or a timeout included (30 minutes, and 60 for
      - While a chain stays eligible, fewer than (1 + T) N + ceil(N / SHARE)
        picks of other chains are made, whatever the aborts, N being the
        chains eligible at some cycle of the wait and T the retry limit of 2.
+   * - held requests
+     - ``request_kept``
+     - The held flag and force of each chain are the requests raised since
+       its last pick, its last overrange fault and the last cancel, and an
+       aborted pick gives back the requests that it ended.
    * - renewal
      - ``renew_with_abort``, ``renew_ovr_with_renew``,
        ``renew_at_retry_limit``
@@ -1048,42 +1053,42 @@ expects, an undecided proof or a timeout included (30 minutes, and 60 for
      - ``gd_obs``, one input serving 4 chains
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 4 s
+     - 7 s
    * - ``gd_obs2_switch``
      - ``gd_obs``, input 1 of the two-input build
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 2 s
+     - 5 s
    * - ``gd_obs_revisit_share1``
      - ``gd_obs``, one input serving 4 chains, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 4 s
+     - 9 s
    * - ``gd_obs_revisit_share2``
      - ``gd_obs``, one input serving 4 chains, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 5 s
+     - 11 s
    * - ``gd_obs2_revisit_in0_share1``
      - ``gd_obs``, input 0 of the two-input build, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 3 s
+     - 6 s
    * - ``gd_obs2_revisit_in0_share2``
      - ``gd_obs``, input 0 of the two-input build, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 3 s
+     - 6 s
    * - ``gd_obs2_revisit_in1_share1``
      - ``gd_obs``, input 1 of the two-input build, SHARE 1
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 3 s
+     - 6 s
    * - ``gd_obs2_revisit_in1_share2``
      - ``gd_obs``, input 1 of the two-input build, SHARE 2
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
-     - 2 s
+     - 4 s
 
 Every proof starts from reset and leaves all other inputs free. In
 ``gd_bank`` and ``gd_chain_gen`` the RAM wrapper ``gd_ram_1r1w`` is replaced
@@ -1092,15 +1097,18 @@ the properties concern addresses, enables and the bank a word came from. The
 revisit proofs hold ``OBS_CTRL.SHARE`` constant and cut the settle, capture
 length, capture delay and overrange counters of ``gd_obs`` to free values, so
 a capture may complete or abort at any time and an overrange may fault the
-chain on any abort. Every abort cause, flag, force, release and
-``dl_gate`` is a free input, which includes the gate held open. They watch one
-chain, chosen freely at reset and then held, and carry lemmas that sort the
-picks of its wait into picks of older chains (at most one per abort the older
-chain has had, plus one), flagged or forced picks of younger chains (bounded
-by the share credit) and one pick decided on candidates that did not yet hold
-the watched chain. The switch proofs carry lemmas that tie the monitors to the
+chain on any abort. Every abort cause, flag, force, cancel, clear, mute,
+release and ``dl_gate`` is a free input, which includes the gate held open.
+They watch one chain, chosen freely at reset and then held, and carry lemmas
+that sort the picks of its wait into picks of older chains (at most one per
+abort the older chain has had, plus one), flagged or forced picks of younger
+chains (bounded by the share credit) and one pick decided on candidates that
+did not yet hold the watched chain. The switch proofs carry lemmas that tie the monitors to the
 state register and counters of ``gd_obs``, so that induction closes over the
-4,096-cycle capture.
+4,096-cycle capture. Every ``gd_obs`` proof also proves ``request_kept``, with
+the lemmas ``busy_not_faulted`` (the chain on the switch is never faulted),
+``event_names_sel`` and ``taken_matches`` (the requests that the current
+pick ended).
 
 In simulation ``revisit_bound`` needs no qualification for the downlink
 gate, because the bound counts picks and a closed gate only delays them. It
