@@ -101,7 +101,7 @@ module gd_obs_formal #(
   localparam logic [2:0] STATE_CAPTURE = 3'd3;
   localparam logic [2:0] STATE_TAIL = 3'd4;
 
-  wire [2:0] state = u_obs.state_reg;
+  wire  [      2:0] state = u_obs.state_reg;
 
   // held requests against the requests the ports show, with the pick, abort and overrange fault
   // that change them seen a cycle after the decision
@@ -116,10 +116,10 @@ module gd_obs_formal #(
   logic [COUNT-1:0] flag_view;
   logic [COUNT-1:0] force_view;
 
-  wire event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
-  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
-  wire [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
-  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+  wire              event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
+  wire  [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire  [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
+  wire              event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
 
   always_comb begin
     dropped = fault_rise;
@@ -157,8 +157,7 @@ module gd_obs_formal #(
 
   // the chain on the switch is not faulted, so a fault on it always shows as a rise
   busy_not_faulted :
-  assert property (@(posedge clk) init || state == STATE_IDLE ||
-      !u_obs.faulted_reg[u_obs.sel_reg]);
+  assert property (@(posedge clk) init || state == STATE_IDLE || !u_obs.faulted_reg[u_obs.sel_reg]);
 
   // the abort and pick events name the chain on the switch, and the requests its pick ended
   // match from the cycle after the pick shows

@@ -260,10 +260,10 @@ module gd_obs_sva #(
   logic [COUNT-1:0] flag_view;
   logic [COUNT-1:0] force_view;
 
-  wire [COUNT-1:0] faulted_now = m_faulted[BASE+:COUNT];
-  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
-  wire [COUNT-1:0] fault_rise = faulted_now & ~faulted_last_reg;
-  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+  wire  [COUNT-1:0] faulted_now = m_faulted[BASE+:COUNT];
+  wire  [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire  [COUNT-1:0] fault_rise = faulted_now & ~faulted_last_reg;
+  wire              event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
 
   always_comb begin
     dropped = fault_rise;
@@ -301,10 +301,17 @@ module gd_obs_sva #(
 
   // a held request is kept until the chain is picked, faulted or the request is cancelled
   request_kept :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      $past(rst_n) |-> flag_view == flag_hold && force_view == force_hold)
-  else $error("held requests flag %b force %b, ports show flag %b force %b", flag_hold,
-              force_hold, flag_view, force_view);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) |-> flag_view == flag_hold && force_view == force_hold)
+  else
+    $error(
+        "held requests flag %b force %b, ports show flag %b force %b",
+        flag_hold,
+        force_hold,
+        flag_view,
+        force_view
+    );
 
 endmodule
 

@@ -4,18 +4,18 @@ module gd_top_loop_sva #(
     parameter int NUM_CHAINS = 64,
     parameter int NUM_OBS    = 1
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [              NUM_CHAINS-1:0] s_ch_enable,
-    input logic [              NUM_CHAINS-1:0] s_ch_dpd_en,
-    input logic [              NUM_CHAINS-1:0] s_ch_adapt_en,
-    input logic [              NUM_CHAINS-1:0] dpd_live,
-    input logic [              NUM_CHAINS-1:0] s_mute,
-    input logic [              NUM_CHAINS-1:0] s_fault_vec,
-    input logic [              NUM_CHAINS-1:0] s_step_block,
-    input logic [              NUM_CHAINS-1:0] elig_reg,
-    input logic [                 NUM_OBS-1:0] obs_pick,
-    input logic [`GD_CHAIN_W*NUM_OBS-1:0]      m_obs_chain
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [         NUM_CHAINS-1:0] s_ch_enable,
+    input logic [         NUM_CHAINS-1:0] s_ch_dpd_en,
+    input logic [         NUM_CHAINS-1:0] s_ch_adapt_en,
+    input logic [         NUM_CHAINS-1:0] dpd_live,
+    input logic [         NUM_CHAINS-1:0] s_mute,
+    input logic [         NUM_CHAINS-1:0] s_fault_vec,
+    input logic [         NUM_CHAINS-1:0] s_step_block,
+    input logic [         NUM_CHAINS-1:0] elig_reg,
+    input logic [            NUM_OBS-1:0] obs_pick,
+    input logic [`GD_CHAIN_W*NUM_OBS-1:0] m_obs_chain
 );
 
   localparam int CHAIN_W = `GD_CHAIN_W;
@@ -25,8 +25,11 @@ module gd_top_loop_sva #(
 
   // a chain whose step is building or ready is not eligible
   elig_with_step_block :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      $past(rst_n) |-> elig_reg == $past(ready & ~s_step_block));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) |-> elig_reg == $past(
+      ready & ~s_step_block
+  ));
 
   // the scheduler decides a pick on the eligibility registered the cycle before
   logic [NUM_CHAINS-1:0] block_last;
@@ -41,8 +44,9 @@ module gd_top_loop_sva #(
     wire [CHAIN_W-1:0] chain = m_obs_chain[CHAIN_W*obs+:CHAIN_W];
 
     pick_not_blocked :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        obs_pick[obs] && $past(rst_n, 2) |-> !block_before[chain])
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) obs_pick[obs] && $past(
+        rst_n, 2
+    ) |-> !block_before[chain])
     else $error("chain %0d picked with its step block high", chain);
   end
 

@@ -252,9 +252,9 @@ module tb_gd_obs #(
     bit priority_class;
     int expect_local;
     if (!rst_n) begin
-      sw_state   = SW_IDLE;
+      sw_state = SW_IDLE;
       idle_ready = 0;
-      held_flag  = '0;
+      held_flag = '0;
       held_force = '0;
       taken_flag = 1'b0;
       taken_force = 1'b0;
@@ -351,7 +351,7 @@ module tb_gd_obs #(
         if (abort_ovr) begin
           ovr_count[current]++;
           if (ovr_count[current] >= ovr_limit) begin
-            ovr_count[current]   = 0;
+            ovr_count[current] = 0;
             model_fault[current] = 1'b1;
             taken_flag = 1'b0;
             taken_force = 1'b0;
@@ -368,7 +368,7 @@ module tb_gd_obs #(
           held_flag[BASE+current]  = 1'b0;
           held_force[BASE+current] = 1'b0;
         end
-        held_flag[BASE+current]  |= taken_flag;
+        held_flag[BASE+current] |= taken_flag;
         held_force[BASE+current] |= taken_force;
         sw_state = SW_IDLE;
       end else if (cap_abort || abort || ovr_fault || renew || renew_ovr) begin
@@ -413,11 +413,11 @@ module tb_gd_obs #(
         taken_flag  = 1'b0;
         taken_force = 1'b0;
       end
-      flag_prev   = (held_flag | flag) & ~cancel;
-      force_prev  = (held_force | force_pick) & ~cancel;
-      held_flag   = flag_prev;
-      held_force  = force_prev;
-      share_prev  = share;
+      flag_prev  = (held_flag | flag) & ~cancel;
+      force_prev = (held_force | force_pick) & ~cancel;
+      held_flag  = flag_prev;
+      held_force = force_prev;
+      share_prev = share;
 
       // requests of this cycle take effect in the next, a clear one cycle later, and a clear
       // of a muted chain only if the mute drops
@@ -1017,7 +1017,8 @@ module tb_gd_obs #(
     wait_idle();
     release_local(chain - BASE);
     wait_pick(chain);
-    if (chain != first) fail($sformatf("held force of %0d lost in flight, %0d picked", first, chain));
+    if (chain != first)
+      fail($sformatf("held force of %0d lost in flight, %0d picked", first, chain));
 
     // a flag held after a priority pick waits for SHARE oldest picks that earn credit
     share = 5'd2;
