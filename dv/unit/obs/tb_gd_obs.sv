@@ -495,6 +495,64 @@ module tb_gd_obs #(
     end
   end
 
+  // recheck bound over each wait of a flagged chain while no lower chain of the input holds a
+  // flag, P_r = (1 + T) (SHARE + L + 1) + 1 with L the other chains whose abort count is not zero
+  // when the wait starts and SHARE its largest setting
+  localparam int RETRY_W = $clog2(RETRY + 1);
+
+  int recheck_picks  [COUNT];
+  bit recheck_waiting[COUNT];
+  int recheck_left   [COUNT];
+  int recheck_share  [COUNT];
+  int recheck_checks;
+  int recheck_worst;
+
+  always @(posedge clk) begin
+    logic [COUNT-1:0] flagged;
+    logic [COUNT-1:0] now_elig;
+    bit lower;
+    bit waits;
+    int limit;
+    int bound;
+    flagged = (u_dut.flag_hold_reg | flag[BASE+:COUNT]) & ~cancel[BASE+:COUNT];
+    limit   = (share == 0) ? 1 : int'(share);
+    for (int i = 0; i < COUNT; i++) begin
+      now_elig[i] = enable && elig[BASE+i] && !paused[BASE+i] && !in_flight[BASE+i] &&
+          !faulted[BASE+i];
+    end
+    lower = 1'b0;
+    for (int i = 0; i < COUNT; i++) begin
+      waits = rst_n && now_elig[i] && flagged[i] && !lower;
+      lower |= flagged[i];
+      if (!recheck_waiting[i]) begin
+        recheck_picks[i] = 0;
+        recheck_left[i]  = 0;
+        recheck_share[i] = limit;
+        for (int j = 0; j < COUNT; j++) begin
+          if (j != i && u_dut.retry_reg[j*RETRY_W+:RETRY_W] != '0) recheck_left[i]++;
+        end
+      end else if (pick && event_chain != 6'(BASE + i)) begin
+        recheck_picks[i]++;
+      end
+      if (waits) begin
+        if (limit > recheck_share[i]) recheck_share[i] = limit;
+        bound = (1 + RETRY) * (recheck_share[i] + recheck_left[i] + 1);
+        recheck_checks++;
+        if (recheck_picks[i] > bound) begin
+          fail($sformatf(
+               "flagged chain %0d waits past %0d picks, SHARE %0d, L %0d",
+               BASE + i,
+               bound,
+               recheck_share[i],
+               recheck_left[i]
+               ));
+        end
+        if (recheck_picks[i] - bound > recheck_worst) recheck_worst = recheck_picks[i] - bound;
+      end
+      recheck_waiting[i] = waits;
+    end
+  end
+
   // stimulus helpers
   task automatic step(input int count = 1);
     repeat (count) begin
@@ -739,6 +797,7 @@ module tb_gd_obs #(
     sequence_number = 0;
     share_count = 31;
     bound_worst = -1000;
+    recheck_worst = -1000;
     foreach (stamp[i]) begin
       stamp[i] = 0;
       model_flight[i] = 1'b0;
@@ -1093,6 +1152,7 @@ module tb_gd_obs #(
     ovr_limit = 4'd4;
     restart_all();
     if (bound_checks == 0) fail("pick bound never judged");
+    if (recheck_checks == 0) fail("recheck bound never judged");
 
     // disabling the scheduler lets a running capture complete and stops picks
     wait_pick(chain);
@@ -1114,6 +1174,8 @@ module tb_gd_obs #(
     step(20);
     $display("%0d picks, %0d priority, %0d completed, %0d aborts, %0d faults, %0d renewals",
              picks_total, priority_picks, done_total, abort_total, fault_total, renew_total);
+    $display("recheck bound judged %0d times, closest wait %0d picks from the bound",
+             recheck_checks, -recheck_worst);
     $display("pick bound judged %0d times, closest wait %0d picks from the bound", bound_checks,
              -bound_worst);
     if (errors != 0) begin
