@@ -209,12 +209,12 @@ gd_obs, gd_cap and gd_align
   in-flight.
 * ``s_flag`` and ``s_force`` are request pulses, which ``gd_obs`` holds in
   ``flag_hold_reg`` and ``force_hold_reg`` until it picks the chain and the
-  capture of that pick does not abort. The top
-  passes the guard's flag only while the chain is in flight or in the cycle
-  after ``s_rollback_done``. ``s_cancel`` drops the held requests of a chain
-  and is raised by the top in the cycle a commit clears ``CH_CTRL`` enable,
-  DPD or adaptation, the guard mutes the chain or its active bank becomes
-  invalid. ``gd_obs`` drops them itself when it faults the chain.
+  capture of that pick does not abort. The top passes the guard's flag only
+  while the chain is in flight or in the cycle after ``s_rollback_done``.
+  ``s_cancel`` drops the held requests of a chain. The top raises it in the
+  cycle a commit clears ``CH_CTRL`` enable, DPD or adaptation, the guard
+  mutes the chain or its active bank becomes invalid, and ``gd_obs`` drops
+  the requests itself when it faults the chain.
 * ``s_clear_fault`` is taken one cycle after the command, and for a chain
   that ``s_mute`` shows muted in the command cycle only if the mute has
   dropped by then. The guard keeps a chain muted when it ignores the clear
