@@ -575,9 +575,10 @@ cancel of the chain while it is on the switch clears them. The proofs of the
 pick bound take ``s_flag``, ``s_force`` and ``s_cancel`` as free inputs, so
 they hold for any pattern of held requests, and they also prove that the held
 bits follow the requests, picks, aborts, faults and cancels seen at the ports.
-The recheck bound ``P_r`` of the specification is derived from the kinds of
-picks above and is not proved. ``obs_sched`` checks it on every wait of a
-flagged chain with no flag on a lower chain, in all its runs.
+The recheck bound ``P_r`` of the specification follows from the same kinds of
+picks. It is proved at 4 chains by the recheck proofs of ``dv/formal``, and
+``obs_sched`` checks it on every wait of a flagged chain with no flag on a
+lower chain, in all its runs.
 
 The capture memories are one 4,096 by 129 reference array, with the clip hit
 above the four streams, and one 4,096 by 32 observation array. The aligner

@@ -631,4 +631,6 @@ listed here with its fix, including one that turned out to lie in the test.
      - The specification (Scheduling) states the recheck bound ``P_r`` and
        the cycle bound with one failed verdict. At the default settings of
        64 chains the bound exceeds the target with one input and with two.
-     - no test of the 64-chain bound with a failed verdict exists yet
+     - the recheck proofs of ``gd_obs`` at 4 chains and the recheck bound
+       check of ``obs_sched``. No test of the 64-chain bound with a failed
+       verdict exists yet.

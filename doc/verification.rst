@@ -962,7 +962,7 @@ first ``$error`` unless the run is given ``+verilator+error+limit+n``.
 Formal proofs
 -------------
 
-Five invariants of the LUT banks, the actuator and the observation loop are
+Seven invariants of the LUT banks, the actuator and the observation loop are
 proved in SymbiYosys at 4 chains. Each harness in ``dv/formal`` states its
 properties as single-expression assertions over monitor registers. The same
 properties run in simulation, under the same names, as concurrent assertions
@@ -970,10 +970,11 @@ in ``dv/sva/gd_bank_sva.sv`` (``gd_bank_sva`` and ``gd_chain_gen_sva``) and
 ``dv/sva/gd_obs_sva.sv``. The monitor registers behind a proof and its
 assertion twin are written once, in ``gd_bank_monitor.sv``,
 ``gd_chain_gen_monitor.sv`` and ``gd_obs_monitor.sv`` of ``dv/sva``, and both
-instantiate the same module. Two properties differ: ``abort_closes`` runs in
-simulation as the stronger ``abort_while_running``, and
+instantiate the same module. Three properties differ: ``abort_closes`` runs in
+simulation as the stronger ``abort_while_running``,
 ``sample_returned_generation``, which follows the generation that the banks
-return with each read, is only proved. ``make formal`` runs every ``.sby``
+return with each read, is only proved, and ``recheck_bound`` is proved and
+checked in simulation only by the testbench of ``obs_sched``. ``make formal`` runs every ``.sby``
 file of ``dv/formal`` and fails on any result other than the one the file
 expects, an undecided proof or a timeout included (30 minutes, and 60 for
 ``gd_chain_gen``).
@@ -1018,6 +1019,12 @@ expects, an undecided proof or a timeout included (30 minutes, and 60 for
      - While a chain stays eligible, fewer than (1 + T) N + ceil(N / SHARE)
        picks of other chains are made, whatever the aborts, N being the
        chains eligible at some cycle of the wait and T the retry limit of 2.
+   * - recheck bound
+     - ``recheck_bound``
+     - While a chain stays eligible with its flag held and no lower chain of
+       its input holds a flag, at most (1 + T) (SHARE + L + 1) picks of other
+       chains are made, L being the other chains whose abort count was not
+       zero when the wait started.
    * - held requests
      - ``request_kept``
      - The held flag and force of each chain are the requests raised since
@@ -1089,6 +1096,36 @@ expects, an undecided proof or a timeout included (30 minutes, and 60 for
      - ``smtbmc yices``, k-induction, depth 12
      - proved, unbounded
      - 4 s
+   * - ``gd_obs_recheck_share1``
+     - ``gd_obs``, one input serving 4 chains, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 7 s
+   * - ``gd_obs_recheck_share2``
+     - ``gd_obs``, one input serving 4 chains, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 8 s
+   * - ``gd_obs2_recheck_in0_share1``
+     - ``gd_obs``, input 0 of the two-input build, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 4 s
+   * - ``gd_obs2_recheck_in0_share2``
+     - ``gd_obs``, input 0 of the two-input build, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 4 s
+   * - ``gd_obs2_recheck_in1_share1``
+     - ``gd_obs``, input 1 of the two-input build, SHARE 1
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 5 s
+   * - ``gd_obs2_recheck_in1_share2``
+     - ``gd_obs``, input 1 of the two-input build, SHARE 2
+     - ``smtbmc yices``, k-induction, depth 12
+     - proved, unbounded
+     - 5 s
 
 Every proof starts from reset and leaves all other inputs free. In
 ``gd_bank`` and ``gd_chain_gen`` the RAM wrapper ``gd_ram_1r1w`` is replaced
@@ -1105,7 +1142,14 @@ abort the older chain has had, plus one), flagged or forced picks of younger
 chains (bounded by the share credit) and one pick decided on candidates that
 did not yet hold the watched chain. The switch proofs carry lemmas that tie the monitors to the
 state register and counters of ``gd_obs``, so that induction closes over the
-4,096-cycle capture. Every ``gd_obs`` proof also proves ``request_kept``, with
+4,096-cycle capture. The recheck proofs are set up like the revisit proofs and
+watch a chain while it is eligible with its flag held and no lower chain holds
+a flag. Their lemmas sort the chains picked in that wait into chains whose
+first pick earned share credit (at most SHARE, because the credit stays in
+the share count), chains whose abort count was not zero at the start, and one
+chain that was on the switch at the start or was picked on candidates that
+did not yet hold the watched chain, and each of them is picked at most
+``1 + T`` times. Every ``gd_obs`` proof also proves ``request_kept``, with
 the lemmas ``busy_not_faulted`` (the chain on the switch is never faulted),
 ``event_names_sel`` and ``taken_matches`` (the requests that the current
 pick ended).

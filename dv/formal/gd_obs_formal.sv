@@ -293,7 +293,7 @@ module gd_obs_formal #(
 
     select_matches :
     assert property (@(posedge clk) init || state < STATE_CAPTURE || cap_sel_reg == m_obs_sel);
-  end else begin : g_revisit
+  end else if (REVISIT == 1) begin : g_revisit
     localparam int RETRY = `GD_OBS_RETRY;
     localparam int PICK_W = $clog2((RETRY + 2) * COUNT + 1);
     localparam logic [PICK_W-1:0] PICK_LAST = '1;
@@ -530,6 +530,270 @@ module gd_obs_formal #(
 
     renew_ovr_with_renew :
     assert property (@(posedge clk) !rst_n || !m_renew_ovr || m_renew);
+  end else begin : g_recheck
+    localparam int RETRY = `GD_OBS_RETRY;
+    localparam int PICK_W = 8;
+    localparam int LOCAL_W = (COUNT > 2) ? $clog2(COUNT) : 1;
+    localparam int RETRY_W = $clog2(RETRY + 1);
+    localparam int SHARE_LIMIT = (SHARE == 0) ? 1 : SHARE;
+
+    // the bound is stated for one share setting
+    share_fixed :
+    assume property (@(posedge clk) s_share == SHARE[4:0]);
+
+    // one watched chain, any of the served ones and the same for the whole run
+    logic [5:0] watch_reg;
+
+    always_ff @(posedge clk) watch_reg <= s_watch;
+
+    watch_served :
+    assume property (@(posedge clk) int'(s_watch) < COUNT);
+
+    watch_fixed :
+    assume property (@(posedge clk) init || s_watch == watch_reg);
+
+    // the watched chain waits while it is eligible and flagged and no lower chain holds a flag
+    wire [COUNT-1:0] eligible = s_elig[BASE+:COUNT] & {COUNT{s_enable}} &
+        ~m_in_flight[BASE+:COUNT] & ~m_faulted[BASE+:COUNT];
+    wire [COUNT-1:0] flagged = u_obs.flag_req;
+    wire [COUNT*LOCAL_W-1:0] ranks = u_obs.rank_reg;
+    wire [COUNT*RETRY_W-1:0] retries = u_obs.retry_reg;
+    wire [LOCAL_W-1:0] sel = u_obs.sel_reg;
+    wire renewing = u_obs.age_renew_reg;
+
+    logic lower;
+    logic [3:0] left_now;
+
+    always_comb begin
+      lower = 1'b0;
+      left_now = '0;
+      for (int chain = 0; chain < COUNT; chain++) begin
+        if (chain < int'(s_watch) && flagged[chain]) lower = 1'b1;
+        if (chain != int'(s_watch) && retries[chain*RETRY_W+:RETRY_W] != '0)
+          left_now = left_now + 1'b1;
+      end
+    end
+
+    wire watched = eligible[s_watch] && flagged[s_watch] && !lower;
+
+    logic waiting_reg;
+    logic waiting_early_reg;
+    logic [PICK_W-1:0] picks_reg;
+    logic [3:0] left_reg;
+    logic [COUNT*2-1:0] picked_reg;
+    logic [COUNT-1:0] credit_reg;
+    logic [COUNT-1:0] carried_reg;
+    logic [COUNT-1:0] first_reg;
+    logic [COUNT-1:0] staled_reg;
+
+    wire other_pick = waiting_reg && m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+    wire [PICK_W-1:0] picks = (waiting_reg ? picks_reg : '0) + PICK_W'(other_pick);
+    wire [3:0] left = waiting_reg ? left_reg : left_now;
+    wire [PICK_W-1:0] bound = PICK_W'(RETRY + 1) * (PICK_W'(SHARE_LIMIT) + PICK_W'(left) + 1'b1);
+
+    // picks of other chains stay within P_r - 1 = (1 + T) (SHARE + L + 1)
+    recheck_bound :
+    assert property (@(posedge clk) !rst_n || !watched || picks <= bound);
+
+    // per chain picks of the wait, the chains whose first pick earned credit, and the chains
+    // whose abort count was not zero when the wait started
+    wire [LOCAL_W-1:0] watch_rank = ranks[int'(s_watch)*LOCAL_W+:LOCAL_W];
+    wire [LOCAL_W-1:0] sel_rank = ranks[int'(sel)*LOCAL_W+:LOCAL_W];
+    wire [RETRY_W-1:0] sel_retry = retries[int'(sel)*RETRY_W+:RETRY_W];
+    wire sel_older = sel_rank < watch_rank;
+    wire earns = !u_obs.priority_reg && sel_retry == '0;
+
+    logic [COUNT*2-1:0] picked;
+    logic [COUNT-1:0] credit;
+    logic [COUNT-1:0] carried;
+    logic [COUNT-1:0] first;
+    logic [COUNT-1:0] picked_any;
+    logic [COUNT-1:0] staled;
+    logic [1:0] stale;
+    logic [PICK_W-1:0] counted;
+    logic [3:0] credits;
+    logic [3:0] chains;
+
+    always_comb begin
+      picked  = waiting_reg ? picked_reg : '0;
+      credit  = waiting_reg ? credit_reg : '0;
+      staled  = waiting_reg ? staled_reg : '0;
+      carried = waiting_reg ? carried_reg : '0;
+      first   = waiting_reg ? first_reg : '0;
+      if (!waiting_reg) begin
+        for (int chain = 0; chain < COUNT; chain++) begin
+          carried[chain] = chain != int'(s_watch) && retries[chain*RETRY_W+:RETRY_W] != '0;
+          first[chain]   = chain != int'(s_watch) && chain == int'(sel) && state != STATE_IDLE;
+        end
+      end
+      if (other_pick) begin
+        picked[int'(sel)*2+:2] = picked[int'(sel)*2+:2] + 1'b1;
+        if (earns) credit[int'(sel)] = 1'b1;
+        if (u_obs.priority_reg || !sel_older) staled[int'(sel)] = 1'b1;
+      end
+      stale   = 2'($countones(staled));
+      counted = '0;
+      credits = '0;
+      chains  = '0;
+      for (int chain = 0; chain < COUNT; chain++) begin
+        picked_any[chain] = picked[chain*2+:2] != '0;
+        counted = counted + PICK_W'(picked[chain*2+:2]);
+        credits = credits + 4'(credit[chain]);
+        chains = chains + 4'(picked_any[chain]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        waiting_reg       <= 1'b0;
+        waiting_early_reg <= 1'b0;
+        picks_reg         <= '0;
+        left_reg          <= '0;
+        picked_reg        <= '0;
+        credit_reg        <= '0;
+        carried_reg       <= '0;
+        first_reg         <= '0;
+        staled_reg        <= '0;
+      end else begin
+        waiting_reg       <= watched;
+        waiting_early_reg <= waiting_reg && watched;
+        picks_reg         <= picks;
+        left_reg          <= left;
+        picked_reg        <= picked;
+        credit_reg        <= credit;
+        carried_reg       <= carried;
+        first_reg         <= first;
+        staled_reg        <= staled;
+      end
+    end
+
+    // lemmas, so that induction closes
+    logic ranks_distinct;
+    logic retries_in_range;
+
+    always_comb begin
+      ranks_distinct   = 1'b1;
+      retries_in_range = 1'b1;
+      for (int one = 0; one < COUNT; one++) begin
+        if (retries[one*RETRY_W+:RETRY_W] > RETRY_W'(RETRY)) retries_in_range = 1'b0;
+        for (int other = one + 1; other < COUNT; other++) begin
+          if (ranks[one*LOCAL_W+:LOCAL_W] == ranks[other*LOCAL_W+:LOCAL_W]) ranks_distinct = 1'b0;
+        end
+      end
+    end
+
+    ranks_permutation :
+    assert property (@(posedge clk) init || ranks_distinct);
+
+    retry_limit :
+    assert property (@(posedge clk) init || retries_in_range);
+
+    renew_while_idle :
+    assert property (@(posedge clk) init || !renewing || (state == STATE_IDLE && u_obs.fresh_reg != '0));
+
+    pick_switches :
+    assert property (@(posedge clk) init || !m_pick || (state == STATE_SWITCH &&
+        m_event_chain == 6'(BASE + int'(sel))));
+
+    left_matches :
+    assert property (@(posedge clk) !rst_n || !watched || 4'($countones(carried)) == left);
+
+    picks_counted :
+    assert property (@(posedge clk) !rst_n || !watched || picks == counted);
+
+    // only the first decision of the wait picks a younger chain or makes a priority pick
+    stale_first :
+    assert property (@(posedge clk) !rst_n || !other_pick || (!u_obs.priority_reg && sel_older) ||
+        !waiting_early_reg);
+
+    stale_once :
+    assert property (@(posedge clk) !rst_n || !watched || stale <= 2'd1);
+
+    // an older chain is picked at most once per abort it has had and once more while it is out
+    logic [COUNT-1:0] picked_ok;
+
+    always_comb begin
+      for (int chain = 0; chain < COUNT; chain++) begin
+        logic current;
+        logic counts;
+        logic [RETRY_W-1:0] chain_retry;
+        chain_retry = retries[chain*RETRY_W+:RETRY_W];
+        current = int'(sel) == chain && state != STATE_IDLE;
+        counts = chain != int'(s_watch) && ranks[chain*LOCAL_W+:LOCAL_W] < watch_rank &&
+            !(renewing && int'(sel) == chain);
+        picked_ok[chain] = (!counts || 3'(picked[chain*2+:2]) <= 3'(chain_retry) + 3'(current)) &&
+            (picked[chain*2+:2] <= 2'(RETRY + 1));
+      end
+    end
+
+    picked_bounded :
+    assert property (@(posedge clk) !rst_n || !watched || &picked_ok);
+
+    // the chain on the switch when the wait starts and a pick decided on stale candidates
+    // exclude each other, because no pick is decided while the switch is busy
+    chains_counted :
+    assert property (@(posedge clk) !rst_n || !watched || chains <= credits + 4'($countones(
+        carried & picked_any
+    )) + 4'(stale) + 4'(|(first & picked_any & ~carried & ~credit)));
+
+    // a chain on the switch or with an abort count had it when the wait started, or was picked
+    // in it
+    logic [COUNT-1:0] retry_ok;
+
+    always_comb begin
+      for (int chain = 0; chain < COUNT; chain++) begin
+        retry_ok[chain] = chain == int'(s_watch) || carried[chain] || picked_any[chain] ||
+            first[chain] || (retries[chain*RETRY_W+:RETRY_W] == '0 &&
+            (int'(sel) != chain || state == STATE_IDLE));
+      end
+    end
+
+    retry_accounted :
+    assert property (@(posedge clk) !rst_n || !watched || &retry_ok);
+
+    // every chain picked in the wait earned credit, carried an abort count, was on the switch
+    // when the wait started or was picked on stale candidates
+    picked_accounted :
+    assert property (@(posedge clk) !rst_n || !watched ||
+        ((picked_any & ~(credit | carried | first | staled)) == '0 &&
+         ((credit | staled) & ~picked_any) == '0 && !carried[s_watch] && !first[s_watch]));
+
+    first_or_stale :
+    assert property (@(posedge clk) !rst_n || !watched || stale == '0 || first == '0);
+
+    first_one :
+    assert property (@(posedge clk) !rst_n || !watched || $countones(first) <= 1);
+
+    own_none :
+    assert property (@(posedge clk) !rst_n || !watched || (picked[int'(s_watch)*2+:2] == '0 &&
+        !credit[int'(s_watch)]));
+
+    // the watched chain's own capture or renewal comes before any pick of its wait
+    own_first :
+    assert property (@(posedge clk) !rst_n || !watched || sel != LOCAL_W'(s_watch) ||
+        (state == STATE_IDLE && !renewing) ||
+        (picks == '0 && picked == '0 && credit == '0 && stale == '0));
+
+    // credit earned in the wait is still in the share count, so no more than SHARE is earned
+    logic [5:0] share_after;
+
+    always_comb begin
+      share_after = 6'(u_obs.share_count_reg);
+      if (state == STATE_SWITCH) begin
+        if (u_obs.priority_reg) share_after = '0;
+        else if (sel_retry == '0 && u_obs.share_count_reg != 5'd31)
+          share_after = share_after + 1'b1;
+      end
+    end
+
+    credits_in_share :
+    assert property (@(posedge clk) !rst_n || !watched || 6'(credits) <= share_after);
+
+    credits_bounded :
+    assert property (@(posedge clk) !rst_n || !watched || credits <= 4'(SHARE_LIMIT));
+
+    renew_with_abort :
+    assert property (@(posedge clk) !rst_n || !m_renew || m_abort);
   end
 
 endmodule
