@@ -139,6 +139,11 @@ typedef struct {
 
   int renewed;
   int faulted;
+  int64_t probation_change;
+
+  /* last observation window of the chain, from the switch ports */
+  int64_t window_rise;
+  int64_t window_fall;
 
   /* software rollback held back for a test that settles its timing afterwards */
   int defer_rollback;
@@ -186,6 +191,10 @@ typedef struct {
   uint32_t irq_enable;
 
   int obs_running;
+  int temp_checks;
+  int switch_on[2];
+  int switch_chain[2];
+  int64_t switch_rise[2];
   int valid[HIST];
   iq_t input[GD_MODEL_MAX_CHAINS];
   int32_t staged_coef[NUM_COEF][2];
@@ -406,8 +415,13 @@ static int step_in_shadow(const bank_t *bank) {
   return 0;
 }
 
-static void request_build(int c, const int32_t coef[NUM_COEF][2]) {
+/* returns 0 when the build is dropped because a rollback of the chain is pending */
+static int request_build(int c, const int32_t coef[NUM_COEF][2]) {
   bank_t *bank = &chains[c].bank;
+  if (bank->rb_pending) {
+    temp_job_arrived(c);
+    return 0;
+  }
   if (step_in_shadow(bank)) temp_step_replaced(c);
   else temp_job_arrived(c);
   memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
@@ -416,13 +430,14 @@ static void request_build(int c, const int32_t coef[NUM_COEF][2]) {
   bank->build_init = 0;
   bank->build_temp = TEMP_NONE;
   bank->build_step = 0;
+  return 1;
 }
 
 static void request_init(int c) {
   int32_t identity[NUM_COEF][2];
   memset(identity, 0, sizeof(identity));
   identity[0][0] = 0x01000000;
-  request_build(c, (const int32_t(*)[2])identity);
+  if (!request_build(c, (const int32_t(*)[2])identity)) return;
   chains[c].bank.build_init = 1;
   chains[c].bank.init_queued = 1;
 }
@@ -738,7 +753,13 @@ static void guard_strobe(void) {
     if (!over) continue;
     ch->mute_due = 1;
     ch->mute_cycle = model.t + MUTE_DELAY;
-    if (ch->bank.probation && request_rollback(c, ch->bank.gen)) ch->mute_rb_wait = 1;
+    if (!ch->bank.probation) continue;
+
+    /* the request ends probation whatever its answer, so a later strobe asks for no second
+       rollback */
+    ch->bank.probation = 0;
+    ch->probation_change = model.t;
+    if (request_rollback(c, ch->bank.gen)) ch->mute_rb_wait = 1;
   }
   model.power_change = model.t + 1;
 }
@@ -763,7 +784,7 @@ static void model_reset(void) {
   int c;
   int64_t t = model.t;
   int n_chains = model.n_chains, n_obs = model.n_obs, obs_running = model.obs_running;
-  int guard_checks = model.guard_checks;
+  int guard_checks = model.guard_checks, temp_checks = model.temp_checks;
   memset(&model, 0, sizeof(model));
   memset(chains, 0, sizeof(chains));
   model.t = t;
@@ -771,6 +792,7 @@ static void model_reset(void) {
   model.n_obs = n_obs;
   model.obs_running = obs_running;
   model.guard_checks = guard_checks;
+  model.temp_checks = temp_checks;
   model.fault_change = t;
   model.power_change = t;
   reset_settings(&model.shadow);
@@ -1047,8 +1069,21 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         *rdata = chains[c].last_power;
         if ((model.guard_checks & GD_MODEL_GUARD_POWER) && !power_changed) *rmask = 0xffffffffu;
         return;
+      case 0x2c:
+      case 0x30: {
+        int known;
+        if (!model.temp_checks) return;
+        *rdata = (uint32_t)(offset == 0x2c ? gd_model_ch_temp(c, &known) : gd_model_ch_tstat(c, &known));
+        *rmask = (uint32_t)known;
+
+        /* while the loop runs its updates reach the model late, and a due chain may have
+           started a step that the test has yet to report */
+        if (offset == 0x2c && model.obs_running) *rmask &= ~0xfff000u;
+        if (offset == 0x30 && gd_model_step_due(c)) *rmask &= 0x1u;
+        return;
+      }
       case 0x0c: case 0x10: case 0x14: case 0x18: case 0x1c:
-      case 0x24: case 0x28: case 0x2c: case 0x30:
+      case 0x24: case 0x28:
         return;
       default: *err_expected = 1; *rmask = 0xffffffffu; return;
     }
@@ -1226,8 +1261,9 @@ void gd_model_coef(int index, int coef_i, int coef_q) {
   model.staged_coef[index][1] = coef_q;
 }
 
+/* returns -1 when the image is dropped behind a pending rollback */
 int gd_model_image(int chain) {
-  request_build(chain, (const int32_t(*)[2])model.staged_coef);
+  if (!request_build(chain, (const int32_t(*)[2])model.staged_coef)) return -1;
   chains[chain].bank.build_temp = temp_now(chain);
   return 0;
 }
@@ -1307,6 +1343,65 @@ int gd_model_resolve_rollback(int chain, int outcome) {
 
 void gd_model_obs_running(int running) { model.obs_running = running; }
 
+void gd_model_temp_checks(int on) { model.temp_checks = on; }
+
+/* switch select and enable of every input in the current cycle */
+void gd_model_obs_switch(int select, int enable) {
+  int i;
+  for (i = 0; i < model.n_obs && i < 2; i++) {
+    int on = (enable >> i) & 1;
+    int chain = (select >> (6 * i)) & 0x3f;
+    if (on && !model.switch_on[i]) {
+      model.switch_chain[i] = chain;
+      model.switch_rise[i] = model.t;
+    }
+    if (!on && model.switch_on[i] && model.switch_chain[i] < model.n_chains) {
+      chains[model.switch_chain[i]].window_rise = model.switch_rise[i];
+      chains[model.switch_chain[i]].window_fall = model.t;
+    }
+    model.switch_on[i] = on;
+  }
+}
+
+/* a boundary of the chain applied now, for a swap or rollback of the loop that the test saw
+   after the fact */
+void gd_model_boundary_now(int chain) { bank_boundary(chain, 0); }
+
+/* the staged coefficients are those of the chain's active set, as an export has shown them */
+void gd_model_settle_active(int chain) {
+  bank_t *bank = &chains[chain].bank;
+  int phys = bank->role[ROLE_ACT];
+  memcpy(bank->coef[phys], model.staged_coef, sizeof(model.staged_coef));
+  build_lut((const int32_t(*)[2])bank->coef[phys], bank->lut[phys]);
+}
+
+/* An adaptive update of the chain is ready in its shadow. It was solved from the chain's last
+   observation window, whose capture started once settle had elapsed and at the latest a full
+   capture before the switch opened. Its coefficients are not modeled, so the output is not
+   compared while it is in use. */
+int gd_model_update_ready(int chain) {
+  chain_t *ch = &chains[chain];
+  bank_t *bank = &ch->bank;
+  int phys = bank->role[ROLE_SHD];
+  int64_t earliest = ch->window_rise + (int64_t)(model.obs_settle & 0xffffu);
+  int64_t latest = ch->window_fall - 4096 - (int64_t)(model.obs_cdelay & 0xffu);
+  if (ch->window_fall <= ch->window_rise || bank->rb_pending) return -1;
+  if (latest < earliest) latest = earliest;
+  if (step_in_shadow(bank)) temp_step_replaced(chain);
+
+  /* the solve went ahead, so the verdict on the capture judged the active bank */
+  bank->judged = 1;
+  bank->has_metric = 1;
+  bank->probation = 0;
+  bank->set_temp[phys] = temp_over(chain, earliest, latest);
+  bank->step_set[phys] = 0;
+  bank->shadow = SHADOW_READY;
+  bank->valid[ROLE_SHD] = 1;
+  bank->shadow_init = 0;
+  bank->build_init = 0;
+  return bank->set_temp[phys] == TEMP_UNKNOWN ? 1 : 0;
+}
+
 int gd_model_ch_status(int chain, int *mask) {
   const bank_t *bank = &chains[chain].bank;
   uint32_t value = 0, known = 0;
@@ -1315,7 +1410,9 @@ int gd_model_ch_status(int chain, int *mask) {
   if (model.t >= model.fault_change + STATUS_SETTLE) known |= 0x2u;
   if (!model.obs_running) known |= 0x4u;
   value |= (uint32_t)bank->probation << 3;
-  if (!model.obs_running && !bank->init_queued) known |= 0x8u;
+  if (!model.obs_running && !bank->init_queued &&
+      model.t >= chains[chain].probation_change + STATUS_SETTLE)
+    known |= 0x8u;
   value |= (uint32_t)bank->rb_pending << 5;
   known |= 0x20u;
   if (!model.obs_running) known |= 0x10u;

@@ -10,10 +10,14 @@
 #define SAVE_SURE_BUSY 40
 #define SAVE_LONGEST 4000
 #define STEP_COMPUTE_LONGEST 530
+#define HISTORY 64
 
 typedef struct {
   int temp;
   int64_t temp_change;
+  int history_value[HISTORY];
+  int64_t history_cycle[HISTORY];
+  int history_count;
   int32_t point[TEMP_POINTS][TEMP_COEFS][2];
   int valid[TEMP_POINTS];
   int valid_unknown[TEMP_POINTS];
@@ -142,6 +146,7 @@ static int eligible(int c) {
   if (ch->temp == TEMP_NONE || !any_valid(c) || ch->hold || core_blocked(c)) return 0;
   set_temp = core_active_temp(c);
   if (!core_active_valid(c) || set_temp == TEMP_NONE) return 1;
+  if (set_temp == TEMP_UNKNOWN) return 0;
   return distance(ch->temp, set_temp) >= hysteresis();
 }
 
@@ -200,6 +205,9 @@ void temp_cycle(int rst) {
     if (ch->temp != value) {
       ch->temp = value;
       ch->temp_change = t;
+      ch->history_value[ch->history_count % HISTORY] = value;
+      ch->history_cycle[ch->history_count % HISTORY] = t;
+      ch->history_count++;
     }
     for (i = 1; i < n_queued; i++) queued[i - 1] = queued[i];
     n_queued--;
@@ -266,6 +274,21 @@ void temp_job_arrived(int c) { maybe_dropped(c); }
 void temp_muted(int c) { maybe_dropped(c); }
 
 int temp_now(int c) { return tch[c].temp; }
+
+/* the temperature held in every cycle from first to last, TEMP_UNKNOWN when it changed in
+   between or the history no longer reaches back that far */
+int temp_over(int c, int64_t first, int64_t last) {
+  const temp_chain_t *ch = &tch[c];
+  int i, value = TEMP_NONE;
+  int oldest = ch->history_count > HISTORY ? ch->history_count - HISTORY : 0;
+  if (ch->history_count > HISTORY && ch->history_cycle[oldest % HISTORY] > first) return TEMP_UNKNOWN;
+  for (i = oldest; i < ch->history_count; i++) {
+    int64_t cycle = ch->history_cycle[i % HISTORY];
+    if (cycle > first && cycle <= last) return TEMP_UNKNOWN;
+    if (cycle <= first) value = ch->history_value[i % HISTORY];
+  }
+  return value;
+}
 
 /* 1 refused, 0 accepted, -1 either */
 int temp_save_refusal(int c) {
@@ -403,7 +426,7 @@ int gd_model_ch_temp(int chain, int *mask) {
   value |= (uint32_t)(ch->temp == TEMP_NONE ? TEMP_RAW_NONE : ch->temp & 0xfff);
   if (core_time() >= ch->temp_change + TEMP_SETTLE) known |= 0xfffu;
   value |= (uint32_t)(set_temp == TEMP_NONE ? TEMP_RAW_NONE : set_temp & 0xfff) << 12;
-  known |= 0xfffu << 12;
+  if (set_temp != TEMP_UNKNOWN) known |= 0xfffu << 12;
   value |= (uint32_t)gd_model_point_valid(chain, &valid_mask) << 24;
   known |= (uint32_t)valid_mask << 24;
   *mask = (int)known;
@@ -418,7 +441,7 @@ int gd_model_ch_tstat(int chain, int *mask) {
   if (ch->step_started) {
     value |= 0x4u;
     known |= 0x3u;
-  } else if (!eligible(chain) && settled) {
+  } else if (!eligible(chain) && settled && core_active_temp(chain) != TEMP_UNKNOWN) {
     known |= 0x1u;
   }
   if (core_time() >= ch->step_settle) known |= 0x4u;

@@ -4,6 +4,7 @@
 #include <stdint.h>
 
 #define TEMP_NONE (-100000)
+#define TEMP_UNKNOWN (-200000)
 #define TEMP_RAW_NONE 0x800
 #define TEMP_POINTS 8
 #define TEMP_COEFS 40
@@ -44,6 +45,7 @@ void temp_step_rolled_back(int chain, int temp);
 void temp_job_arrived(int chain);
 void temp_muted(int chain);
 int temp_now(int chain);
+int temp_over(int chain, int64_t first, int64_t last);
 int temp_save_refusal(int chain);
 void temp_save(int chain, int point);
 void temp_clear_hold(int chain);

@@ -492,6 +492,89 @@ static void test_guard_probation(void) {
   gd_model_defer_rollback(1, 0);
 }
 
+/* judged identity on chain 0, then an identity image swapped in on probation with last-good
+   valid */
+static void probation_setup(void) {
+  int coef[40];
+  int c;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x7);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  gd_model_set_judged(0);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  load_image(0, coef);
+  step(1);
+  run(200);
+}
+
+/* a mute on probation whose rollback is refused ends probation, and the next strobe over the
+   limit asks for no rollback */
+static void test_mute_refused(void) {
+  int c, status, mask;
+  probation_setup();
+  write_reg(0x1008, 0x2);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x28) == 0x28, "software rollback pending on probation", status & 0x28, 0x28);
+
+  write_reg(0x04c, 0);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  run(300);
+  step(1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40028) == 0x40020, "mute's rollback refused, probation ended",
+        status & 0x40028, 0x40020);
+  check((mask & 0x8) == 0, "probation settling after the request", mask & 0x8, 0);
+  run(5);
+  check(gd_model_muted(0), "muted", 0, 1);
+  write_reg(0x1008, 0x8);
+  step(0);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40000) == 0, "RB_REFUSED cleared", status & 0x40000, 0);
+  check(!gd_model_muted(0), "unmuted by the clear", 1, 0);
+
+  /* a second strobe over the limit before the boundary of the first */
+  run(4);
+  step(1);
+  run(20);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40028) == 0x20, "no second request", status & 0x40028, 0x20);
+  check((mask & 0x8) != 0, "probation compared again", mask & 0x8, 8);
+  run(200);
+  check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "one rollback",
+        gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
+}
+
+/* an init or image requested while a rollback of the chain is pending is dropped */
+static void test_build_behind_rollback(void) {
+  int coef[40];
+  int status, mask;
+  probation_setup();
+  write_reg(0x1008, 0x2);
+  write_reg(0x1008, 0x1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x8e0) == 0x20 && (mask & 0x8) != 0, "init dropped, shadow empty", status, 0x20);
+  check(gd_model_build_ready(0) == -1, "no build of the dropped init", 0, -1);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x00800000;
+  for (mask = 0; mask < 40; mask++) gd_model_coef(mask, coef[mask], 0);
+  check(gd_model_image(0) == -1, "image dropped", 0, -1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0xe0) == 0x20, "shadow still empty", status & 0xe0, 0x20);
+  step(1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x9e0) == 0x900 && ((unsigned)status >> 24) == 3, "rolled back, shadow empty",
+        status, 0x03000900);
+  check(gd_model_image(0) == 0, "image after the rollback", 0, 0);
+  check(gd_model_build_ready(0) == 0, "built after the rollback", 0, 0);
+}
+
 /* a rollback handed over from the observation loop ends probation and takes effect at the
    next boundary; renewal and fault flags stay until CLEAR_FAULT */
 static void test_loop_rollback(void) {
@@ -681,6 +764,73 @@ static void test_temp_steps(void) {
         0x7fffffff);
 }
 
+/* switch of input 0 on chain 0 for the cycles given, with a reading moved in between */
+static void window(int length, int move_at, int value) {
+  int k;
+  gd_model_obs_switch(0, 1);
+  for (k = 0; k < length; k++) {
+    if (k == move_at) {
+      gd_model_temp_input(1, 0, value);
+      step(0);
+      gd_model_temp_input(0, 0, 0);
+      continue;
+    }
+    step(0);
+  }
+  gd_model_obs_switch(0, 0);
+  step(0);
+}
+
+/* an adaptive update carries the temperature of its capture start */
+static void test_update_temperature(void) {
+  int mask, value;
+  start();
+  write_reg(0x1000, 0x1d);
+  write_reg(0x024, 64);
+  write_reg(0x028, 4);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  reading(0, 160);
+
+  /* moved after the capture ended */
+  window(64 + 4096 + 4 + 30, -1, 0);
+  reading(0, 200);
+  check(gd_model_update_ready(0) == 0, "update temperature known", 1, 0);
+  step(1);
+  run(200);
+  value = gd_model_ch_status(0, &mask);
+  check((value & 0x50f) == 0x508, "update on probation, the judged set last-good", value & 0x50f,
+        0x508);
+  value = gd_model_ch_temp(0, &mask);
+  check(((value >> 12) & 0xfff) == 160 && (mask & 0xfff000) == 0xfff000, "T_SET of the capture start",
+        (value >> 12) & 0xfff, 160);
+  check((value & 0xfff) == 200, "T of the last reading", value & 0xfff, 200);
+
+  /* moved inside the capture, after its latest start */
+  window(64 + 4096 + 4 + 30, 64 + 100, 240);
+  check(gd_model_update_ready(0) == 0, "update temperature known", 1, 0);
+  step(1);
+  run(200);
+  value = gd_model_ch_temp(0, &mask);
+  check(((value >> 12) & 0xfff) == 200, "T_SET before the move inside the capture",
+        (value >> 12) & 0xfff, 200);
+
+  /* moved while the capture may be starting */
+  window(64 + 4096 + 4 + 600, 64 + 100, 120);
+  check(gd_model_update_ready(0) == 1, "update temperature open", 0, 1);
+  step(1);
+  run(200);
+  gd_model_ch_temp(0, &mask);
+  check((mask & 0xfff000) == 0, "T_SET not compared", mask & 0xfff000, 0);
+  gd_model_settle_set_temp(0, 120);
+  value = gd_model_ch_temp(0, &mask);
+  check(((value >> 12) & 0xfff) == 120 && (mask & 0xfff000) == 0xfff000, "T_SET settled",
+        (value >> 12) & 0xfff, 120);
+}
+
 int gd_model_self_test(void) {
   failures = 0;
   checks = 0;
@@ -698,8 +848,11 @@ int gd_model_self_test(void) {
   test_guard();
   test_guard_probation();
   test_loop_rollback();
+  test_mute_refused();
+  test_build_behind_rollback();
   test_temp_interpolation();
   test_temp_steps();
+  test_update_temperature();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

@@ -43,6 +43,15 @@ package gd_tb_pkg;
   import "DPI-C" function int gd_model_image(input int chain);
   import "DPI-C" function void gd_model_set_judged(input int chain);
   import "DPI-C" function void gd_model_obs_running(input int running);
+  import "DPI-C" function void gd_model_obs_switch(
+    input int select,
+    input int enable
+  );
+  import "DPI-C" function int gd_model_update_ready(input int chain);
+  import "DPI-C" function void gd_model_temp_checks(input int on);
+  import "DPI-C" function void gd_model_boundary_now(input int chain);
+  import "DPI-C" function int gd_model_guard_rollback(input int chain);
+  import "DPI-C" function void gd_model_settle_active(input int chain);
   import "DPI-C" function int gd_model_ch_status(
     input  int chain,
     output int mask
@@ -936,6 +945,7 @@ package gd_tb_pkg;
       for (int c = 0; c < Chains; c++) gd_model_set_input(c, int'(vif.s_tx_data_s[32*c+:32]));
       gd_model_temp_input(int'(vif.s_temp_valid_s === 1'b1), int'(vif.s_temp_chain_s),
                           int'(vif.s_temp_value_s));
+      gd_model_obs_switch(int'(vif.m_obs_sel_s), int'(vif.m_obs_en_s));
       expected_valid = gd_model_cycle(
           int'(in_reset),
           int'(vif.slot_strobe_s === 1'b1),

@@ -764,6 +764,200 @@ package gd_outcome_tests_pkg;
     endtask
   endclass
 
+  // An init or an image load for a chain whose rollback is pending, with the builder idle, so
+  // the build would start before the boundary. The image's DMA command itself ends as usual.
+  class gd_outcome_build_rollback extends gd_outcome_init_rollback;
+    bit image_request;
+    gd_coef_set set = new;
+
+    function new(gd_env env, bit image_request);
+      super.new(env);
+      this.image_request = image_request;
+      name = image_request ? "outcome_image_rollback" : "outcome_build_rollback";
+    endfunction
+
+    task image_behind_rollback();
+      bit [31:0] earlier, later, irq;
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      write(RegIrqStatus, 32'h2);
+      read(RegDmaStatus, earlier);
+      load_image_dma(0, set, 32'h0060_0000);
+      read(RegDmaStatus, later);
+      read(RegIrqStatus, irq);
+      if (later[16] || later[31:24] != earlier[31:24] + 8'd1 || !irq[IrqDmaDone])
+        report_error($sformatf(
+                     "image behind a rollback: DMA_STATUS 0x%08h (0x%08h before), IRQ_STATUS 0x%08h, expected one more command done without error",
+                     later,
+                     earlier,
+                     irq
+                     ));
+      for (int k = 0; k < 40; k++) gd_model_coef(k, set.coef_i[k], set.coef_q[k]);
+      if (gd_model_image(0) != -1) report_error("image behind a rollback: the model built it");
+    endtask
+
+    task run();
+      set_budget(1500000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
+      last_good_all();
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+
+      // rollback pending, then the request with the builder idle
+      write_expect(chain_reg(0, ChCmd), CmdRollback, 0, "rollback");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0000_00e0, 32'h0000_0020, "rollback pending");
+      if (image_request) image_behind_rollback();
+      else write_expect(chain_reg(0, ChCmd), CmdInit, 0, "init behind the rollback");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0070_02e0, {9'd0, ResultSuperseded, 20'h0_0020},
+                  "build dropped behind the rollback");
+      env.wait_cycles(4000);
+      check_status(0, "no build behind the rollback");
+      expect_bits(0, 32'h0070_02e0, {9'd0, ResultSuperseded, 20'h0_0020},
+                  "still no build behind the rollback");
+
+      // the rollback takes effect with the shadow empty
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "rolled back");
+      expect_bits(0, 32'h0000_02e0, 32'h0, "shadow empty after the boundary");
+
+      // the same request after the boundary builds and swaps in
+      if (image_request) install_image(0, set, 32'h0060_0000);
+      else begin
+        command(0, CmdInit);
+        wait_ready(0);
+      end
+      check_status(0, "built after the rollback");
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "swapped in after the rollback");
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // A mute on probation whose rollback is refused because a software rollback waits. Probation
+  // ends with the request, so a second strobe over the limit requests no rollback, before the
+  // boundary or after it. With clear_early, a CLEAR_FAULT after the refusal and before the
+  // boundary clears RB_REFUSED, so a second request would show.
+  class gd_outcome_mute_refused extends gd_safety_test;
+    bit clear_early;
+
+    function new(gd_env env, bit clear_early);
+      super.new(env, clear_early ? "outcome_mute_refused_clear" : "outcome_mute_refused");
+      this.clear_early = clear_early;
+    endfunction
+
+    // one read of chain 0, against the model and against the bits given
+    task expect_bits(bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      int model_mask;
+      int expected;
+      read(chain_reg(0, ChStatus), status);
+      expected = gd_model_ch_status(0, model_mask);
+      if (((status ^ expected) & model_mask) != 0)
+        report_error($sformatf(
+                     "%s: chain 0 CH_STATUS 0x%08h, model 0x%08h under 0x%08h",
+                     where,
+                     status,
+                     expected,
+                     model_mask
+                     ));
+      if ((status & mask) != value)
+        report_error(
+            $sformatf(
+            "%s: chain 0 CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h", where, status, mask, value
+            ));
+    endtask
+
+    task clear_at(longint done_cycle);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr  = chain_reg(0, ChCmd);
+      item.data  = CmdClearFault;
+      item.strb  = 4'hf;
+      access_at(item, done_cycle);
+    endtask
+
+    task run();
+      longint first, second;
+      set_budget(3000000);
+      bring_up();
+      gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      write(RegClipLevel, 32'h0800);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      // judged, then a swap on probation with last-good valid
+      judge_chains(1);
+      image(0);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("swap on probation");
+      expect_bits(32'h0000_0528, 32'h0000_0508, "on probation, last-good valid");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(3000);
+
+      // software rollback pending, then the mute: its request is refused and probation ends
+      write_expect(chain_reg(0, ChCmd), CmdRollback, 0, "rollback");
+      guard_limits(32'hffff_ffff, 0, 32'hffff);
+      first = vif.cycle + 20;
+      strobe_at(first);
+      env.wait_cycles(16);
+      expect_bits(32'h0004_002a, 32'h0004_0022, "refused, probation ended, muted");
+
+      // a second strobe over the limit before the boundary requests nothing
+      if (clear_early) begin
+        clear_at(first + 40);
+        env.wait_cycles(4);
+        expect_bits(32'h0004_002a, 32'h0000_0020, "cleared, rollback still pending");
+      end
+      second = first + 72;
+      strobe_at(second);
+      env.wait_cycles(12);
+      expect_bits(32'h0000_000a, 32'h0000_0002, "muted again, probation still ended");
+      if (clear_early) expect_bits(32'h0004_0000, 32'h0, "no second request");
+
+      // the software rollback takes effect, then the chain is cleared and a later strobe over
+      // the limit requests nothing either
+      while (vif.cycle < first + BoundaryAdvance + Latency + 100) @(negedge vif.clk);
+      check_status_all("rolled back");
+      expect_bits(32'h0000_0f2a, 32'h0000_0902, "rolled back, judged, muted");
+      clear_mutes();
+      env.wait_cycles(20);
+      expect_bits(32'h0004_002a, 32'h0, "cleared after the rollback");
+      strobe_at(vif.cycle + 300);
+      env.wait_cycles(250);
+      check_status_all("strobe over the limit after the rollback");
+      expect_bits(32'h0004_002a, 32'h0000_0002, "no request after the rollback");
+
+      guard_limits();
+      strobe_at(vif.cycle + 50);
+      quiet(400);
+      clear_mutes();
+      env.wait_cycles(300);
+      check_status_all("mute cleared");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(2000);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_outcome_test(string name, gd_env env);
     case (name)
       "outcome_remute_rollback": begin
@@ -792,6 +986,22 @@ package gd_outcome_tests_pkg;
       end
       "outcome_init_rollback": begin
         gd_outcome_init_rollback test = new(env);
+        return test;
+      end
+      "outcome_build_rollback": begin
+        gd_outcome_build_rollback test = new(env, 0);
+        return test;
+      end
+      "outcome_image_rollback": begin
+        gd_outcome_build_rollback test = new(env, 1);
+        return test;
+      end
+      "outcome_mute_refused": begin
+        gd_outcome_mute_refused test = new(env, 0);
+        return test;
+      end
+      "outcome_mute_refused_clear": begin
+        gd_outcome_mute_refused test = new(env, 1);
         return test;
       end
       default: return null;

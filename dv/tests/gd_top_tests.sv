@@ -120,6 +120,8 @@ package gd_top_tests_pkg;
     virtual gd_tb_if vif;
     string name;
     bit [15:0] generation;
+    bit following;
+    semaphore follow_lock = new(1);
 
     function new(gd_env env, string name);
       this.env  = env;
@@ -473,6 +475,60 @@ package gd_top_tests_pkg;
     task clear_mutes();
       for (int c = 0; c < Chains; c++) if (gd_model_muted(c)) command(c, CmdClearFault);
       write(RegIrqStatus, 32'h1);
+    endtask
+
+    // A swap or rollback of the loop seen in CH_UPDATES is handed to the model, which builds
+    // no update of its own. A chain whose shadow the model holds ready swaps in the model at
+    // its boundary and is left alone.
+    task follow_chain(int chain);
+      bit [31:0] updates, modeled_status;
+      int modeled, mask, swaps_ahead, rollbacks_ahead;
+      read(chain_reg(chain, ChUpdates), updates);
+      modeled_status = gd_model_ch_status(chain, mask);
+      if (modeled_status[7:6] == 2'd2) return;
+      modeled = gd_model_counter(chain, CountUpdates);
+      swaps_ahead = int'(updates[15:0]) - (modeled & 32'hffff);
+      rollbacks_ahead = int'(updates[31:16]) - ((modeled >> 16) & 32'hffff);
+      if (swaps_ahead == 1 && rollbacks_ahead == 0) begin
+        if (gd_model_update_ready(chain) < 0)
+          report_error($sformatf("chain %0d: update swapped in without a capture seen", chain));
+        gd_model_boundary_now(chain);
+      end else if (swaps_ahead == 0 && rollbacks_ahead == 1) begin
+        $display("cycle %0d: chain %0d rolled back by the loop", vif.cycle, chain);
+        if (gd_model_guard_rollback(chain) != 1)
+          report_error($sformatf("chain %0d: loop rollback refused by the model", chain));
+        gd_model_boundary_now(chain);
+      end else if (swaps_ahead != 0 || rollbacks_ahead != 0) begin
+        report_error($sformatf(
+                     "chain %0d: %0d swaps and %0d rollbacks since the last poll, CH_UPDATES 0x%08h",
+                     chain,
+                     swaps_ahead,
+                     rollbacks_ahead,
+                     updates
+                     ));
+      end
+    endtask
+
+    task follow_all();
+      follow_lock.get();
+      for (int c = 0; c < Chains; c++) follow_chain(c);
+      follow_lock.put();
+    endtask
+
+    task start_following();
+      gd_model_obs_running(1);
+      following = 1;
+      fork
+        while (following) begin
+          env.wait_cycles(500);
+          if (following) follow_all();
+        end
+      join_none
+    endtask
+
+    task stop_following();
+      following = 0;
+      follow_all();
     endtask
 
     function void set_budget(longint cycles);
@@ -1679,8 +1735,8 @@ package gd_top_tests_pkg;
       command(0, CmdRollback);
       command(0, CmdClearFault);
       env.wait_cycles(20);
-      read_expect(chain_reg(0, ChStatus), 32'h04_0022, 32'h8c_0022,
-                  "sticky bits, MUTED and RB_PENDING kept by the ignored clear");
+      read_expect(chain_reg(0, ChStatus), 32'h04_0022, 32'h8c_002a,
+                  "sticky bits, MUTED and RB_PENDING kept by the ignored clear, probation ended");
       if (vif.cycle > strobe_cycle + 100)
         report_error(
             $sformatf(
