@@ -46,7 +46,10 @@ class depends on the order in which the simulator runs processes at an edge.
    * - ``gd_scoreboard``
      - steps the model once per cycle, compares ``m_tx_valid`` and
        ``m_tx_data`` of every chain, checks every APB response against the
-       model (PSLVERR, read data under the model's mask, wait states)
+       model (PSLVERR, read data under the model's mask, wait states), and
+       passes the switch ports to the model. ``CH_TEMP`` and ``CH_TSTAT``
+       reads are compared only in the tests that ask for it
+       (``gd_model_temp_checks``).
    * - ``gd_temp_driver``
      - temperature readings on ``s_temp_*``, one per cycle, queued or placed
        in a chosen cycle (also inside a reset)
@@ -252,7 +255,8 @@ once the shadow is ready or ``HOLD`` shows a failed bound check), a
 coefficient image or table point delivered by the DMA without error, the judged bit set by a
 passing observation (which also stores a metric), an init queued with a
 rollback whose build starts only after the rollback has taken effect
-(``gd_model_init_request``), and whether the observation loop is running. The other outcomes of the loop are read from ``CH_STATUS``
+(``gd_model_init_request``, because the model drops every init and image
+requested while a rollback of the chain is pending), and whether the observation loop is running. The other outcomes of the loop are read from ``CH_STATUS``
 once the scheduler is stopped and every chain is out of flight, with the strobe
 held. A rollback requested by the loop (a failed verdict, or an overrange fault
 or renewal on probation) is handed over with ``gd_model_guard_rollback``, which
@@ -266,9 +270,19 @@ cycles earlier without fixing the cycle at the ports. ``top_rollback_boundary``
 therefore holds its software rollbacks back in the model, reads the outcome
 from ``CH_STATUS`` once the boundary has passed with the input at zero, checks
 that it is one that the generation rule allows, and settles the model on it.
-The solver's updates are not modeled, so the tests withhold them
+The solver's coefficients are not modeled, so the tests withhold its updates
 (``SOLVE_MIN_DRIVE`` at 0xffffffff) or stop comparing the output once an update
-can be swapped in.
+can be swapped in. A test that lets an update through reports it with
+``gd_model_update_ready`` once ``CH_STATUS`` shows it ready, or, on the plant,
+reports its swap after the fact from ``CH_UPDATES``. The model takes the
+temperature the update carries from the chain's last observation window, which
+it follows at ``m_obs_sel`` and ``m_obs_en``. The capture started no earlier
+than ``OBS_SETTLE`` cycles after the enable rose and no later than
+``4096 + OBS_CDELAY`` cycles before it fell, and the update carries the
+reading held over that span. When a reading moved inside the span, ``T_SET``
+is not compared until the test settles it. An update implies that the verdict
+on its capture passed, so the model also judges the active bank and stores a
+metric, and the update goes on probation when it is swapped in.
 
 The guard is modeled by sample index. The slot counts take the power
 ``(y_i^2 + y_q^2) >> 16`` of the actuator output ahead of the output gating,
@@ -284,7 +298,9 @@ returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
 eight samples later. While the rollback that a mute on probation requested has
 yet to take effect, a ``CLEAR_FAULT`` that would act in the cycle of the mute
 or later is ignored, sticky bits included. Probation starts at a swap of a
-chain with a stored metric and ends at a rollback or an invalidation. The swap of an init's set
+chain with a stored metric and ends at a rollback, at an invalidation, or at
+the strobe whose mute requests the rollback, whatever the answer, so a later
+strobe over a limit requests none. The swap of an init's set
 clears the stored metric, and between the init and that swap the probation bit
 is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
 only in the tests that ask the model for them with
@@ -315,9 +331,12 @@ neighbor tap, the bank role sequence, a mute by the clip limit with its
 neighbor term, a mute on probation, a stale rollback, a rollback handed
 over from the observation loop, ``c(T)`` worked by hand between points, on
 points, beyond the valid points and at both ends of the 13-bit grid, dropped
-readings, a saturating delta step, a bound failure with its hold, and
-``SAVE`` with its refusals. It runs in the simulator as the test
-``model_self_test`` and builds alone with ``-DGD_MODEL_TEST_MAIN``.
+readings, a saturating delta step, a bound failure with its hold,
+``SAVE`` with its refusals, a mute on probation whose rollback is refused, an
+init and an image behind a pending rollback, and the temperature of an update
+with the reading moved after its capture, inside it and while it may start.
+It runs in the simulator as the test ``model_self_test`` and builds alone
+with ``-DGD_MODEL_TEST_MAIN``.
 
 Plant models and target checks
 ------------------------------
@@ -501,11 +520,16 @@ Temperature steps on the plant
 
 The temperature tests run ``+TEST=loop_temp`` on the same plant, with the
 slot strobe every 30,720 cycles as in the other loop tests, and drive each
-reading to the plant and to ``s_temp_value`` together. The model does not
-follow the steps of a loop that it does not run, so these tests leave the
-APB responses of the temperature registers, ``CH_CMD.SAVE`` and the table
-load unchecked by the scoreboard (``apb_unchecked``) and check them in the
-test instead.
+reading to the plant and to ``s_temp_value`` together. The scoreboard
+compares every ``CH_TEMP`` and ``CH_TSTAT`` read, ``CH_CMD.SAVE``, the table
+loads and ``IRQ_STATUS.TEMP_HOLD`` with the model. While the loop runs, the
+test reads ``CH_UPDATES`` of every chain every 500 cycles and hands each swap
+(an update) and rollback to the model, which applies it then. When the loop
+stops, the judged bits follow, and from then on ``T_SET`` is compared. Before
+the step the table of every chain is exported and its valid points and its
+active set, the set saved last, are handed to the model, so the model
+computes the step and its bound check from the design's sets. The test
+reports each step once its shadow is ready.
 
 ``loop_temp`` (``+CASE=step``) uses the reset grid, on which 8 and 40
 degrees C are points 3 and 5, and ``SOLVE_CTRL.ACQ`` of 4, so that the
@@ -555,7 +579,9 @@ widest, because the PAs follow the readings and a failed verdict would cost
 an update that the revisit bound does not allow for. ``CH_TSTAT`` and
 ``CH_TEMP`` of every chain are read about every 700 cycles. ``DUE``, ``STEP_QUEUED`` and ``STEP_STARTED`` must never be set on
 these adapting chains, ``CH_TEMP.T`` must follow the last reading, and the
-revisit bounds of ``revisit`` must hold.
+revisit bounds of ``revisit`` must hold. The scoreboard also compares these
+reads and the table loads with the model, all but ``T_SET``, which the model
+does not follow while the loop runs.
 
 Tests
 -----
@@ -844,6 +870,23 @@ cannot be taken for the chain's own.
        chains and with the boundary read before the init can start
      - the init dropped with ``RESULT`` superseded and the shadow empty after
        the boundary, then the init built after the rollback and swapped in
+   * - ``outcome_build_rollback``, ``outcome_build_rollback_obs2``,
+       ``outcome_image_rollback``, ``outcome_image_rollback_obs2``
+     - ``CH_CMD.ROLLBACK`` accepted with the strobe held, then ``CH_CMD.INIT``
+       or an image load for the same chain with the builder idle
+     - the build dropped with ``RESULT`` superseded and the shadow empty until
+       and after the boundary, the image's DMA command done without error,
+       and the same request after the boundary built and swapped in
+   * - ``outcome_mute_refused``, ``outcome_mute_refused_obs2``
+     - a chain on probation with a software rollback pending, muted by a clip
+       limit of zero, then a second strobe over the limit before the
+       boundary and one after it
+     - the mute's rollback refused, ``PROBATION`` clear from the request on,
+       one rollback in ``CH_UPDATES`` and no further request
+   * - ``outcome_mute_refused_clear``
+     - the same with ``CLEAR_FAULT`` written 40 cycles after the refused
+       request and before the boundary
+     - the clear served, so ``RB_REFUSED`` stays clear at the second strobe
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two
@@ -892,12 +935,20 @@ cannot be taken for the chain's own.
      - the outcome of the row, or either outcome where the order is free,
        and for a rollback of a computing step ``STEP_STARTED`` low with
        ``STEP_RESULT`` 5 by the end of the compute phase
+   * - ``temp_update``, ``temp_update_obs2``
+     - chain 0 adapting with ``TEMP_EN`` set and updates let through, its
+       reading moved after a capture, inside one after its start and before
+       a pick
+     - ``T_SET`` of each update equal to the reading at its capture start,
+       every ``CH_TEMP`` and ``CH_TSTAT`` read compared by the scoreboard
    * - ``temp_revisit``, ``temp_revisit_obs2``
      - every chain adapting with ``TEMP_EN`` set and points loaded, random
        readings every 2,000 cycles for 240,000 cycles with the scheduler
-       running and a strobe every 30,000 cycles
+       running, updates let through and a strobe every 30,000 cycles
      - ``STEP_QUEUED``, ``STEP_STARTED`` and ``STEP_RESULT`` low in every
-       poll, every chain observed
+       poll, every chain observed and updated, the swaps and rollbacks
+       followed from ``CH_UPDATES`` so that ``CH_STATUS``, ``CH_TEMP``,
+       ``CH_CLIP``, ``CH_OVF`` and ``CH_UPDATES`` match the model at the end
 
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR

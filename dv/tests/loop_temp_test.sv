@@ -60,26 +60,23 @@ package loop_temp_pkg;
       for (int c = 0; c < Chains; c++) move_temperature(c, value);
     endtask
 
-    // The scoreboard checks an access at a falling edge after it completes, so the count stays
-    // up for two more edges.
-    task read_unchecked(bit [15:0] addr, output bit [31:0] data);
-      env.scoreboard.apb_unchecked++;
-      read(addr, data);
-      repeat (2) @(negedge vif.clk);
-      env.scoreboard.apb_unchecked--;
-    endtask
-
-    task write_unchecked(bit [15:0] addr, bit [31:0] data, bit refused, string what);
-      env.scoreboard.apb_unchecked++;
-      write_expect(addr, data, refused, what);
-      repeat (2) @(negedge vif.clk);
-      env.scoreboard.apb_unchecked--;
-    endtask
-
     task temp_status(int chain, output bit [31:0] temp, output bit [31:0] tstat);
-      read_unchecked(chain_reg(chain, ChTempReg), temp);
-      read_unchecked(chain_reg(chain, ChTstatReg), tstat);
+      read(chain_reg(chain, ChTempReg), temp);
+      read(chain_reg(chain, ChTstatReg), tstat);
     endtask
+
+    // the loop stopped with every chain out of flight: its last swaps and the judged banks
+    // handed to the model
+    task settle_loop();
+      bit [31:0] value;
+      stop_following();
+      for (int c = 0; c < Chains; c++) begin
+        status(c, value);
+        if (value[11]) gd_model_set_judged(c);
+      end
+      gd_model_obs_running(0);
+    endtask
+
 
     task note_chain(string where, int chain);
       bit [31:0] value, temp, tstat;
@@ -99,6 +96,7 @@ package loop_temp_pkg;
       int target[Chains];
       poll();
       foreach (target[c]) target[c] = swaps[c] + count;
+      start_following();
       scheduler(1);
       for (int c = 0; c < Chains; c++) begin
         counts_t now;
@@ -106,6 +104,7 @@ package loop_temp_pkg;
       end
       scheduler(0);
       wait_all_idle();
+      settle_loop();
       poll();
     endtask
 
@@ -115,6 +114,7 @@ package loop_temp_pkg;
       bit [31:0] value;
       longint start;
       write_expect(RegSolveMinDrive, 32'hffff_ffff, 0, "SOLVE_MIN_DRIVE");
+      start_following();
       scheduler(1);
       for (int c = 0; c < Chains; c++) begin
         start = vif.cycle;
@@ -127,6 +127,7 @@ package loop_temp_pkg;
       end
       scheduler(0);
       wait_all_idle();
+      settle_loop();
       write_expect(RegSolveMinDrive, MinDriveReset, 0, "SOLVE_MIN_DRIVE");
     endtask
 
@@ -134,7 +135,7 @@ package loop_temp_pkg;
       bit [31:0] temp, tstat;
       longint start;
       for (int c = 0; c < Chains; c++) begin
-        write_unchecked(chain_reg(c, ChCmd), CmdSavePoint | 32'(point << 8), 0, "CH_CMD.SAVE");
+        write_expect(chain_reg(c, ChCmd), CmdSavePoint | 32'(point << 8), 0, "CH_CMD.SAVE");
         start = vif.cycle;
         do begin
           env.wait_cycles(200);
@@ -144,6 +145,44 @@ package loop_temp_pkg;
           fail($sformatf("chain %0d: point %0d not valid after SAVE, CH_TEMP 0x%08h", c, point, temp
                ));
         note_chain($sformatf("saved%0d", point), c);
+      end
+    endtask
+
+    // the chain's table through a DMA export, its valid points and its active set (the set
+    // saved into active_point) handed to the model, whose copies of sets learned by the loop
+    // are not the design's
+    task settle_table(int chain, int active_point);
+      localparam bit [31:0] Base = 32'h0f00_0000;
+      localparam int Beats = 161;
+      longint line = longint'(Base >> 4);
+      bit [31:0] status, previous;
+      bit [127:0] trailer;
+      bit exported;
+      longint start;
+      for (int k = 0; k < Beats; k++) env.axi.mem.delete(line + k);
+      read(RegDmaStatus, previous);
+      write(RegDmaAddr, Base);
+      write(RegDmaLen, Beats * 16);
+      write_expect(RegDmaCmd, {18'd0, 6'(chain), 5'd0, 3'd5}, 0, "table export");
+      start = vif.cycle;
+      do begin
+        read(RegDmaStatus, status);
+      end while ((status[31:24] == previous[31:24] || status[8]) && vif.cycle - start < 100000);
+      exported = env.axi.mem.exists(line + Beats - 1);
+      if (status[31:24] == previous[31:24] || status[16] || !exported) begin
+        fail($sformatf("chain %0d: table export, DMA_STATUS 0x%08h", chain, status));
+        return;
+      end
+      trailer = env.axi.mem[line+Beats-1];
+      for (int k = 0; k < 8; k++) begin
+        if (!trailer[k]) continue;
+        for (int m = 0; m < 20; m++) begin
+          bit [127:0] beat = env.axi.mem[line+20*k+m];
+          gd_model_coef(2 * m, beat[31:0], beat[63:32]);
+          gd_model_coef(2 * m + 1, beat[95:64], beat[127:96]);
+        end
+        gd_model_table_load(chain, k);
+        if (k == active_point) gd_model_settle_active(chain);
       end
     endtask
 
@@ -182,6 +221,7 @@ package loop_temp_pkg;
       env.radio.period = slot_period;
       env.scoreboard.check_outputs = 0;
       bring_up();
+      gd_model_temp_checks(1);
       fd_events = $fopen({dir, "/loop_events.txt"}, "w");
       fd_temp   = $fopen({dir, "/temp_events.txt"}, "w");
       if (fd_events == 0 || fd_temp == 0) $fatal(1, "cannot write events in %s", dir);
@@ -222,15 +262,14 @@ package loop_temp_pkg;
       judge_all();
       save_all(second_point);
       generation_window("loop_second");
+
+      // T_SET of the updates learned here is compared by the scoreboard
       for (int c = 0; c < Chains; c++) begin
+        int mask;
+        void'(gd_model_ch_temp(c, mask));
+        if (mask[23:12] != 12'hfff) fail($sformatf("chain %0d: T_SET open in the model", c));
         temp_status(c, temp, tstat);
-        if (temp[23:12] != 12'(second_temperature))
-          fail($sformatf(
-               "chain %0d: T_SET 0x%03h after adapting at 0x%03h",
-               c,
-               temp[23:12],
-               12'(second_temperature)
-               ));
+        settle_table(c, second_point);
       end
       $display("second temperature saved at cycle %0d", vif.cycle);
 
@@ -238,11 +277,7 @@ package loop_temp_pkg;
       env.radio.hold();
       set_control(CtrlEnable | CtrlDpdEn | CtrlTemp);
       commit_held();
-      for (int c = 0; c < Chains; c++) begin
-        temp_status(c, temp, tstat);
-        if (tstat[2:0] != 3'd0)
-          fail($sformatf("chain %0d: CH_TSTAT 0x%08h at the temperature of its set", c, tstat));
-      end
+      for (int c = 0; c < Chains; c++) temp_status(c, temp, tstat);
       move_all(middle_temperature);
       for (int c = 0; c < Chains; c++) begin
         start = vif.cycle;
@@ -255,6 +290,8 @@ package loop_temp_pkg;
         if (!ready)
           fail($sformatf(
                "chain %0d: no step ready, CH_STATUS 0x%08h CH_TSTAT 0x%08h", c, value, tstat));
+        else if (gd_model_step_start(c) != 1 || gd_model_build_ready(c) != 0)
+          fail($sformatf("chain %0d: step ready, not in the model", c));
         note_chain("ready", c);
       end
       poll();
@@ -271,26 +308,12 @@ package loop_temp_pkg;
           stepped
       ) && vif.cycle - start < 4 * slot_period);
       for (int c = 0; c < Chains; c++) begin
-        temp_status(c, temp, tstat);
         note_chain("stepped", c);
         if (swaps[c] != stepped[c] + 1)
           fail($sformatf(
                "chain %0d: %0d swaps after the step, expected one", c, swaps[c] - stepped[c]));
-        if (tstat[7:5] != 3'd1 || tstat[4:0] != 5'd0)
-          fail($sformatf(
-               "chain %0d: CH_TSTAT 0x%08h after the step, expected result 1 and idle", c, tstat));
-        if (temp[31:24] != 8'((1 << first_point) | (1 << second_point)))
-          fail($sformatf("chain %0d: POINT_VALID 0x%02h after the step", c, temp[31:24]));
-        if (temp[23:12] != 12'(middle_temperature) || temp[11:0] != 12'(middle_temperature))
-          fail($sformatf(
-               "chain %0d: CH_TEMP 0x%08h after the step, expected T and T_SET 0x%03h",
-               c,
-               temp,
-               12'(middle_temperature)
-               ));
       end
-      read_unchecked(RegIrqStatus, value);
-      if (value[8]) fail($sformatf("IRQ_STATUS 0x%08h with TEMP_HOLD after the steps", value));
+      read(RegIrqStatus, value);
       generation_window("loop_step");
 
       // Captures of the stepped sets with their updates withheld, for the NumPy solution. One
@@ -336,7 +359,9 @@ package loop_temp_pkg;
       read(RegDmaStatus, previous);
       write(RegDmaAddr, addr);
       write(RegDmaLen, 320);
-      write_unchecked(RegDmaCmd, {13'd0, 3'(point), 2'd0, 6'(chain), 5'd0, 3'd4}, 0, "table load");
+      for (int k = 0; k < 40; k++) gd_model_coef(k, set.coef_i[k], set.coef_q[k]);
+      gd_model_table_pending(chain, point, 1);
+      write_expect(RegDmaCmd, {13'd0, 3'(point), 2'd0, 6'(chain), 5'd0, 3'd4}, 0, "table load");
       start = vif.cycle;
       do begin
         read(RegDmaStatus, status);
@@ -344,6 +369,7 @@ package loop_temp_pkg;
       if (status[31:24] == previous[31:24] || status[16])
         fail($sformatf("chain %0d: table load of point %0d, DMA_STATUS 0x%08h", chain, point, status
              ));
+      gd_model_table_load(chain, point);
     endtask
 
     // readings of every chain wander between 16 and 32 degrees C, one chain every 1,000 to 2,000
@@ -391,6 +417,7 @@ package loop_temp_pkg;
       bit [31:0] temp, tstat;
       set.identity();
       set_up();
+      gd_model_temp_checks(1);
       fd_temp = $fopen({out_dir(), "/temp_events.txt"}, "w");
       for (int c = 0; c < Chains; c++) begin
         load_point(c, 3, set, 32'h0003_0000 + 32'(c * 1024));
@@ -405,6 +432,7 @@ package loop_temp_pkg;
       // the PAs follow the readings, and the widest margin keeps the verdicts from rolling back
       write_expect(RegGuardMargin, 32'hff, 0, "GUARD_MARGIN");
       move_all(24 * 8);
+      gd_model_obs_running(1);
       watching = 1;
       fork
         wander();
