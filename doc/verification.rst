@@ -304,7 +304,9 @@ strobe over a limit requests none. The swap of an init's set
 clears the stored metric, and between the init and that swap the probation bit
 is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
 only in the tests that ask the model for them with
-``gd_model_guard_checks``.
+``gd_model_guard_checks``, and in those tests the scoreboard also compares
+``PROBATION`` in every ``CH_STATUS`` read, between a mute's request and its
+boundary included.
 
 Temperature interpolation is modeled in ``dv/model/gd_model_temp.c``. It
 keeps every chain's reading (in use two cycles after the port carries it, and

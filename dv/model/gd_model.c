@@ -1082,7 +1082,14 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         if (offset == 0x30 && gd_model_step_due(c)) *rmask &= 0x1u;
         return;
       }
-      case 0x0c: case 0x10: case 0x14: case 0x18: case 0x1c:
+      case 0x0c: {
+        int known;
+        if (!(model.guard_checks & GD_MODEL_GUARD_FAULTS)) return;
+        *rdata = (uint32_t)gd_model_ch_status(c, &known);
+        *rmask = (uint32_t)known & 0x8u;
+        return;
+      }
+      case 0x10: case 0x14: case 0x18: case 0x1c:
       case 0x24: case 0x28:
         return;
       default: *err_expected = 1; *rmask = 0xffffffffu; return;

@@ -22,7 +22,8 @@ extern "C" {
 #define GD_MODEL_SLOT_SAT 2
 
 /* flags of gd_model_guard_checks: the test keeps the slot edges quiet or the limits far
-   from the counts, so the fault bits and CH_POWER are exact */
+   from the counts, so the fault bits and CH_POWER are exact; with the faults flag every
+   CH_STATUS read also compares PROBATION */
 #define GD_MODEL_GUARD_FAULTS 0x1
 #define GD_MODEL_GUARD_POWER 0x2
 
