@@ -22,7 +22,8 @@ extern "C" {
 #define GD_MODEL_SLOT_SAT 2
 
 /* flags of gd_model_guard_checks: the test keeps the slot edges quiet or the limits far
-   from the counts, so the fault bits and CH_POWER are exact */
+   from the counts, so the fault bits and CH_POWER are exact; with the faults flag every
+   CH_STATUS read also compares PROBATION */
 #define GD_MODEL_GUARD_FAULTS 0x1
 #define GD_MODEL_GUARD_POWER 0x2
 
@@ -50,6 +51,11 @@ int gd_model_guard_rollback(int chain);
 void gd_model_renewed(int chain);
 void gd_model_faulted(int chain);
 void gd_model_obs_running(int running);
+void gd_model_obs_switch(int select, int enable);
+int gd_model_update_ready(int chain);
+void gd_model_temp_checks(int on);
+void gd_model_boundary_now(int chain);
+void gd_model_settle_active(int chain);
 void gd_model_guard_checks(int flags);
 void gd_model_defer_rollback(int chain, int on);
 int gd_model_rollback_deferred(int chain);
