@@ -27,6 +27,9 @@
 `define GD_LAT_OUT 1
 `define GD_ACT_ENV_LEAD 3
 
+// reset tree, stages from rst_n to every register
+`define GD_RESET_DELAY 2
+
 // slot boundary
 `define GD_BND_ADVANCE 32
 `define GD_BND_NOTICE 31

@@ -6,6 +6,7 @@ rtl/lib/gd_ram_1r1w_block.v
 rtl/lib/gd_ram_1rw.v
 rtl/lib/gd_ram_1rw_tile.v
 rtl/lib/gd_recip_seq.v
+rtl/lib/gd_reset_stage.v
 rtl/lib/gd_rsqrt.v
 rtl/lib/gd_rsqrt_table.v
 rtl/regs/gd_regs.v

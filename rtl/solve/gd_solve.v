@@ -141,6 +141,65 @@ module gd_solve #(
     coef_bound_reg <= s_coef_bound;
   end
 
+  // The solver spans much of the die, so it takes the reset before the last stage of the
+  // tree and places one last stage for its own registers, each part and each lane group.
+  wire reset_n;
+  wire arb_reset_n;
+  wire basis_reset_n;
+  wire store_reset_n;
+  wire prep_reset_n;
+  wire chol_reset_n;
+  wire update_reset_n;
+  wire coef_reset_n;
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_n)
+  );
+
+  gd_reset_stage u_reset_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(arb_reset_n)
+  );
+
+  gd_reset_stage u_reset_basis (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(basis_reset_n)
+  );
+
+  gd_reset_stage u_reset_store (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(store_reset_n)
+  );
+
+  gd_reset_stage u_reset_prep (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(prep_reset_n)
+  );
+
+  gd_reset_stage u_reset_chol (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(chol_reset_n)
+  );
+
+  gd_reset_stage u_reset_update (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(update_reset_n)
+  );
+
+  gd_reset_stage u_reset_coef (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(coef_reset_n)
+  );
+
   // arbiter and accumulation side
 
   reg  [        2:0] acc_state_reg;
@@ -155,7 +214,7 @@ module gd_solve #(
       .INDEX_W(INDEX_W)
   ) u_arb (
       .clk      (clk),
-      .rst_n    (rst_n),
+      .rst_n    (arb_reset_n),
       .s_request(s_sv_valid),
       .s_take   (acc_take),
       .m_valid  (arb_valid),
@@ -246,7 +305,7 @@ module gd_solve #(
   wire acc_result_taken;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       acc_state_reg <= ACC_IDLE;
       acc_input_reg <= {INDEX_W{1'b0}};
       basis_start_reg <= 1'b0;
@@ -347,7 +406,7 @@ module gd_solve #(
       .MANT_W  (MANT_W)
   ) u_basis (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (basis_reset_n),
       .s_start      (basis_start_reg),
       .s_env_max    (hdr_env_max_reg),
       .s_shift      (hdr_shift_reg),
@@ -468,7 +527,7 @@ module gd_solve #(
       .WORD_W   (2 * ACC_W)
   ) u_store (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (store_reset_n),
       .s_wr_en   (store_wr_en),
       .s_wr_addr (store_wr_addr),
       .s_wr_data (store_wr_data),
@@ -484,7 +543,7 @@ module gd_solve #(
       .FX_W    (FX_W)
   ) u_prep (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (prep_reset_n),
       .s_start    (prep_start_reg),
       .m_done     (prep_done),
       .s_tikh     (job_tikh_reg),
@@ -509,7 +568,7 @@ module gd_solve #(
       .FX_W    (FX_W)
   ) u_chol (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (chol_reset_n),
       .s_start    (chol_start_reg),
       .m_done     (chol_done),
       .m_rank_fail(rank_fail),
@@ -541,7 +600,7 @@ module gd_solve #(
       .FX_W    (FX_W)
   ) u_update (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (update_reset_n),
       .s_start     (update_start_reg),
       .m_done      (update_done),
       .m_bound_fail(bound_fail),
@@ -563,7 +622,7 @@ module gd_solve #(
   // coefficient slots and the update job
   gd_solve_coef u_coef (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (coef_reset_n),
       .s_crd_start  (crd_req_reg),
       .s_crd_valid  (s_crd_valid),
       .s_crd_coef   (s_crd_coef),
@@ -596,7 +655,7 @@ module gd_solve #(
   reg [2:0] fact_res_code;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       fact_state_reg   <= FACT_IDLE;
       prep_start_reg   <= 1'b0;
       chol_start_reg   <= 1'b0;
@@ -687,7 +746,7 @@ module gd_solve #(
   assign acc_result_taken = acc_res_valid_reg && !fact_res_valid;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       res_valid_reg <= 1'b0;
       res_code_reg  <= `GD_RES_NONE;
     end else begin
@@ -705,7 +764,7 @@ module gd_solve #(
   reg busy_fact_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       busy_acc_reg  <= 1'b0;
       busy_fact_reg <= 1'b0;
     end else begin

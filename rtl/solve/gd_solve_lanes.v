@@ -65,11 +65,20 @@ module gd_solve_lanes #(
     end
   endfunction
 
+  // last stage of the reset tree for the shared registers, each lane chain has its own
+  wire reset_n;
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_n)
+  );
+
   // clear delay shared by all chains, its last stage in the chains and the lanes
   reg [CLEAR_DELAY-1:0] clear_delay_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) clear_delay_reg <= {CLEAR_DELAY{1'b0}};
+    if (!reset_n) clear_delay_reg <= {CLEAR_DELAY{1'b0}};
     else clear_delay_reg <= {clear_delay_reg[CLEAR_DELAY-2:0], s_clear};
   end
 
@@ -82,7 +91,7 @@ module gd_solve_lanes #(
       (drain_reg && {25'd0, drain_count_reg} != DRAIN_LAST);
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       drain_start_reg <= 1'b0;
       drain_reg <= 1'b0;
       drain_count_reg <= 7'd0;
@@ -113,9 +122,16 @@ module gd_solve_lanes #(
       (* keep *) reg drain_copy_reg;
       wire [NUM_COLS*COL_W-1:0] col;
       integer slot;
+      wire chain_reset_n;
+
+      gd_reset_stage u_reset (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(chain_reset_n)
+      );
 
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!chain_reset_n) begin
           select_reg <= {NUM_STEPS{1'b0}};
           clear_reg <= 1'b0;
           drain_copy_reg <= 1'b0;
@@ -177,7 +193,7 @@ module gd_solve_lanes #(
   integer                         chain_index;
 
   always @(posedge clk) begin
-    if (!rst_n) wr_en_reg <= 1'b0;
+    if (!reset_n) wr_en_reg <= 1'b0;
     else wr_en_reg <= drain;
   end
 

@@ -87,6 +87,46 @@ module gd_top #(
   localparam GEN_W = `GD_BANK_GEN_W;
   localparam CHAIN_W = `GD_CHAIN_W;
 
+  // reset tree, first stage near the pin
+  wire reset_top_n;
+  wire reset_n;
+
+  gd_reset_stage u_reset_top (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_top_n)
+  );
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (reset_top_n),
+      .m_rst_n(reset_n)
+  );
+
+  // The handshake outputs stay low from the first cycle with rst_n low until the registers
+  // have left reset. rst_n pulls them low at once, and the stages hold them low until the
+  // registers' own reset values take over. The units run on for the cycles that rst_n takes
+  // to reach them, and the reset then clears whatever they did. The AXI handshake inputs are
+  // closed as well, so that the DMA counts no transfer that the memory did not see. The APB
+  // select is left open because the register file must see it held through an access.
+  wire port_open = rst_n && reset_top_n && reset_n;
+
+  wire array_tx_valid;
+  wire control_pready;
+  wire dma_awvalid;
+  wire dma_wvalid;
+  wire dma_bready;
+  wire dma_arvalid;
+  wire dma_rready;
+
+  assign m_tx_valid = array_tx_valid && port_open;
+  assign s_apb_pready = control_pready && port_open;
+  assign m_axi_awvalid = dma_awvalid && port_open;
+  assign m_axi_wvalid = dma_wvalid && port_open;
+  assign m_axi_bready = dma_bready && port_open;
+  assign m_axi_arvalid = dma_arvalid && port_open;
+  assign m_axi_rready = dma_rready && port_open;
+
   // control outputs
   wire regs_bnd;
   wire regs_commit;
@@ -176,10 +216,10 @@ module gd_top #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_array (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (reset_top_n),
       .s_tx_valid      (s_tx_valid),
       .s_tx_data       (s_tx_data),
-      .m_tx_valid      (m_tx_valid),
+      .m_tx_valid      (array_tx_valid),
       .m_tx_data       (m_tx_data),
       .s_bnd           (regs_bnd),
       .s_commit        (regs_commit),
@@ -294,7 +334,7 @@ module gd_top #(
       .NUM_OBS   (NUM_OBS)
   ) u_loop (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (reset_top_n),
       .s_obs_data     (s_obs_data),
       .m_obs_sel      (m_obs_sel),
       .m_obs_en       (m_obs_en),
@@ -409,7 +449,7 @@ module gd_top #(
   reg  [      `GD_TEMP_W-1:0] temp_value_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       temp_valid_reg <= 1'b0;
     end else begin
       temp_valid_reg <= s_temp_valid;
@@ -428,7 +468,7 @@ module gd_top #(
   integer                       state_chain;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       temp_base_reg <= `GD_TEMP_BASE_RESET;
       temp_step_reg <= `GD_TEMP_STEP_RESET;
       temp_hyst_reg <= `GD_TEMP_HYST_RESET;
@@ -455,7 +495,7 @@ module gd_top #(
       .NUM_OBS   (NUM_OBS)
   ) u_update (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (reset_top_n),
       .s_mu             (solve_mu),
       .s_tikh           (solve_tikh),
       .s_pivot          (solve_pivot),
@@ -558,7 +598,7 @@ module gd_top #(
       .NUM_OBS   (NUM_OBS)
   ) u_control (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (reset_top_n),
       .s_apb_psel        (s_apb_psel),
       .s_apb_penable     (s_apb_penable),
       .s_apb_pwrite      (s_apb_pwrite),
@@ -567,7 +607,7 @@ module gd_top #(
       .s_apb_pstrb       (s_apb_pstrb),
       .s_apb_pprot       (s_apb_pprot),
       .s_apb_prdata      (s_apb_prdata),
-      .s_apb_pready      (s_apb_pready),
+      .s_apb_pready      (control_pready),
       .s_apb_pslverr     (s_apb_pslverr),
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
@@ -578,17 +618,17 @@ module gd_top #(
       .m_axi_awcache     (m_axi_awcache),
       .m_axi_awprot      (m_axi_awprot),
       .m_axi_awqos       (m_axi_awqos),
-      .m_axi_awvalid     (m_axi_awvalid),
-      .m_axi_awready     (m_axi_awready),
+      .m_axi_awvalid     (dma_awvalid),
+      .m_axi_awready     (m_axi_awready && port_open),
       .m_axi_wdata       (m_axi_wdata),
       .m_axi_wstrb       (m_axi_wstrb),
       .m_axi_wlast       (m_axi_wlast),
-      .m_axi_wvalid      (m_axi_wvalid),
-      .m_axi_wready      (m_axi_wready),
+      .m_axi_wvalid      (dma_wvalid),
+      .m_axi_wready      (m_axi_wready && port_open),
       .m_axi_bid         (m_axi_bid),
       .m_axi_bresp       (m_axi_bresp),
-      .m_axi_bvalid      (m_axi_bvalid),
-      .m_axi_bready      (m_axi_bready),
+      .m_axi_bvalid      (m_axi_bvalid && port_open),
+      .m_axi_bready      (dma_bready),
       .m_axi_arid        (m_axi_arid),
       .m_axi_araddr      (m_axi_araddr),
       .m_axi_arlen       (m_axi_arlen),
@@ -598,14 +638,14 @@ module gd_top #(
       .m_axi_arcache     (m_axi_arcache),
       .m_axi_arprot      (m_axi_arprot),
       .m_axi_arqos       (m_axi_arqos),
-      .m_axi_arvalid     (m_axi_arvalid),
-      .m_axi_arready     (m_axi_arready),
+      .m_axi_arvalid     (dma_arvalid),
+      .m_axi_arready     (m_axi_arready && port_open),
       .m_axi_rid         (m_axi_rid),
       .m_axi_rdata       (m_axi_rdata),
       .m_axi_rresp       (m_axi_rresp),
       .m_axi_rlast       (m_axi_rlast),
-      .m_axi_rvalid      (m_axi_rvalid),
-      .m_axi_rready      (m_axi_rready),
+      .m_axi_rvalid      (m_axi_rvalid && port_open),
+      .m_axi_rready      (dma_rready),
       .irq               (irq),
       .slot_strobe       (slot_strobe),
       .m_bnd             (regs_bnd),

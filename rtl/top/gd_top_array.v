@@ -110,17 +110,37 @@ module gd_top_array #(
   localparam FLAG_COMMIT_ACT = 5;
   localparam NUM_FLAGS = 6;
 
+  // last stage of the reset tree, one for the shared registers, one per group and one per chain
+  wire reset_n;
+  wire [NUM_GROUPS-1:0] group_reset_n;
+  wire [N-1:0] chain_reset_n;
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_n)
+  );
+
   // input register, invalid cycles carry zero samples
   reg in_valid_reg;
   reg [IQ*N-1:0] in_data_reg;
+  integer in_chain;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       in_valid_reg <= 1'b0;
-      in_data_reg  <= {IQ * N{1'b0}};
     end else begin
       in_valid_reg <= s_tx_valid;
-      in_data_reg  <= s_tx_valid ? s_tx_data : {IQ * N{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (in_chain = 0; in_chain < N; in_chain = in_chain + 1) begin
+      if (!chain_reset_n[in_chain]) begin
+        in_data_reg[IQ*in_chain+:IQ] <= {IQ{1'b0}};
+      end else begin
+        in_data_reg[IQ*in_chain+:IQ] <= s_tx_valid ? s_tx_data[IQ*in_chain+:IQ] : {IQ{1'b0}};
+      end
     end
   end
 
@@ -146,7 +166,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_commit_cfr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (s_commit),
       .q    (commit_cfr_early)
   );
@@ -157,7 +177,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_bnd_cfr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (s_bnd),
       .q    (bnd_cfr_early)
   );
@@ -168,7 +188,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_env (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    ({bnd_cfr_early, commit_cfr_early}),
       .q    ({bnd_env_early, commit_env_early})
   );
@@ -179,7 +199,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_nbr (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (commit_env),
       .q    (commit_nbr)
   );
@@ -192,7 +212,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_out (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (commit_act),
       .q    (commit_out)
   );
@@ -203,7 +223,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_valid_out (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (in_valid_reg),
       .q    (valid_out)
   );
@@ -226,7 +246,7 @@ module gd_top_array #(
 
   always @(posedge clk) begin
     for (group_index = 0; group_index < NUM_GROUPS; group_index = group_index + 1) begin
-      if (!rst_n) begin
+      if (!group_reset_n[group_index]) begin
         flags_reg[group_index] <= {NUM_FLAGS{1'b0}};
         bld_reg[group_index][BLD_W-1-:CHAIN_W+2] <= {(CHAIN_W + 2) {1'b0}};
         bld_reg[group_index][0] <= 1'b0;
@@ -252,9 +272,15 @@ module gd_top_array #(
   genvar group;
   generate
     for (group = 0; group < NUM_GROUPS; group = group + 1) begin : g_group
+      gd_reset_stage u_reset (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(group_reset_n[group])
+      );
+
       gd_cfr_pulse u_pulse (
           .clk     (clk),
-          .rst_n   (rst_n),
+          .rst_n   (group_reset_n[group]),
           .s_commit(flags_reg[group][FLAG_COMMIT_CFR]),
           .s_pulse1(s_pulse1),
           .s_pulse2(s_pulse2),
@@ -275,21 +301,24 @@ module gd_top_array #(
   end
 
   // working enable at the neighbor tap and at the output
-  reg  [N-1:0] enable_nbr_reg;
-  reg  [N-1:0] enable_out_reg;
-  wire [N-1:0] enable_nbr = commit_nbr ? enable_reg : enable_nbr_reg;
-  wire [N-1:0] enable_out = commit_out ? enable_reg : enable_out_reg;
+  reg     [N-1:0] enable_nbr_reg;
+  reg     [N-1:0] enable_out_reg;
+  integer         enable_chain;
+  wire    [N-1:0] enable_nbr = commit_nbr ? enable_reg : enable_nbr_reg;
+  wire    [N-1:0] enable_out = commit_out ? enable_reg : enable_out_reg;
 
   // reset value of CH_CTRL.ENABLE
   localparam ENABLE_RESET = 1'b1;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      enable_nbr_reg <= {N{ENABLE_RESET}};
-      enable_out_reg <= {N{ENABLE_RESET}};
-    end else begin
-      enable_nbr_reg <= enable_nbr;
-      enable_out_reg <= enable_out;
+    for (enable_chain = 0; enable_chain < N; enable_chain = enable_chain + 1) begin
+      if (!chain_reset_n[enable_chain]) begin
+        enable_nbr_reg[enable_chain] <= ENABLE_RESET;
+        enable_out_reg[enable_chain] <= ENABLE_RESET;
+      end else begin
+        enable_nbr_reg[enable_chain] <= enable_nbr[enable_chain];
+        enable_out_reg[enable_chain] <= enable_out[enable_chain];
+      end
     end
   end
 
@@ -327,9 +356,15 @@ module gd_top_array #(
       wire bld_done = bld[0];
       wire [GEN_W:0] bld_tag = bld_tag_reg[GROUP];
 
+      gd_reset_stage u_reset (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(chain_reset_n[chain])
+      );
+
       gd_cfr u_cfr (
           .clk            (clk),
-          .rst_n          (rst_n),
+          .rst_n          (chain_reset_n[chain]),
           .s_valid        (flags[FLAG_VALID_IN]),
           .s_data         (in_data_reg[IQ*chain+:IQ]),
           .s_commit       (flags[FLAG_COMMIT_CFR]),
@@ -389,7 +424,7 @@ module gd_top_array #(
 
       gd_act u_act (
           .clk         (clk),
-          .rst_n       (rst_n),
+          .rst_n       (chain_reset_n[chain]),
           .s_env       (cfr_env[`GD_ENV_W*chain+:`GD_ENV_W]),
           .s_env_bnd   (flags[FLAG_BND_ENV]),
           .s_env_commit(flags[FLAG_COMMIT_ENV]),
@@ -415,7 +450,7 @@ module gd_top_array #(
 
       gd_bank u_bank (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (chain_reset_n[chain]),
           .s_rd_en           (rd_en),
           .s_rd_idx          (rd_idx),
           .s_rd_bnd          (rd_bnd),
@@ -454,7 +489,7 @@ module gd_top_array #(
 
       // a build that starts over a ready shadow replaces its result
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!chain_reset_n[chain]) begin
           shadow_ready_reg[chain] <= 1'b0;
         end else begin
           shadow_ready_reg[chain] <= m_shadow_state[2*chain+:2] == `GD_SHADOW_READY;
@@ -473,7 +508,7 @@ module gd_top_array #(
       .RESET(1)
   ) u_dly_clip (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(reset_n),
       .d    (clip_hit),
       .q    (m_clip_hit)
   );
@@ -484,21 +519,26 @@ module gd_top_array #(
   integer out_chain;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       out_valid_reg <= 1'b0;
-      out_data_reg  <= {IQ * N{1'b0}};
     end else begin
       out_valid_reg <= valid_out;
-      for (out_chain = 0; out_chain < N; out_chain = out_chain + 1) begin
+    end
+  end
+
+  always @(posedge clk) begin
+    for (out_chain = 0; out_chain < N; out_chain = out_chain + 1) begin
+      if (!chain_reset_n[out_chain]) begin
+        out_data_reg[IQ*out_chain+:IQ] <= {IQ{1'b0}};
+      end else begin
         out_data_reg[IQ*out_chain+:IQ] <= (valid_out && enable_out[out_chain] && !s_mute[out_chain]) ?
             act_data[IQ*out_chain+:IQ] : {IQ{1'b0}};
       end
     end
   end
 
-  // The valid output is gated by rst_n itself, so no sample is offered in any
-  // cycle of reset, the first included.
-  assign m_tx_valid = out_valid_reg && rst_n;
+  // gd_top closes the valid output from the first cycle of reset
+  assign m_tx_valid = out_valid_reg;
   assign m_tx_data  = out_data_reg;
 
   // bank answers to the builder, returned one cycle later
@@ -507,7 +547,7 @@ module gd_top_array #(
   reg bld_stale_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       bld_started_reg <= 1'b0;
       bld_refused_reg <= 1'b0;
       bld_stale_reg   <= 1'b0;

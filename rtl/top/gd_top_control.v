@@ -210,6 +210,29 @@ module gd_top_control #(
 
   localparam CHAIN_W = `GD_CHAIN_W;
 
+  // last stage of the reset tree, one per unit
+  wire regs_reset_n;
+  wire guard_reset_n;
+  wire dma_reset_n;
+
+  gd_reset_stage u_reset_regs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(regs_reset_n)
+  );
+
+  gd_reset_stage u_reset_guard (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(guard_reset_n)
+  );
+
+  gd_reset_stage u_reset_dma (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(dma_reset_n)
+  );
+
   // outputs that no logic reads
   wire commit_pending;
   wire [NUM_CHAINS-1:0] probation;
@@ -275,7 +298,7 @@ module gd_top_control #(
       .NUM_OBS   (NUM_OBS)
   ) u_regs (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (regs_reset_n),
       .s_apb_psel        (s_apb_psel),
       .s_apb_penable     (s_apb_penable),
       .s_apb_pwrite      (s_apb_pwrite),
@@ -364,7 +387,7 @@ module gd_top_control #(
       .NUM_OBS   (NUM_OBS)
   ) u_guard (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (guard_reset_n),
       .s_bnd          (m_bnd),
       .s_margin       (guard_margin),
       .s_pwr_limit    (guard_pwr_limit),
@@ -440,7 +463,7 @@ module gd_top_control #(
       .EXP_RD_LAT(1)
   ) u_dma (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (dma_reset_n),
       .s_cmd_valid      (dma_cmd_valid),
       .s_cmd_ready      (dma_cmd_ready),
       .s_cmd_kind       (dma_cmd_kind),

@@ -121,6 +121,15 @@ module gd_top_loop #(
   localparam OBS_SPAN = NUM_CHAINS / NUM_OBS;
   localparam IDX_W = (N > 1) ? $clog2(N) : 1;
 
+  // last stage of the reset tree for the loop state, each unit has its own
+  wire reset_n;
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_n)
+  );
+
   // per chain state for the loop
   reg [N-1:0] live_all_reg;
   reg [N-1:0] nbr_a_live_reg;
@@ -138,7 +147,7 @@ module gd_top_loop #(
   endgenerate
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       live_all_reg   <= {N{1'b0}};
       nbr_a_live_reg <= {N{1'b0}};
       nbr_b_live_reg <= {N{1'b0}};
@@ -196,7 +205,7 @@ module gd_top_loop #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       decided_reg <= {N{1'b0}};
     end else begin
       decided_reg <= (decided_reg | decided_hit) & ~loop_release_reg;
@@ -204,7 +213,7 @@ module gd_top_loop #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       loop_release_reg <= {N{1'b0}};
     end else begin
       for (rel_index = 0; rel_index < N; rel_index = rel_index + 1) begin
@@ -245,7 +254,7 @@ module gd_top_loop #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       flag_hold_reg <= {N{1'b0}};
       rollback_seen_reg <= {N{1'b0}};
     end else begin
@@ -287,11 +296,19 @@ module gd_top_loop #(
       reg cap_commit_reg;
       reg cap_roles_reg;
 
+      wire capmux_reset_n;
+
+      gd_reset_stage u_reset_capmux (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(capmux_reset_n)
+      );
+
       gd_top_capmux #(
           .NUM_CHAINS(NUM_CHAINS)
       ) u_capmux (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (capmux_reset_n),
           .s_sel         (sel),
           .s_x           (s_act_x),
           .s_a           (s_act_a),
@@ -316,7 +333,7 @@ module gd_top_loop #(
 
       // a neighbor that changes state mid-capture ends it
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!reset_n) begin
           start_nbr_live_reg <= 2'b00;
           cap_running_reg <= 1'b0;
           cap_live_reg <= 1'b0;
@@ -338,13 +355,21 @@ module gd_top_loop #(
         end
       end
 
+      wire obs_reset_n;
+
+      gd_reset_stage u_reset_obs (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(obs_reset_n)
+      );
+
       gd_obs #(
           .NUM_CHAINS(NUM_CHAINS),
           .BASE      (obs * OBS_SPAN),
           .COUNT     (OBS_SPAN)
       ) u_obs (
           .clk               (clk),
-          .rst_n             (rst_n),
+          .rst_n             (obs_reset_n),
           .s_enable          (s_obs_enable),
           .s_share           (s_obs_share),
           .s_ovr_limit       (s_obs_ovr_limit),
@@ -399,9 +424,17 @@ module gd_top_loop #(
       wire [`GD_ENV_W-1:0] env_max = (sel_cfr_en && !clip_square_reg[31]) ?
           clip_square_reg[`GD_ENV_W-1:0] : `GD_ENV_MAX;
 
+      wire cap_reset_n;
+
+      gd_reset_stage u_reset_cap (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(cap_reset_n)
+      );
+
       gd_cap u_cap (
           .clk          (clk),
-          .rst_n        (rst_n),
+          .rst_n        (cap_reset_n),
           .s_cdelay     (s_obs_cdelay),
           .s_start      (cap_start),
           .s_chain      (cap_chain),
@@ -435,9 +468,17 @@ module gd_top_loop #(
           .m_exp_data   (m_exp_data[4*IQ*obs+:4*IQ])
       );
 
+      wire align_reset_n;
+
+      gd_reset_stage u_reset_align (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .m_rst_n(align_reset_n)
+      );
+
       gd_align u_align (
           .clk           (clk),
-          .rst_n         (rst_n),
+          .rst_n         (align_reset_n),
           .s_cap_done    (m_cap_done[obs]),
           .s_cap_chain   (held_chain),
           .s_cap_gen     (held_gen),

@@ -118,6 +118,29 @@ module gd_top_update #(
     output wire                   m_job_ok
 );
 
+  // last stage of the reset tree for the glue, the builder and the table
+  wire reset_n;
+  wire lutb_reset_n;
+  wire temp_reset_n;
+
+  gd_reset_stage u_reset (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(reset_n)
+  );
+
+  gd_reset_stage u_reset_lutb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(lutb_reset_n)
+  );
+
+  gd_reset_stage u_reset_temp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .m_rst_n(temp_reset_n)
+  );
+
   // solver activity, read by no logic
   wire                       busy_acc;
   wire                       busy_fact;
@@ -140,6 +163,7 @@ module gd_top_update #(
   wire [    `GD_CHAIN_W-1:0] solve_res_chain;
   wire [                2:0] solve_res_code;
 
+  // the solver places the last stages of its reset itself
   gd_solve #(
       .NUM_CHAINS(NUM_CHAINS),
       .NUM_OBS   (NUM_OBS)
@@ -230,7 +254,7 @@ module gd_top_update #(
       .NUM_CHAINS(NUM_CHAINS)
   ) u_lutb (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (lutb_reset_n),
       .s_upd_valid      (upd_valid),
       .s_upd_ready      (upd_ready),
       .s_upd_chain      (upd_chain),
@@ -320,7 +344,7 @@ module gd_top_update #(
   reg [`GD_CHAIN_W-1:0] stale_wait_chain_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!reset_n) begin
       stale_wait_reg       <= 1'b0;
       stale_wait_chain_reg <= {`GD_CHAIN_W{1'b0}};
     end else if (stale_valid && (solve_res_valid || stale_wait_reg)) begin
@@ -344,7 +368,7 @@ module gd_top_update #(
       .NUM_OBS   (NUM_OBS)
   ) u_temp (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (temp_reset_n),
       .s_temp_valid     (s_temp_valid),
       .s_temp_chain     (s_temp_chain),
       .s_temp_value     (s_temp_value),
