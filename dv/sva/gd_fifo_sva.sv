@@ -48,9 +48,10 @@ module gd_fifo_sva #(
   a_valid_level :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_valid |-> level != '0);
 
-  // output held under backpressure
+  // Output held under backpressure. A reset of one cycle from a register rises at the edge that
+  // applies it, where the disable no longer sees it, so the antecedent takes rst_n as sampled.
   a_output_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
 

@@ -13,11 +13,11 @@ module gd_ram_1rw_sva #(
     end
   end
 
-  // the wrapper has no reset, so the checks start after the first clock edge, by which a
-  // reset asserted from time zero has set the logic that drives the ports
+  // The wrapper has no reset, so the checks start once the logic that drives the ports is known,
+  // which a reset asserted from time zero gives it after it has passed the reset tree.
   logic started;
   initial started = 1'b0;
-  always @(posedge clk) started <= 1'b1;
+  always @(posedge clk) if (!$isunknown(s_en)) started <= 1'b1;
 
   a_addr :
   assert property (@(posedge clk) started && s_en |-> 32'(s_addr) < DEPTH);

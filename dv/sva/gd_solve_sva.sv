@@ -91,7 +91,7 @@ bind gd_solve gd_solve_sva #(
     .NUM_OBS(NUM_OBS)
 ) u_gd_solve_sva (
     .clk        (clk),
-    .rst_n      (rst_n),
+    .rst_n      (reset_n),
     .acc_take   (acc_take),
     .s_sv_valid (s_sv_valid),
     .s_sv_ready (s_sv_ready),

@@ -2,8 +2,8 @@
 module gd_top_array_sva #(
     parameter int NUM_CHAINS = `GD_NUM_CHAINS
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
+    input logic                                 clk,
+    input logic [               NUM_CHAINS-1:0] chain_rst_n,
     input logic [   `GD_ROLES_W*NUM_CHAINS-1:0] roles,
     input logic [`GD_BANK_GEN_W*NUM_CHAINS-1:0] bank_gen
 );
@@ -12,7 +12,7 @@ module gd_top_array_sva #(
   for (genvar chain = 0; chain < NUM_CHAINS; chain++) begin : g_check
     gd_chain_gen_sva u_chain_gen (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           (chain_rst_n[chain]),
         .rd_en           (g_chain[chain].rd_en),
         .rd_addr         (g_chain[chain].u_bank.ram_rd_addr),
         .invalidate_taken(g_chain[chain].u_bank.invalidate_in_reg),
@@ -28,8 +28,8 @@ endmodule
 bind gd_top_array gd_top_array_sva #(
     .NUM_CHAINS(NUM_CHAINS)
 ) u_gd_top_array_sva (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .roles   (m_roles),
-    .bank_gen(m_bank_gen)
+    .clk        (clk),
+    .chain_rst_n(chain_reset_n),
+    .roles      (m_roles),
+    .bank_gen   (m_bank_gen)
 );

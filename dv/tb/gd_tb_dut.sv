@@ -74,15 +74,21 @@ module gd_tb_dut (
   );
 
   // port rules
-  // The checks start one cycle after the first reset ends, so that the random values before the
-  // first clock edge are never judged.
+  // The registers see rst_n through the stages of the reset tree and take their reset values
+  // one edge after that, so every port stays closed until rst_n has been high at that many
+  // edges. The checks start one cycle after the first reset has reached the registers, so that
+  // the random values before the first clock edge are never judged.
+  localparam int ResetDelay = `GD_RESET_DELAY;
+  logic [ResetDelay:0] reset_recent = '1;
   logic rst_n_q = 1'b0;
   logic reset_seen = 1'b0;
   logic checking = 1'b0;
+  wire ports_closed = !tb_if.rst_n || |reset_recent;
   always @(posedge tb_if.clk) begin
+    reset_recent <= {reset_recent[ResetDelay-1:0], !tb_if.rst_n};
     rst_n_q <= tb_if.rst_n;
     if (!tb_if.rst_n) reset_seen <= 1'b1;
-    checking <= reset_seen && rst_n_q && tb_if.rst_n;
+    checking <= reset_seen && tb_if.rst_n && !(|reset_recent);
   end
 
   wire handshakes_low = !tb_if.pready && !tb_if.m_tx_valid && !tb_if.awvalid && !tb_if.wvalid
@@ -120,12 +126,13 @@ module gd_tb_dut (
     @(posedge tb_if.clk) disable iff (!tb_if.rst_n) checking && valid |-> fields_ok;
   endproperty
 
-  // handshakes follow rst_n without a clock edge, the other outputs one edge later
+  // handshakes follow rst_n without a clock edge and stay low until the registers have left
+  // reset, the other outputs take their reset values one edge after the tree's last stage
   reset_handshake_a :
-  assert property (@(posedge tb_if.clk) !tb_if.rst_n |-> handshakes_low)
+  assert property (@(posedge tb_if.clk) ports_closed |-> handshakes_low)
   else
     report_error($sformatf(
-                 "cycle %0d with rst_n low: pready %b m_tx_valid %b awvalid %b wvalid %b bready %b arvalid %b rready %b",
+                 "cycle %0d with the ports closed by reset: pready %b m_tx_valid %b awvalid %b wvalid %b bready %b arvalid %b rready %b",
                  tb_if.cycle,
                  $sampled(
                      tb_if.pready
@@ -151,8 +158,9 @@ module gd_tb_dut (
                  ));
 
   reset_quiet_a :
-  assert property (@(posedge tb_if.clk) !tb_if.rst_n |=> ports_quiet)
-  else report_error("an output port is active one cycle into reset");
+  assert property (@(posedge tb_if.clk) !tb_if.rst_n |-> ##(ResetDelay + 1) ports_quiet)
+  else
+    report_error($sformatf("an output port is active %0d cycles into reset", ResetDelay + 1));
 
   aw_stable_a :
   assert property (held_until_ready(aw_waiting, tb_if.awvalid, aw_payload, aw_payload_q))

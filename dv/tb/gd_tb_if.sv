@@ -82,6 +82,10 @@ interface gd_tb_if;
   longint cycle = -1;
   longint budget = 1000000;
   logic rst_n_s;
+
+  // rst_n at the last edges, newest in bit 0: the registers see the oldest, and every port is
+  // closed while any of them is low. The edges before time zero are unknown.
+  logic [`GD_RESET_DELAY:0] rst_n_past_s = 'x;
   logic s_tx_valid_s;
   logic [32*Chains-1:0] s_tx_data_s;
   logic m_tx_valid_s;
@@ -125,6 +129,7 @@ interface gd_tb_if;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     rst_n_s <= rst_n;
+    rst_n_past_s <= {rst_n_past_s[`GD_RESET_DELAY-1:0], rst_n};
     s_tx_valid_s <= s_tx_valid;
     s_tx_data_s <= s_tx_data;
     m_tx_valid_s <= m_tx_valid;

@@ -7,6 +7,7 @@ package gd_tb_pkg;
   localparam int Latency = 96;
   localparam int BoundaryAdvance = 32;
   localparam int CommitHold = 136;
+  localparam int ResetDelay = `GD_RESET_DELAY;
 
   // reference model
   import "DPI-C" function void gd_model_init(
@@ -890,6 +891,7 @@ package gd_tb_pkg;
     bit armed;
     bit check_outputs = 1;
     longint apb_setup_cycle;
+    longint release_cycle;
     longint compared;
     longint mismatches;
     int max_reports = 12;
@@ -924,24 +926,32 @@ package gd_tb_pkg;
       last_mismatch = vif.cycle;
     endfunction
 
+    // An access set up while the registers were still in reset starts when they leave it.
+    function longint access_start();
+      return apb_setup_cycle > release_cycle ? apb_setup_cycle : release_cycle;
+    endfunction
+
     function void step();
       longint k = vif.cycle;
       bit in_reset = vif.rst_n_s !== 1'b1;
+      bit logic_in_reset = vif.rst_n_past_s[ResetDelay] !== 1'b1;
+      bit port_open = vif.rst_n_past_s === '1;
       bit apb_done;
       int err_expected, rdata_expected, rdata_mask;
       int expected_valid;
 
+      if (logic_in_reset) release_cycle = k + 1;
       if (vif.psel_s === 1'b1 && vif.penable_s !== 1'b1) apb_setup_cycle = k;
       apb_done = !in_reset && vif.psel_s === 1'b1 && vif.penable_s === 1'b1 && vif.pready_s === 1'b1;
       for (int c = 0; c < Chains; c++) gd_model_set_input(c, int'(vif.s_tx_data_s[32*c+:32]));
       gd_model_temp_input(int'(vif.s_temp_valid_s === 1'b1), int'(vif.s_temp_chain_s),
                           int'(vif.s_temp_value_s));
       expected_valid = gd_model_cycle(
-          int'(in_reset),
+          int'(logic_in_reset),
           int'(vif.slot_strobe_s === 1'b1),
           int'(vif.s_tx_valid_s === 1'b1),
           int'(apb_done),
-          int'(apb_setup_cycle),
+          int'(access_start()),
           int'(vif.pwrite_s),
           int'(vif.paddr_s),
           int'(vif.pwdata_s),
@@ -957,9 +967,13 @@ package gd_tb_pkg;
 
       if (armed && check_outputs) begin
         compared++;
-        if (vif.m_tx_valid_s !== expected_valid[0])
+        if (vif.m_tx_valid_s !== (expected_valid[0] & port_open))
           mismatch($sformatf(
-                   "cycle %0d: m_tx_valid %b, expected %0d", k, vif.m_tx_valid_s, expected_valid));
+                   "cycle %0d: m_tx_valid %b, expected %0d",
+                   k,
+                   vif.m_tx_valid_s,
+                   expected_valid[0] & port_open
+                   ));
         for (int c = 0; c < Chains; c++) begin
           bit [31:0] expected = gd_model_output(c);
           if (vif.m_tx_data_s[32*c+:32] !== expected)
@@ -984,12 +998,12 @@ package gd_tb_pkg;
                      ));
         end
       end
-      if (in_reset) armed = 1;
+      if (vif.rst_n_past_s[ResetDelay] === 1'b0) armed = 1;
     endfunction
 
     function void check_apb(longint k, int err_expected, int rdata_expected, int rdata_mask);
       bit [15:0] addr = vif.paddr_s & 16'hfffc;
-      longint wait_states = k - apb_setup_cycle - 1;
+      longint wait_states = k - access_start() - 1;
       if (apb_unchecked > 0) return;
       apb_checked++;
       last_err_expected = err_expected;

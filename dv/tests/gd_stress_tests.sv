@@ -743,7 +743,8 @@ package gd_stress_tests_pkg;
       item.addr = RegDmaStatus;
       item.start_cycle = vif.cycle + 1;
       env.apb.transfer(item);
-      if (item.slverr || item.rdata != 0 || item.done_cycle != item.setup_cycle + 1)
+      // PREADY stays low until the registers have left reset, then the access completes as usual
+      if (item.slverr || item.rdata != 0 || item.done_cycle != item.setup_cycle + 1 + ResetDelay)
         report_error($sformatf("first access after reset: %s", item.describe()));
       read_expect(RegIrqStatus, 0, '1, "IRQ_STATUS after reset");
       for (int c = 0; c < Chains; c++) check_status(c, "after reset");

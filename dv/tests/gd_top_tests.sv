@@ -1392,7 +1392,9 @@ package gd_top_tests_pkg;
       item.addr = RegId;
       item.start_cycle = vif.cycle + 1;
       env.apb.transfer(item);
-      if (item.slverr || item.rdata != 32'h4744_0001 || item.done_cycle != item.setup_cycle + 1)
+      // PREADY stays low until the registers have left reset, then the access completes as usual
+      if (item.slverr || item.rdata != 32'h4744_0001 ||
+          item.done_cycle != item.setup_cycle + 1 + ResetDelay)
         report_error($sformatf("first access after reset: %s", item.describe()));
       read_expect(RegCfrThr1, 32'h7fff, 32'hffff, "write offered in reset left no trace");
       write_expect(RegCfrThr1, 32'h2345, 0, "shadow write after reset");
