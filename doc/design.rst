@@ -11,6 +11,28 @@ four parts: the chain array ``gd_top_array`` (one ``gd_cfr``, ``gd_act`` and
 fields and constants are in ``rtl/gd_defs.vh``. Common pieces are in
 ``rtl/lib``.
 
+Reset tree
+----------
+
+``rst_n`` drives one register stage (``gd_reset_stage``) in ``gd_top`` and
+the gates of the handshake ports, and nothing else. Each part of ``gd_top``
+takes that stage and places a second, last stage for each of its units, one
+for its own registers, one for the three units of each chain and one for each
+group of eight chains in ``gd_top_array``. The solver spans much of the die,
+so it takes the first stage itself and places the last stage per part, per
+lane chain and for its own registers. Every register thus sees ``rst_n``
+through exactly two stages, and each stage drives only the registers of one
+unit or group, so a reset path is an ordinary register path of one block.
+The stage register is kept, so synthesis does not join the copies, which all
+load the same value. ``gd_top`` ANDs every handshake output with ``rst_n``
+and both stages, which holds it low from the first cycle of reset until the
+registers' own reset values take over, and closes the DMA's AXI handshake
+inputs over the same cycles, so the DMA counts no transfer that the memory did
+not see. The APB select is not closed, because the register file needs it held
+through an access. An access already started completes inside the register
+file, but its ``PREADY`` never reaches the port, and the reset two cycles
+later clears the registers it wrote.
+
 Chain pipeline
 --------------
 
@@ -103,9 +125,9 @@ gd_regs
   of ``TEMP_HYST`` returns the 0.
 * ``s_irq_event`` carries one-cycle event pulses for the ``IRQ_STATUS`` bits.
   The COMMIT bit is made inside the register file.
-* ``s_apb_pready`` is the ready flop ANDed with ``rst_n``, so it is low from
-  the first cycle of reset. The top gates ``m_tx_valid`` and the DMA its AXI
-  valid and ready outputs the same way.
+* ``s_apb_pready`` is the ready flop ANDed with the unit's reset. The top
+  ANDs it again with ``rst_n`` and the reset stages (Reset tree), as it does
+  ``m_tx_valid`` and the AXI valid and ready outputs.
 
 gd_cfr
 ~~~~~~
@@ -362,8 +384,8 @@ words. Jobs take arrival tickets, and jobs of one cycle go update, image,
 init, step. A step that an init or image drops keeps its ticket and is
 reported when its turn comes. The DMA keeps up to four read and four write
 bursts outstanding and stages an image of 20 beats before it hands the set to the builder. Its
-AXI handshake outputs are gated with ``rst_n`` so that nothing is valid or
-ready in the first reset cycle. A write beat can be offered before the
+AXI handshake outputs are gated with its reset, and the top closes them from
+the first reset cycle (Reset tree). A write beat can be offered before the
 address of its burst has been accepted.
 
 A table load runs like an image through ``gd_dma_rd`` and its staging buffer,
@@ -424,7 +446,7 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
    * - ``s_temp_valid``, ``s_temp_chain``, ``s_temp_value``
      - 1, 6, 12
      - the temperature port, registered once in ``gd_top`` with the valid
-       gated by ``rst_n``
+       cleared in reset
    * - ``s_temp_base``, ``s_temp_step``, ``s_temp_hyst``
      - 12, 4, 12
      - active copies of ``TEMP_GRID`` and ``TEMP_HYST``; ``gd_temp`` clears

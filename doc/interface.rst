@@ -39,26 +39,61 @@ Clock and reset
 ---------------
 
 Everything runs on ``clk`` at 368.64 MHz. ``rst_n`` is the only reset. It is
-synchronous and active low, and every port belongs to this one domain. While
-``rst_n`` is low, from the first rising edge of ``clk`` on:
+synchronous and active low, and every port belongs to this one domain.
 
-* ``PREADY`` is low and no APB transfer completes,
-* no AXI valid or ready output is high,
-* input samples are dropped, ``m_tx_valid`` is low and ``m_tx_data`` is zero,
-* ``m_obs_en`` is low and ``irq`` is low.
+``rst_n`` reaches the registers through a reset tree of two register stages
+(``GD_RESET_DELAY``), so every register sees it two rising edges late, on
+assertion and on release alike. Every register enters and leaves reset at the
+same edge, and a reset of one cycle is applied in full. Cycles are counted by
+the rising edge that ends them. Cycle 0 is the first cycle in which ``rst_n``
+is low, and cycle R is the first cycle after it in which ``rst_n`` is high.
 
-The handshake outputs (``s_apb_pready``, every AXI valid and ready output and
-``m_tx_valid``) are forced low by ``rst_n`` itself, without waiting for a
+.. list-table:: Reset timing
+   :header-rows: 1
+
+   * - Cycles
+     - Registers
+     - Handshake outputs
+     - Other outputs
+   * - 0 to 2
+     - run on as without reset, and take their reset values at the edge
+       that ends cycle 2
+     - low
+     - as without reset
+   * - 3 to R+2
+     - hold their reset values, and take the inputs of cycle R+2 at the edge
+       that ends it
+     - low
+     - reset values
+   * - from R+3
+     - run
+     - as the logic drives them
+     - as the logic drives them
+
+The handshake outputs are ``s_apb_pready``, every AXI valid and ready output
+and ``m_tx_valid``. ``rst_n`` forces them low itself, without waiting for a
 clock edge, so no transfer is offered or accepted in any cycle in which
-``rst_n`` is low, the first included. The other outputs are driven from flops
-and take their reset values at the first rising edge of ``clk`` with
-``rst_n`` low.
+``rst_n`` is low, the first included, and they stay low until the registers
+have left reset. No transfer takes place at any port in cycles 0 to R+2. The
+logic still takes the other inputs of cycles 0 and 1, and the reset clears
+their effect. The other outputs are driven from flops. In cycles 0 to 2
+they carry on as without reset, so ``m_tx_data`` still carries the output of
+the transmit path while ``m_tx_valid`` is low. From cycle 3 ``m_tx_data`` is
+zero, ``m_obs_en`` and ``irq`` are low, and the other outputs hold their reset
+values.
 
-After the first rising edge at which ``rst_n`` is high, every register holds
-its reset value, no commit is pending, every chain is in DPD bypass with CFR
-bypassed, and the first APB access in the first cycle after reset completes
-normally. The transmit path behaves as if every sample before reset ended had
-been zero.
+In cycle R+2 every register holds its reset value, no commit is pending, and
+every chain is in DPD bypass with CFR bypassed. The edge that ends it is the
+first at which the registers take their inputs:
+
+* The first ``s_tx`` sample taken is the sample of cycle R+2. The transmit
+  path behaves as if every earlier sample had been zero.
+* The register file starts an access in cycle R+2 at the earliest. An access
+  whose setup phase falls in cycle R or R+1 waits with ``PREADY`` low and
+  starts in cycle R+2, so an access to a global register set up in cycle R
+  completes in cycle R+3.
+* The first AXI transfer can take place in cycle R+3.
+* ``slot_strobe`` and ``s_temp_valid`` are first taken in cycle R+2.
 
 Ports
 -----
@@ -208,8 +243,8 @@ and the CFR of the samples around it. The zero sample passes the CFR like any
 other, so its clipper output ``z`` and envelope ``u``, which can carry the
 pulse tails of nearby peaks, are the actuator input of that sample (Actuator
 arithmetic) and enter the taps of the samples after it. The one exception is
-the first cycle of a reset, in which ``m_tx_valid`` is already low and
-``m_tx_data`` still holds the last sample (Clock and reset).
+the first three cycles of a reset, in which ``m_tx_valid`` is already low and
+``m_tx_data`` still carries the output of the transmit path (Clock and reset).
 
 .. list-table:: Latency segments
    :header-rows: 1

@@ -68,13 +68,13 @@ ends with ``$fatal``.
    * - Assertion
      - Rule
    * - ``reset_handshake_a``
-     - in every cycle in which ``rst_n`` is low, the first included,
-       ``PREADY``, ``m_tx_valid`` and every AXI valid and ready output are
-       low
+     - in every cycle in which ``rst_n`` is low, the first included, and in
+       the ``GD_RESET_DELAY`` + 1 cycles after it, ``PREADY``,
+       ``m_tx_valid`` and every AXI valid and ready output are low
    * - ``reset_quiet_a``
-     - one cycle after ``rst_n`` is seen low, ``PREADY``, ``m_tx_valid``,
-       ``m_tx_data``, ``m_obs_en``, ``irq`` and every AXI valid and ready
-       output are low
+     - ``GD_RESET_DELAY`` + 1 cycles after ``rst_n`` is seen low,
+       ``PREADY``, ``m_tx_valid``, ``m_tx_data``, ``m_obs_en``, ``irq`` and
+       every AXI valid and ready output are low
    * - ``aw_stable_a``, ``w_stable_a``, ``ar_stable_a``
      - a valid that is not accepted stays high with its payload unchanged
    * - ``aw_fields_a``, ``ar_fields_a``
@@ -652,9 +652,10 @@ cannot be taken for the chain's own.
        falls in the first cycle of reset and read data, a write response and
        every ready offered by the memory in that cycle, each reset followed
        by an APB access whose setup is in the first cycle after reset
-     - handshake outputs low in every reset cycle, outputs zero in reset,
-       pipeline empty after reset, registers at reset values, the write
-       offered in reset without effect, first access without wait state
+     - handshake outputs low in every reset cycle and until the registers
+       leave reset, outputs zero in reset, pipeline empty after reset,
+       registers at reset values, the write offered in reset without effect,
+       first access completed ``GD_RESET_DELAY`` + 1 cycles after its setup
    * - ``top_guard_mute``
      - strong neighbor terms, a clip limit of 3 with only chain 1 clipping,
        then a saturation limit with a gain of 2 on chain 3 and a power limit
@@ -750,8 +751,8 @@ cannot be taken for the chain's own.
        bursts of a capture export outstanding, and an APB write offered in
        the reset
      - no AXI transfer after reset, ``DMA_STATUS`` and ``IRQ_STATUS`` zero,
-       first access without wait state, a clean image and metrics export
-       after each reset
+       first access completed ``GD_RESET_DELAY`` + 1 cycles after its setup,
+       a clean image and metrics export after each reset
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after
