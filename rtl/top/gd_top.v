@@ -87,7 +87,7 @@ module gd_top #(
   localparam GEN_W = `GD_BANK_GEN_W;
   localparam CHAIN_W = `GD_CHAIN_W;
 
-  // reset tree, first stage near the pin
+  // reset tree, first stage near the pin, then the last stage of the glue
   wire reset_top_n;
   wire reset_n;
 
@@ -103,12 +103,10 @@ module gd_top #(
       .m_rst_n(reset_n)
   );
 
-  // The handshake outputs stay low from the first cycle with rst_n low until the registers
-  // have left reset. rst_n pulls them low at once, and the stages hold them low until the
-  // registers' own reset values take over. The units run on for the cycles that rst_n takes
-  // to reach them, and the reset then clears whatever they did. The AXI handshake inputs are
-  // closed as well, so that the DMA counts no transfer that the memory did not see. The APB
-  // select is left open because the register file must see it held through an access.
+  // rst_n pulls the handshake outputs low at once, and the stages hold them low until the
+  // registers' own reset values take over. The DMA's AXI inputs are closed over the same cycles,
+  // so it counts no transfer that the memory did not see. The APB select stays open, because the
+  // register file must see it held through an access.
   wire port_open = rst_n && reset_top_n && reset_n;
 
   wire array_tx_valid;
