@@ -6,7 +6,8 @@
 module gate_reset_tb;
   localparam int Chains = `GD_NUM_CHAINS;
   localparam int Obs = `GD_NUM_OBS;
-  localparam int ResetCycles = 4;
+  // four reset edges at the registers, behind the stages of the reset tree
+  localparam int ResetCycles = 4 + `GD_RESET_DELAY;
   localparam int RunCycles = 16;
 
   logic clk = 1'b0;
