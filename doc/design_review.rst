@@ -7,7 +7,8 @@ later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
-before its design work, and rows from 53 on from the closed-loop runs. Each row gives the failing case, its severity, the change made to the
+before its design work, row 53 from the closed-loop runs and row 54 from the layout of
+``gd_top_array``. Each row gives the failing case, its severity, the change made to the
 plan or the reason for none, and the test or run that covers it. A row whose
 test does not exist yet says so.
 
@@ -596,3 +597,27 @@ listed here with its fix, including one that turned out to lie in the test.
        next on its input after the rollback, then updated),
        ``safety_guard_rollback_obs2`` (no pick between a renewal on
        probation and its rollback)
+   * - 54
+     - The layout of ``gd_top_array`` over the abstracts of its units missed
+       setup at WC by 134 ps (total -1,482 ps) on ``rst_n``. The input drove
+       every register of the block through one buffer tree across a die
+       about 920 um wide, into the registers of ``gd_cfr_pulse``, with 40 %
+       of the cycle already spent outside.
+     - high
+     - ``rst_n`` reaches the registers through two register stages
+       (``GD_RESET_DELAY``): one in ``gd_top``, then a last stage for each
+       unit instance, for the units of each chain, for each group of chains
+       and for the glue of each part, and inside the solver for each part
+       and lane chain. Every register leaves reset in the same cycle. The
+       handshake outputs are ANDed with ``rst_n`` and both stages, so they
+       stay low until the registers have left reset.
+     - ``top_reset_traffic`` and ``top_dma_reset`` (port checks against the
+       delayed reset, the first access after reset), ``make gate-sim``.
+       ``make pnr-unit`` of ``gd_top_array``, run once over new abstracts of
+       its units: every net routed, and the worst path between registers of
+       the part, from the reset stage of the chain group into
+       ``gd_cfr_pulse``, meets at WC with 34 ps to spare. The part still
+       misses setup at WC by 157 ps, worst from the input port
+       ``s_ch_nbr_a`` into ``gd_act``, and hold at WC by 524 ps and at BC by
+       299 ps on input ports into the units, where the hold repair reached
+       its buffer limit. These misses are open.
