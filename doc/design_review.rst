@@ -8,10 +8,11 @@ from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
 before its design work, and rows from 53 on from the closed-loop runs, from
-comparing the design with the reference model and from readings of the
-RTL and the specification after them. Each row gives the failing case, its
-severity, the change made to the plan or the reason for none, and the test
-or run that covers it. A row whose test does not exist yet says so.
+comparing the design with the reference model, from readings of the RTL
+and the specification after them and from the layout. Each row gives the
+failing case, its severity, the change made to the plan or the reason for
+none, and the test or run that covers it. A row whose test does not exist
+yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -668,3 +669,27 @@ listed here with its fix, including one that turned out to lie in the test.
      - the recheck proofs of ``gd_obs`` at 4 chains and the recheck bound
        check of ``obs_sched``. No test of the 64-chain bound with a failed
        verdict exists yet.
+   * - 59
+     - The layout of ``gd_top_array`` over the abstracts of its units missed
+       setup at WC by 134 ps (total -1,482 ps) on ``rst_n``. The input drove
+       every register of the block through one buffer tree across a die
+       about 920 um wide, into the registers of ``gd_cfr_pulse``, with 40 %
+       of the cycle already spent outside.
+     - high
+     - ``rst_n`` reaches the registers through two register stages
+       (``GD_RESET_DELAY``): one in ``gd_top``, then a last stage for each
+       unit instance, for the units of each chain, for each group of chains
+       and for the glue of each part, and inside the solver for each part
+       and lane chain. Every register leaves reset in the same cycle. The
+       handshake outputs are ANDed with ``rst_n`` and both stages, so they
+       stay low until the registers have left reset.
+     - ``top_reset_traffic`` and ``top_dma_reset`` (port checks against the
+       delayed reset, the first access after reset), ``make gate-sim``.
+       ``make pnr-unit`` of ``gd_top_array``, run once over new abstracts of
+       its units: every net routed, and the worst path between registers of
+       the part, from the reset stage of the chain group into
+       ``gd_cfr_pulse``, meets at WC with 34 ps to spare. The part still
+       misses setup at WC by 157 ps, worst from the input port
+       ``s_ch_nbr_a`` into ``gd_act``, and hold at WC by 524 ps and at BC by
+       299 ps on input ports into the units, where the hold repair reached
+       its buffer limit. These misses are open.
