@@ -1,43 +1,20 @@
 module gd_solve_lane #(
-    parameter LANE      = 0,
-    parameter NUM_LANES = 128,
-    parameter NUM_COLS  = 41,
-    parameter MANT_W    = 24,
-    parameter ACC_W     = 61
+    parameter MANT_W = 24,
+    parameter ACC_W  = 61
 ) (
-    input  wire                         clk,
-    input  wire [NUM_COLS*2*MANT_W-1:0] s_col,
-    input  wire [                  6:0] s_select,
-    input  wire                         s_clear,
-    input  wire                         s_drain,
-    input  wire [          2*ACC_W-1:0] s_chain,
-    output wire [          2*ACC_W-1:0] m_tail
+    input  wire                clk,
+    input  wire [2*MANT_W-1:0] s_operand_a,
+    input  wire [2*MANT_W-1:0] s_operand_b,
+    input  wire                s_clear,
+    input  wire                s_drain,
+    input  wire [ 2*ACC_W-1:0] s_chain,
+    output wire [ 2*ACC_W-1:0] m_tail
 );
 
   localparam NUM_STEPS = 7;
-  localparam NUM_ENTRIES = NUM_COLS * (NUM_COLS + 1) / 2;
   localparam COL_W = 2 * MANT_W;
   localparam LOW_W = 31;
   localparam HIGH_W = ACC_W - LOW_W;
-
-  // entry s * NUM_LANES + LANE of the packed lower triangle, row-major
-  function integer entry_row;
-    input integer entry;
-    integer row;
-    begin
-      entry_row = 0;
-      for (row = 0; row <= NUM_COLS; row = row + 1) begin
-        if (row * (row + 1) / 2 <= entry) entry_row = row;
-      end
-    end
-  endfunction
-
-  function integer entry_col;
-    input integer entry;
-    begin
-      entry_col = entry - entry_row(entry) * (entry_row(entry) + 1) / 2;
-    end
-  endfunction
 
   // clear one cycle ahead, kept in each lane for its own fanout
   (* keep *) reg clear_reg;
@@ -46,21 +23,14 @@ module gd_solve_lane #(
     clear_reg <= s_clear;
   end
 
-  // operand select, each register kept apart from equal ones of other lanes, because one
-  // shared register would drive the multipliers of several lanes and miss the clock
-  (* keep *) reg [COL_W-1:0] operand_a_reg;
-  (* keep *) reg [COL_W-1:0] operand_b_reg;
-  integer slot;
+  // Each lane keeps its own operand registers, because one register shared with equal ones
+  // of other lanes would drive the multipliers of several lanes and miss the clock.
+  (* keep *)reg [COL_W-1:0] operand_a_reg;
+  (* keep *)reg [COL_W-1:0] operand_b_reg;
 
   always @(posedge clk) begin
-    operand_a_reg <= {COL_W{1'b0}};
-    operand_b_reg <= {COL_W{1'b0}};
-    for (slot = 0; slot < NUM_STEPS; slot = slot + 1) begin
-      if (slot * NUM_LANES + LANE < NUM_ENTRIES && s_select[slot]) begin
-        operand_a_reg <= s_col[entry_row(slot*NUM_LANES+LANE)*COL_W+:COL_W];
-        operand_b_reg <= s_col[entry_col(slot*NUM_LANES+LANE)*COL_W+:COL_W];
-      end
-    end
+    operand_a_reg <= s_operand_a;
+    operand_b_reg <= s_operand_b;
   end
 
   // conj(a) * b from sixteen partial products, each of a half of a and a half of b, because

@@ -43,6 +43,13 @@ module gd_solve_lanes #(
     end
   endfunction
 
+  function integer entry_col;
+    input integer entry;
+    begin
+      entry_col = entry - entry_row(entry) * (entry_row(entry) + 1) / 2;
+    end
+  endfunction
+
   // column read by some lane of a chain, as a row or a column of one of its entries
   function integer chain_reads;
     input integer chain;
@@ -143,7 +150,10 @@ module gd_solve_lanes #(
       end
 
       for (lane = chain * CHAIN_LEN; lane < (chain + 1) * CHAIN_LEN; lane = lane + 1) begin : g_lane
-        wire [TAIL_W-1:0] chain_in;
+        wire    [TAIL_W-1:0] chain_in;
+        reg     [ COL_W-1:0] operand_a;
+        reg     [ COL_W-1:0] operand_b;
+        integer              step;
 
         if (lane == chain * CHAIN_LEN) begin : g_head
           assign chain_in = {TAIL_W{1'b0}};
@@ -151,20 +161,30 @@ module gd_solve_lanes #(
           assign chain_in = tails[(lane-1)*TAIL_W+:TAIL_W];
         end
 
+        // The operands of entry step * NUM_LANES + lane are chosen here and not in the lane,
+        // so that every lane is the same module and one lane layout serves all of them.
+        always @(*) begin
+          operand_a = {COL_W{1'b0}};
+          operand_b = {COL_W{1'b0}};
+          for (step = 0; step < NUM_STEPS; step = step + 1) begin
+            if (step * NUM_LANES + lane < NUM_ENTRIES && select_reg[step]) begin
+              operand_a = col[entry_row(step*NUM_LANES+lane)*COL_W+:COL_W];
+              operand_b = col[entry_col(step*NUM_LANES+lane)*COL_W+:COL_W];
+            end
+          end
+        end
+
         gd_solve_lane #(
-            .LANE     (lane),
-            .NUM_LANES(NUM_LANES),
-            .NUM_COLS (NUM_COLS),
-            .MANT_W   (MANT_W),
-            .ACC_W    (ACC_W)
+            .MANT_W(MANT_W),
+            .ACC_W (ACC_W)
         ) u_lane (
-            .clk     (clk),
-            .s_col   (col),
-            .s_select(select_reg),
-            .s_clear (clear_reg),
-            .s_drain (drain_copy_reg),
-            .s_chain (chain_in),
-            .m_tail  (tails[lane*TAIL_W+:TAIL_W])
+            .clk        (clk),
+            .s_operand_a(operand_a),
+            .s_operand_b(operand_b),
+            .s_clear    (clear_reg),
+            .s_drain    (drain_copy_reg),
+            .s_chain    (chain_in),
+            .m_tail     (tails[lane*TAIL_W+:TAIL_W])
         );
       end
     end
