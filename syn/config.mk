@@ -32,7 +32,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A part over blocks gets M7 stripes that reach the M6 supply pins of each block, so the
 # units that serve as blocks route no higher than M6. With M7 in use inside a block, its
 # abstract covers M7 and the grid of the part stops at PDN-0006.
-GD_BLOCK_UNITS = gd_regs gd_guard gd_dma gd_obs gd_cap gd_align gd_cfr gd_act gd_bank
+GD_BLOCK_UNITS = gd_regs gd_guard gd_dma gd_obs gd_cap gd_align gd_cfr gd_act gd_bank \
+	gd_lutb gd_temp gd_solve_arb gd_solve_basis gd_solve_store gd_solve_prep gd_solve_chol \
+	gd_solve_update gd_solve_coef gd_solve_lane
 ifneq ($(filter $(GD_UNIT),$(GD_BLOCK_UNITS)),)
 export MAX_ROUTING_LAYER = M6
 endif
@@ -55,7 +57,7 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # The units with many macros get a lower utilization, so that the channels between the
 # macros keep room for the cells that feed them.
-ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve gd_top),)
+ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp),)
 export CORE_UTILIZATION = 30
 endif
 
@@ -74,12 +76,12 @@ ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
 export CORE_UTILIZATION = 30
 endif
 
-# gd_top_control: at 30 % the nets from the pins of gd_regs to the die edge overflowed global
-# routing by 36,000 tracks next to the block.
-ifneq ($(filter $(GD_UNIT),gd_top_control),)
-export CORE_UTILIZATION = 15
-export MACRO_PLACE_HALO = 10 10
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# gd_top: every unit is a block, most of them chain units and solver lanes, and the glue
+# between them is a small part of the area. The blocks keep a 4 um halo, so that the glue
+# that joins two neighbours can be placed between them.
+ifneq ($(filter $(GD_UNIT),gd_top),)
+export CORE_UTILIZATION = 40
+export MACRO_PLACE_HALO = 4 4
 endif
 
 # timing repair runs to the end on every failing endpoint
