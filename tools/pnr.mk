@@ -1,12 +1,12 @@
 LAYPNR  ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 
-# layout of the 4-chain builds, unit by unit, smallest first
+# layout of the 4-chain builds: the units as blocks, smallest first, then the top part
 PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
-PNR_UNITS    ?= gd_obs gd_cap gd_bank gd_guard gd_regs gd_lutb gd_dma gd_cfr gd_act gd_align gd_temp \
-	gd_solve_arb gd_solve_store gd_solve_update gd_solve_fetch gd_solve_lane gd_solve_mac \
-	gd_solve_prep gd_solve_basis gd_solve_coef gd_solve_post gd_solve_chol
+PNR_UNITS    ?= gd_obs gd_cap gd_regs gd_guard gd_bank gd_lutb gd_dma gd_act gd_cfr gd_temp \
+	gd_solve_arb gd_solve_coef gd_solve_update gd_solve_store gd_solve_prep gd_solve_lane \
+	gd_solve_basis gd_solve_chol gd_align
 PNR_STEPS    ?= synth layout abstract equiv
 PNR_CORES    ?= 4
 PNR_WORK     ?= $(BUILD)/pnr
@@ -16,19 +16,16 @@ EQUIV_SECONDS ?= 1800
 
 # gd_obs serves its share of the chains in the 2-receiver build
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
-
-# The solver is far too large for one run and is laid out by its submodules. Lane 0, which has
-# the widest operand select, stands for all 128 lanes, and gd_solve_chol is laid out whole. The
-# glue of gd_solve_lanes, gd_solve and gd_top_update is not laid out: it would need a layout of
-# each of the 128 lanes, whose parameters differ.
 PNR_PARAMS_obs2_gd_solve_arb = NUM_OBS=2 INDEX_W=1
 
-# Top-level parts laid out over the abstracts of their units (one-input build only, because
-# the two switches of the two-input build are gd_obs with parameters of their own)
-PNR_GLUE_UNITS ?= gd_top_control gd_top_loop gd_top_array
-PNR_BLOCKS_gd_top_control = gd_regs gd_guard gd_dma
-PNR_BLOCKS_gd_top_loop    = gd_obs gd_cap gd_align
-PNR_BLOCKS_gd_top_array   = gd_cfr gd_act gd_bank
+# gd_top is laid out in one part over the abstracts of every unit, with the glue of
+# gd_top_*, gd_cfr_pulse, gd_solve and gd_solve_lanes flattened into it. One lane layout is
+# placed 128 times. One-input build only, because the two switches of the two-input build are
+# gd_obs with parameters of their own.
+PNR_GLUE_UNITS ?= gd_top
+PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guard gd_dma \
+	gd_lutb gd_temp gd_solve_arb gd_solve_basis gd_solve_store gd_solve_prep gd_solve_chol \
+	gd_solve_update gd_solve_coef gd_solve_lane
 
 # $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
