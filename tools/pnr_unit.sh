@@ -72,9 +72,9 @@ run_synth() {
     --stages "$dir/stages" --stat "$dir/$unit.stat" -o "$netlist" > "$dir/$unit.log" 2>&1
 
   # A block was laid out with the parameters it has here, so its instances drop them, which
-  # the layout reads as cells.
+  # the layout reads as cells. An escaped instance name ends in a space of its own.
   for block in "${blocks[@]}"; do
-    sed -i -E "s/^( *)$block #\(.*\) ([^ ]+ \()$/\1$block \2/" "$netlist"
+    sed -i -E "s/^( *)$block #\(.*\) ([^ ]+ +\()$/\1$block \2/" "$netlist"
     if grep -qE "^ *$block #\(" "$netlist"; then
       echo "$0: $unit: parameters left on an instance of $block" >&2
       return 1
