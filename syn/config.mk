@@ -76,11 +76,11 @@ ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
 export CORE_UTILIZATION = 30
 endif
 
-# gd_top: every unit is a block, most of them chain units and solver lanes, and the glue
-# between them is a small part of the area. The blocks keep a 4 um halo, so that the glue
-# that joins two neighbours can be placed between them.
+# gd_top: the blocks hold nearly all of the area and already carry the free room of their own
+# utilization, so the top is packed more densely than a unit. They keep a 4 um halo, so that
+# the glue that joins two neighbours can be placed between them.
 ifneq ($(filter $(GD_UNIT),gd_top),)
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 50
 export MACRO_PLACE_HALO = 4 4
 endif
 
