@@ -57,7 +57,7 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # The units with many macros get a lower utilization, so that the channels between the
 # macros keep room for the cells that feed them.
-ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp),)
+ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store),)
 export CORE_UTILIZATION = 30
 endif
 
