@@ -57,7 +57,7 @@ bind gd_top_loop gd_top_loop_sva #(
     .NUM_OBS   (NUM_OBS)
 ) u_gd_top_loop_sva (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (reset_n),
     .s_ch_enable  (s_ch_enable),
     .s_ch_dpd_en  (s_ch_dpd_en),
     .s_ch_adapt_en(s_ch_adapt_en),
