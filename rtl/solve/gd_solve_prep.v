@@ -108,6 +108,8 @@ module gd_solve_prep #(
   reg [FX_W-1:0] diag_r_reg[0:LAST_COL];
   reg [FX_W-1:0] threshold_arr_reg[0:LAST_COL-1];
   reg [4:0] guard_reg;
+  reg [MANT_W-1:0] op_mant_reg;
+  reg [5:0] op_exp_reg;
 
   wire [MANT_W-1:0] cur_mant = diag_mant_reg[col_reg];
   wire [5:0] cur_exp = diag_exp_reg[col_reg];
@@ -117,7 +119,6 @@ module gd_solve_prep #(
   wire cur_live = !cur_is_e && keep_pad[col_reg];
   wire use_lambda = !cur_is_e && max_found_reg;
   wire signed [7:0] cur_half = -$signed({3'd0, cur_exp[5:1]});
-  wire signed [EXP_W-1:0] cur_exp_s = $signed({4'd0, cur_exp});
 
   // unregularized diagonal and rank threshold
   wire [FX_W-1:0] cur_diag_u = cur_zero ? {FX_W{1'b0}} :
@@ -132,11 +133,15 @@ module gd_solve_prep #(
   );
 
   // regularized diagonal: diag plus lambda, aligned to the larger exponent
-  wire signed [EXP_W-1:0] align_diff = cur_exp_s - lambda_exp_reg;
+  // the column's diagonal is taken from the registered copy, because the 41-way select in front
+  // of the shift and the add did not fit one cycle
+  wire op_zero = (op_mant_reg == {MANT_W{1'b0}});
+  wire signed [EXP_W-1:0] op_exp_s = $signed({4'd0, op_exp_reg});
+  wire signed [EXP_W-1:0] align_diff = op_exp_s - lambda_exp_reg;
   wire [MANT_W:0] lambda_aligned = (align_diff >= MANT_W) ? {(MANT_W + 1) {1'b0}} :
       {1'b0, max_mant_reg} >> align_diff;
   wire [MANT_W:0] diag_aligned = (-align_diff >= MANT_W) ? {(MANT_W + 1) {1'b0}} :
-      {1'b0, cur_mant} >> (-align_diff);
+      {1'b0, op_mant_reg} >> (-align_diff);
 
   // normalized sum
   wire [MANT_W-1:0] norm_mant = sum_mant_reg[MANT_W] ? sum_mant_reg[MANT_W:1] :
@@ -188,6 +193,8 @@ module gd_solve_prep #(
         end
 
         STATE_SCALE: begin
+          op_mant_reg <= cur_mant;
+          op_exp_reg <= cur_exp;
           shift_u_exp_reg <= cur_half;
           threshold_reg <= cur_diag_u >> s_pivot;
           threshold_round_reg <= |(cur_diag_u & pivot_mask);
@@ -199,14 +206,14 @@ module gd_solve_prep #(
           // rounded up, so that pivot < threshold in gd_solve_post is pivot * 2^PIVOT < diagonal
           threshold_reg <= threshold_reg + {{(FX_W - 1) {1'b0}}, threshold_round_reg};
           if (!use_lambda) begin
-            sum_mant_reg <= {1'b0, cur_mant};
-            sum_exp_reg  <= cur_exp_s;
-          end else if (cur_zero) begin
+            sum_mant_reg <= {1'b0, op_mant_reg};
+            sum_exp_reg  <= op_exp_s;
+          end else if (op_zero) begin
             sum_mant_reg <= {1'b0, max_mant_reg};
             sum_exp_reg  <= lambda_exp_reg;
           end else if (align_diff >= 0) begin
-            sum_mant_reg <= {1'b0, cur_mant} + lambda_aligned;
-            sum_exp_reg  <= cur_exp_s;
+            sum_mant_reg <= {1'b0, op_mant_reg} + lambda_aligned;
+            sum_exp_reg  <= op_exp_s;
           end else begin
             sum_mant_reg <= {1'b0, max_mant_reg} + diag_aligned;
             sum_exp_reg  <= lambda_exp_reg;
