@@ -33,6 +33,7 @@ package loop_case_pkg;
     localparam int Retries = 2;
     localparam int Share = 16;
     localparam int Settle = 1024;
+    localparam int LongSettle = 60000;
     localparam int CaptureLength = `GD_CAP_LEN;
     localparam int Served = Chains / Obs;
 
@@ -44,6 +45,8 @@ package loop_case_pkg;
     longint enabled_at = -1;
     longint gate_fall;
     int base[Chains];
+    bit judge_verdicts = 0;
+    int verdicts = 0;
 
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, source, plant);
@@ -97,6 +100,12 @@ package loop_case_pkg;
           read(chain_reg(c, ChUpdates), updates);
           entry.swaps = int'(updates[15:0]);
           polls.push_back(entry);
+          if (judge_verdicts && entry.status[22:20] == 3'd6 && results[c] != 3'd6)
+            fork
+              automatic int chain = c;
+              automatic bit [31:0] counted = updates;
+              dump_verdict(chain, counted);
+            join_none
           if (entry.status[22:20] != results[c] || updates != seen[c])
             $fdisplay(
                 fd_events,
@@ -111,6 +120,47 @@ package loop_case_pkg;
           seen[c] = updates;
         end
       end
+    endtask
+
+    task plant_dump(string name, int length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+      if (gd_plant_dump(name, length, -1) != 0) begin
+        fail({"plant refused the dump ", name});
+        return;
+      end
+      $fdisplay(fd_events, "verdict_window %s %0d %0d", name, gd_plant_cycle(), length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+    endtask
+
+    // A failed verdict is dumped twice on the plant: before its rollback lands with the new set
+    // still on air, and after it with the last-good set back. The swap and rollback counts around
+    // each window tell whether a boundary fell inside it.
+    task dump_verdict(int chain, bit [31:0] updates);
+      localparam int Length = 8192;
+      int number = verdicts++;
+      bit [31:0] error, at_start, at_end;
+      string name = $sformatf("verdict_%0d", number);
+      longint start = vif.cycle;
+      read(chain_reg(chain, ChErr), error);
+      $fdisplay(fd_events, "verdict %0d %0d %0d %0d %0d %0d", number, chain, vif.cycle,
+                gd_plant_cycle(), error[15:0], error[31:16]);
+
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_new"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_new %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
+
+      do begin
+        env.wait_cycles(1000);
+        read(chain_reg(chain, ChUpdates), at_start);
+      end while (at_start[31:16] == updates[31:16] && vif.cycle - start < 4 * slot_period);
+      env.wait_cycles(1000);
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_old"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_old %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
     endtask
 
     task counts(int chain, output counts_t value);
@@ -734,17 +784,42 @@ package loop_case_pkg;
       status(Chain, value);
       if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
 
-      // The margin is held at zero from the end of the capture to its verdict. The verdict of the
-      // chain picked before is made by then, because this capture waited for the buffer.
+      // The pick is given a settle far longer than an alignment, and the margin goes to zero
+      // inside it once no other chain of the input is in flight on probation, that is, waiting
+      // for its verdict. Only this chain's verdict on the input can then meet the zero margin,
+      // whatever the order of the polls.
+      write_expect(RegObsSettle, LongSettle, 0, "OBS_SETTLE");
       next_pick(Chain, input_index, picks.size(), index);
       if (index < 0) return;
-      wait_fall(index);
+      wait_until(picks[index].rise + Settle);
+      forever begin
+        int busy = 0;
+        for (int c = input_index * Served; c < (input_index + 1) * Served; c++)
+          if (c != Chain) begin
+            status(c, value);
+            if (value[4] && value[3]) busy++;
+          end
+        if (busy == 0 || vif.cycle - picks[index].rise > LongSettle - 8000) break;
+        env.wait_cycles(1000);
+      end
+      if (vif.cycle - picks[index].rise > LongSettle - 8000) begin
+        fail("another chain of the input still waits for its verdict late in the settle");
+        return;
+      end
       counts(Chain, earlier);
       write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
+      read(RegGuardMargin, value);
+      if (value[7:0] != 8'h0 || picks[index].fall >= 0) begin
+        fail($sformatf("GUARD_MARGIN 0x%02h read back with the switch %s", value[7:0],
+                       picks[index].fall >= 0 ? "off" : "on"));
+        return;
+      end
+      wait_fall(index, LongSettle + 200000);
+      write_expect(RegObsSettle, Settle, 0, "OBS_SETTLE");
       do begin
         env.wait_cycles(200);
         status(Chain, value);
-      end while (value[22:20] != 3'd6 && vif.cycle - picks[index].rise < 200000);
+      end while (value[22:20] != 3'd6 && vif.cycle - picks[index].fall < 200000);
       failed = vif.cycle;
       write_expect(RegGuardMargin, 32'h60, 0, "GUARD_MARGIN");
       if (value[22:20] != 3'd6) begin
@@ -793,6 +868,7 @@ package loop_case_pkg;
       longint t_obs[Obs];
       longint bound_cycles;
       int updates = 3;
+      judge_verdicts = 1;
       scheduler(1);
       for (int c = 0; c < Chains; c++)
         wait_counts(c, base[c] + updates, 0, 0, now, 500000 * Chains);
@@ -842,6 +918,7 @@ package loop_case_pkg;
     task run();
       void'($value$plusargs("CASE=%s", case_name));
       if (case_name == "single") adapting = 2;
+      if ($test$plusargs("VERDICT_DUMP")) judge_verdicts = 1;
       set_up();
       $display("case %s from cycle %0d", case_name, vif.cycle);
       case (case_name)

@@ -1,0 +1,218 @@
+#!/usr/bin/env python3
+"""Failed guard verdicts of a loop_case run: the new and the last-good set on the PA as it was at
+the verdict, from the plant windows dumped before and after each rollback."""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from check_loop import (ENVELOPE_MAX, FULL_SCALE, SETTLE_SAMPLES, Plant, Window, basis,  # noqa: E402
+                        clip, delayed, figure, neighbors)
+from measure import CheckError, read_table  # noqa: E402
+
+E_SCALE = 2.0 ** 16
+MARGIN_SCALE = 64.0
+DEFAULT_MARGIN = 0x60
+SETTLE = 1024
+IDENTIFIED = 1e-2
+
+
+def read_events(path):
+    events = {"env": {}, "picks": [], "verdicts": {}, "windows": {}, "counts": {}}
+    try:
+        lines = pathlib.Path(path).read_text().splitlines()
+    except OSError as error:
+        raise CheckError(f"{path}: {error}") from error
+    for number, line in enumerate(lines, 1):
+        words = line.split()
+        try:
+            if not words:
+                continue
+            if words[0] == "env":
+                events["env"][int(words[1])] = int(words[2])
+            elif words[0] == "clip_level":
+                events["clip_level"] = int(words[1])
+            elif words[0] == "pick":
+                events["picks"].append(tuple(int(word) for word in words[1:5]))
+            elif words[0] == "verdict":
+                number_, chain, cycle, plant_cycle, stored, last = (int(w) for w in words[1:7])
+                events["verdicts"][number_] = {"chain": chain, "cycle": cycle,
+                                               "plant_cycle": plant_cycle, "stored": stored,
+                                               "last": last}
+            elif words[0] == "verdict_window":
+                events["windows"][words[1]] = (int(words[2]), int(words[3]))
+            elif words[0] == "verdict_counts":
+                events["counts"][words[1]] = tuple(int(word) for word in words[2:7])
+        except (IndexError, ValueError) as error:
+            raise CheckError(f"{path}:{number}: {error}") from error
+    return events
+
+
+def chain_output(plant, dac, cycles, chain, gain=None):
+    """PA output of one chain; GAIN replaces the drift by a real gain."""
+    lower, upper = plant.couple[chain]
+    drive = dac[chain].copy()
+    if chain > 0:
+        drive = drive + lower * dac[chain - 1]
+    if chain < plant.chains - 1:
+        drive = drive + upper * dac[chain + 1]
+    drive = drive * (plant.drift_at(chain, cycles) if gain is None else gain)
+    output = np.zeros_like(drive)
+    for tap in range(3):
+        past = delayed(drive, tap)
+        magnitude = np.abs(past)
+        for order in range(1, 8):
+            output += plant.coefficient(chain, order, tap) * past * magnitude ** (order - 1)
+    return output
+
+
+def error_metric(pa, x):
+    """The aligner's E on the PA output itself, without the receiver."""
+    pa, x = pa[SETTLE_SAMPLES:], x[SETTLE_SAMPLES:]
+    cross = np.vdot(x, pa)
+    return 1.0 - abs(cross) ** 2 / (np.vdot(pa, pa).real * np.vdot(x, x).real)
+
+
+class Verdict:
+    """One failed verdict with the two windows and the sets identified in them."""
+
+    def __init__(self, folder, plant, events, actuator, hits, limit, number):
+        entry = events["verdicts"][number]
+        self.number = number
+        self.chain = chain = entry["chain"]
+        self.entry = entry
+        self.offset = entry["cycle"] - entry["plant_cycle"]
+        env = events["env"].get(chain, 0x001f0100)
+        self.shift = env & 7
+        self.pair = neighbors(env, chain, plant.chains)
+        self.windows = {}
+        self.sets = {}
+        self.fits = {}
+        for kind in ("new", "old"):
+            name = f"verdict_{number}_{kind}"
+            if name not in events["windows"]:
+                raise CheckError(f"{name}: not dumped")
+            window = Window(folder / f"{name}.txt", plant.chains)
+            window.actuator = actuator[:, window.index % actuator.shape[1]]
+            window.hit = hits[:, window.index % actuator.shape[1]]
+            columns = self.columns(window, limit)
+            applied = window.dac[chain] / FULL_SCALE
+            weights = np.linalg.lstsq(columns[SETTLE_SAMPLES:], applied[SETTLE_SAMPLES:],
+                                      rcond=None)[0]
+            self.fits[kind] = (np.linalg.norm(columns @ weights - applied)
+                               / np.linalg.norm(applied))
+            self.windows[kind] = window
+            self.sets[kind] = weights
+        counts = events["counts"].get(f"verdict_{number}_new")
+        self.rolled_in_window = counts is not None and (counts[1] != counts[3])
+        self.limit = limit
+
+    def columns(self, window, limit):
+        a, b = self.pair
+        return basis(window.actuator[self.chain], window.actuator[a], window.actuator[b],
+                     self.shift, window.hit[self.chain], limit)
+
+    def output(self, plant, kind, cycles=None, gain=None):
+        """PA output of the chain with set KIND in place of the one on air in the new window."""
+        window = self.windows["new"]
+        dac = window.dac / FULL_SCALE
+        dac[self.chain] = self.columns(window, self.limit) @ self.sets[kind]
+        return chain_output(plant, dac, window.cycles if cycles is None else cycles, self.chain,
+                            gain)
+
+    def x(self):
+        return self.windows["new"].actuator[self.chain] / FULL_SCALE
+
+
+def capture_cycles(events, verdict):
+    """Plant cycles of the capture judged and of the capture before it, from the picks."""
+    picks = [pick for pick in events["picks"]
+             if pick[1] == verdict.chain and pick[3] <= verdict.entry["cycle"]]
+    if len(picks) < 2:
+        return None, None
+    return tuple(pick[3] - 4096 - verdict.offset for pick in picks[-2:])
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(f"usage: {sys.argv[0]} RUN_FOLDER")
+        return 2
+    folder = pathlib.Path(sys.argv[1])
+    try:
+        plant = Plant(folder / "plant.txt")
+        events = read_events(folder / "loop_events.txt")
+        signal = read_table(folder / "ofdm.txt", 2 * plant.chains)
+        inputs = (signal[:, 0::2] + 1j * signal[:, 1::2]).T
+        clip_level = events.get("clip_level", 0)
+        if clip_level:
+            actuator, hits = clip(inputs, clip_level)
+            limit = min(clip_level * clip_level, ENVELOPE_MAX)
+        else:
+            actuator, hits = inputs.copy(), np.zeros(inputs.shape, bool)
+            limit = ENVELOPE_MAX
+        verdicts = [Verdict(folder, plant, events, actuator, hits, limit, number)
+                    for number in sorted(events["verdicts"])]
+    except CheckError as error:
+        print(f"error: {error}")
+        print("FAIL")
+        return 1
+
+    print(f"{len(verdicts)} failed verdicts (CH_STATUS.RESULT 6)")
+    if not verdicts:
+        print("PASS")
+        return 0
+    depth = plant.gain_depth
+    print("ACLR in dBc and E of the guard (NumPy, no receiver) of the new and the last-good set on "
+          "the PA at the verdict; E_stored and E_last as CH_ERR read them")
+    print("verdict  chain  plant cycle  interval  ACLR new  ACLR old  E new     E old     "
+          "E_stored  E_last    old at store  ratio  fit new  fit old  swept ratio")
+    worst = 0.0
+    for verdict in verdicts:
+        chain = verdict.chain
+        window = verdict.windows["new"]
+        x = verdict.x()
+        new_pa, old_pa = verdict.output(plant, "new"), verdict.output(plant, "old")
+        aclr_new = figure(new_pa, window, chain, clip_level)
+        aclr_old = figure(old_pa, window, chain, clip_level)
+        e_new, e_old = error_metric(new_pa, x), error_metric(old_pa, x)
+        stored, judged = capture_cycles(events, verdict)
+        if stored is not None:
+            cycles = stored + np.arange(window.cycles.size)
+            e_store = error_metric(verdict.output(plant, "old", cycles), x)
+            interval = judged - stored
+        else:
+            e_store, interval = float("nan"), -1
+
+        # the drift's gain over its full swing, for the set that failed and the one it replaced
+        gains = 1.0 + depth * np.linspace(-1.0, 1.0, 9)
+        swept_new = [error_metric(verdict.output(plant, "new", gain=g), x) for g in gains]
+        swept_old = [error_metric(verdict.output(plant, "old", gain=g), x) for g in gains]
+        swept = max(swept_new) / min(swept_old)
+        worst = max(worst, swept)
+        ratio = e_new / e_store if e_store == e_store else float("nan")
+        print(f"{verdict.number:7d}  {chain:5d}  {window.cycles[0]:11.0f}  {interval:8d}  "
+              f"{aclr_new:8.2f}  {aclr_old:8.2f}  {e_new:.2e}  {e_old:.2e}  "
+              f"{verdict.entry['stored'] / E_SCALE:.2e}  {verdict.entry['last'] / E_SCALE:.2e}  "
+              f"{e_store:.2e}      {ratio:5.2f}  {verdict.fits['new']:.1e}  "
+              f"{verdict.fits['old']:.1e}  {swept:11.2f}")
+        if verdict.rolled_in_window:
+            print(f"         verdict {verdict.number}: the rollback landed inside the window of "
+                  "the new set")
+    margin = int(np.ceil(worst * MARGIN_SCALE))
+    print(f"largest E of a new set over E of the set it replaced, with the drift gain swept over "
+          f"1 +- {depth}: {worst:.2f}, GUARD_MARGIN 0x{margin:02x} or more "
+          f"(default 0x{DEFAULT_MARGIN:02x} = {DEFAULT_MARGIN / MARGIN_SCALE})")
+    bad = [v for v in verdicts if max(v.fits.values()) > IDENTIFIED]
+    if bad:
+        print(f"sets not identified to {IDENTIFIED} in verdicts "
+              f"{', '.join(str(v.number) for v in bad)}")
+        print("FAIL")
+        return 1
+    print("PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
