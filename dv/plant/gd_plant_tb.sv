@@ -9,6 +9,7 @@ module gd_plant_tb;
   import loop_pkg::*;
   import loop_case_pkg::*;
   import loop_temp_pkg::*;
+  import loop_temp_wide_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -26,6 +27,7 @@ module gd_plant_tb;
     loop_test loop;
     loop_case_test loop_case;
     loop_temp_test loop_temp;
+    loop_temp_wide_test loop_temp_wide;
     string name;
     if (!$value$plusargs("TEST=%s", name)) name = "cfr_target";
     env = new(tb_if);
@@ -47,6 +49,10 @@ module gd_plant_tb;
       "loop_temp": begin
         loop_temp = new(env, source, plant);
         test = loop_temp;
+      end
+      "loop_temp_wide": begin
+        loop_temp_wide = new(env, source, plant);
+        test = loop_temp_wide;
       end
       default: $fatal(1, "no test named %s", name);
     endcase

@@ -12,6 +12,7 @@ dv/tests/cfr_target_test.sv
 dv/tests/loop_test.sv
 dv/tests/loop_case_test.sv
 dv/tests/loop_temp_test.sv
+dv/tests/loop_temp_wide_test.sv
 dv/tb/gd_tb_dut.sv
 dv/plant/gd_plant_tb.sv
 -f dv/sva/gd_sva.f

@@ -1,0 +1,473 @@
+package gd_sched_tests_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+  import gd_safety_tests_pkg::*;
+
+  typedef struct {
+    int input_index;
+    int chain;
+    longint rise;
+  } gd_pick_t;
+
+  // requests that the scheduler must hold until a chain can be picked
+  class gd_sched_test extends gd_safety_test;
+    gd_pick_t picks[$];
+    int target;
+    int target_input;
+
+    function new(gd_env env, string name);
+      super.new(env, name);
+    endfunction
+
+    task watch_picks();
+      bit on[Obs];
+      foreach (on[i]) on[i] = 0;
+      forever begin
+        @(negedge vif.clk);
+        for (int i = 0; i < Obs; i++) begin
+          bit now_on = vif.m_obs_en_s[i] === 1'b1;
+          if (now_on && !on[i]) begin
+            gd_pick_t pick;
+            pick.input_index = i;
+            pick.chain = int'(vif.m_obs_sel_s[6*i+:6]);
+            pick.rise = vif.cycle;
+            picks.push_back(pick);
+          end
+          on[i] = now_on;
+        end
+      end
+    endtask
+
+    // picks of the target's input from index FROM on
+    function int input_picks(int from);
+      int count = 0;
+      for (int k = from; k < picks.size(); k++) if (picks[k].input_index == target_input) count++;
+      return count;
+    endfunction
+
+    task wait_input_picks(int from, int count, longint limit = 200000);
+      longint start = vif.cycle;
+      while (input_picks(from) < count && vif.cycle - start < limit) env.wait_cycles(50);
+      if (input_picks(from) < count)
+        report_error($sformatf("input %0d: %0d picks in %0d cycles, expected %0d", target_input,
+                               input_picks(from), limit, count));
+    endtask
+
+    // first pick of the target's input from index FROM on, -1 if none came within the limit
+    task next_input_pick(int from, output int index, input longint limit = 200000);
+      longint start = vif.cycle;
+      index = -1;
+      forever begin
+        for (int k = from; k < picks.size(); k++)
+        if (picks[k].input_index == target_input) begin
+          index = k;
+          return;
+        end
+        if (vif.cycle - start >= limit) break;
+        @(negedge vif.clk);
+      end
+      report_error($sformatf("input %0d: no pick within %0d cycles", target_input, limit));
+    endtask
+
+    task status_at(int chain, output bit [31:0] status, output longint cycle);
+      gd_apb_item item = new;
+      item.write = 0;
+      item.addr  = chain_reg(chain, ChStatus);
+      env.apb.transfer(item);
+      status = item.rdata;
+      cycle  = item.setup_cycle;
+    endtask
+
+    // reads of the target until IN_FLIGHT clears: the last read still in flight and the first
+    // one out of it
+    task wait_flight_end(output longint busy, output longint free, input longint limit = 200000);
+      bit [31:0] status;
+      longint cycle, start = vif.cycle;
+      busy = -1;
+      free = -1;
+      forever begin
+        status_at(target, status, cycle);
+        if (!status[4]) begin
+          free = cycle;
+          return;
+        end
+        busy = cycle;
+        if (vif.cycle - start > limit) break;
+      end
+      report_error($sformatf("chain %0d still in flight after %0d cycles, CH_STATUS 0x%08h", target,
+                             limit, status));
+    endtask
+
+    // The target became eligible between the reads BUSY and FREE, so a pick of another chain
+    // that rose in between may have been made before it was. The pick after that one is then
+    // the target's.
+    task expect_next_pick(longint busy, longint free, string what);
+      int first, second;
+      next_input_pick(0, first);
+      while (first >= 0 && picks[first].rise <= busy) next_input_pick(first + 1, first);
+      if (first < 0) return;
+      if (picks[first].chain == target) begin
+        $display("%s: chain %0d picked in cycle %0d, eligible from cycle %0d to %0d", what,
+                 target, picks[first].rise, busy, free);
+        return;
+      end
+      if (picks[first].rise <= free + 8) begin
+        next_input_pick(first + 1, second);
+        if (second >= 0 && picks[second].chain == target) begin
+          $display("%s: chain %0d picked in cycle %0d after chain %0d in cycle %0d", what, target,
+                   picks[second].rise, picks[first].chain, picks[first].rise);
+          return;
+        end
+        if (second >= 0) first = second;
+      end
+      report_error($sformatf(
+                   "%s: input %0d picked chain %0d in cycle %0d, expected the forced chain %0d, out of flight by cycle %0d",
+                   what,
+                   target_input,
+                   picks[first].chain,
+                   picks[first].rise,
+                   target,
+                   free
+                   ));
+    endtask
+
+    task set_control(int chain, bit [31:0] control);
+      write(chain_reg(chain, ChCtrl), control);
+      commit();
+      strobe_at(vif.cycle + 20);
+      wait_pending_clear();
+    endtask
+
+    task start_up();
+      set_budget(2000000);
+      bring_up();
+      start_monitors();
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      identity_all(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      target = $urandom_range(0, Chains - 1);
+      target_input = input_of(target);
+      $display("chain %0d on input %0d", target, target_input);
+    endtask
+
+    task finish_up();
+      bit [31:0] observations;
+      stop_and_settle();
+      for (int c = 0; c < Chains; c++) begin
+        read(chain_reg(c, ChObs), observations);
+        $display("chain %0d: %0d observations, %0d aborts", c, observations[15:0],
+                 observations[31:16]);
+      end
+      finish_checks();
+    endtask
+  endclass
+
+  // FORCE written while the chain is in flight: its input picks it as soon as it is eligible
+  class gd_sched_force_in_flight extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "sched_force_in_flight");
+    endfunction
+
+    task run();
+      bit [31:0] status;
+      longint busy, free, cycle;
+      int index;
+      start_up();
+
+      // SHARE of one, so the oldest pick of the target itself earns the credit
+      observing(1, 1);
+      index = 0;
+      do next_input_pick(index, index); while (index >= 0 && picks[index++].chain != target);
+      if (index < 0) return;
+      command(target, CmdForce);
+      status_at(target, status, cycle);
+      if (!status[4])
+        report_error($sformatf("chain %0d not in flight at the force, CH_STATUS 0x%08h", target,
+                               status));
+      picks.delete();
+      wait_flight_end(busy, free);
+      expect_next_pick(busy, free, "force in flight");
+      finish_up();
+    endtask
+  endclass
+
+  // FORCE written while the chain waits, eligible, behind older chains: the next pick is its own
+  class gd_sched_force_waiting extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "sched_force_waiting");
+    endfunction
+
+    task run();
+      bit [31:0] status;
+      longint busy, free, written;
+      int index;
+      start_up();
+
+      observing(1, 1);
+      index = 0;
+      do next_input_pick(index, index); while (index >= 0 && picks[index++].chain != target);
+      if (index < 0) return;
+      wait_flight_end(busy, free);
+      status_at(target, status, busy);
+      command(target, CmdForce);
+      written = vif.cycle;
+      if (status[4] || !status[8])
+        report_error($sformatf("chain %0d not eligible before the force, CH_STATUS 0x%08h", target,
+                               status));
+      index = 0;
+      do next_input_pick(index, index); while (index >= 0 && picks[index++].rise <= written);
+      if (index < 0) return;
+      index--;
+      if (picks[index].chain != target)
+        report_error($sformatf(
+                     "input %0d picked chain %0d in cycle %0d, expected the chain %0d forced in cycle %0d",
+                     target_input,
+                     picks[index].chain,
+                     picks[index].rise,
+                     target,
+                     written
+                     ));
+      else
+        $display("force while waiting: chain %0d picked in cycle %0d, forced in cycle %0d", target,
+                 picks[index].rise, written);
+      finish_up();
+    endtask
+  endclass
+
+  // FORCE written while adaptation is off: the chain is picked first once a commit turns it on.
+  // The chain has just been observed, so without the force the older chains of its input would
+  // come first.
+  class gd_sched_force_ineligible extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "sched_force_ineligible");
+    endfunction
+
+    task run();
+      bit [31:0] status;
+      longint strobe, busy, free;
+      int index;
+      start_up();
+
+      observing(1, 1);
+      index = 0;
+      do next_input_pick(index, index); while (index >= 0 && picks[index++].chain != target);
+      if (index < 0) return;
+      next_input_pick(index, index);
+      if (index < 0) return;
+      set_control(target, CtrlEnable | CtrlDpdEn);
+      control_ok[target] = 0;
+      wait_flight_end(busy, free);
+      command(target, CmdForce);
+      env.wait_cycles(2000);
+      status_at(target, status, busy);
+      if (status[4])
+        report_error($sformatf("chain %0d picked with adaptation off, CH_STATUS 0x%08h", target,
+                               status));
+
+      write(chain_reg(target, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit();
+      picks.delete();
+      strobe = vif.cycle + 20;
+      strobe_at(strobe);
+      wait_pending_clear();
+      control_ok[target] = 1;
+      index = 0;
+      do next_input_pick(index, index); while (index >= 0 && picks[index++].rise <= strobe);
+      if (index < 0) return;
+      index--;
+      if (picks[index].chain != target)
+        report_error($sformatf(
+                     "input %0d picked chain %0d in cycle %0d, expected the forced chain %0d once the commit of the strobe in cycle %0d enabled it",
+                     target_input,
+                     picks[index].chain,
+                     picks[index].rise,
+                     target,
+                     strobe
+                     ));
+      else
+        $display("force while ineligible: chain %0d picked in cycle %0d, strobe in cycle %0d",
+                 target, picks[index].rise, strobe);
+      finish_up();
+    endtask
+  endclass
+
+  // FORCE written while the scheduler is off, then the chain disabled and enabled again: the
+  // force is gone, so the chain waits its turn by age
+  class gd_sched_force_cancel extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "sched_force_cancel");
+    endfunction
+
+    task run();
+      int served = 0, last_chain = -1, index, order = 0;
+      start_up();
+
+      // The chain picked last may have had its capture cut by the stop, so the target is the
+      // one picked before it, younger than every other chain of the input.
+      observing(1, 1);
+      for (int c = 0; c < Chains; c++) if (input_of(c) == target_input) served++;
+      wait_input_picks(0, 2 * served + 1);
+      stop_and_settle();
+      for (int k = picks.size() - 1; k >= 0; k--)
+      if (picks[k].input_index == target_input) begin
+        if (last_chain >= 0) begin
+          target = picks[k].chain;
+          break;
+        end
+        last_chain = picks[k].chain;
+      end
+      $display("chain %0d picked last but one on input %0d", target, target_input);
+
+      command(target, CmdForce);
+      set_control(target, CtrlDpdEn | CtrlAdaptEn);
+      control_ok[target] = 0;
+      set_control(target, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      control_ok[target] = 1;
+
+      picks.delete();
+      observing(1, 1);
+      wait_input_picks(0, served);
+      index = 0;
+      repeat (served) begin
+        next_input_pick(index, index);
+        if (index < 0) break;
+        if (picks[index].chain == target) break;
+        order++;
+        index++;
+      end
+      if (order < served - 2)
+        report_error($sformatf(
+                     "chain %0d picked as pick %0d of input %0d after the disable, expected pick %0d or later by age",
+                     target,
+                     order + 1,
+                     target_input,
+                     served - 1
+                     ));
+      else $display("force cancelled: chain %0d picked as pick %0d of %0d", target, order + 1, served);
+      finish_up();
+    endtask
+  endclass
+
+  // CLEAR_FAULT on a faulted chain while the rollback of its mute on probation waits
+  class gd_sched_clear_fault_rollback extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "sched_clear_fault_rollback");
+    endfunction
+
+    task expect_bits(bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      longint cycle;
+      status_at(target, status, cycle);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h in cycle %0d, bits 0x%08h expected 0x%08h",
+                     where,
+                     target,
+                     status,
+                     cycle,
+                     mask,
+                     value
+                     ));
+    endtask
+
+    task run();
+      bit [31:0] status;
+      longint start, strobe;
+      gd_apb_item clear = new;
+      set_budget(2000000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      target = $urandom_range(0, Chains - 1);
+      target_input = input_of(target);
+      write(RegClipLevel, 32'h1800);
+      identity_all(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      set_control(target, CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      judge_chains('1);
+
+      // faulted on overrange, with OVR_LIMIT 2, while not on probation
+      receiver.full_scale[target] = 1;
+      observing(1, 16, 2);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(300);
+        read(chain_reg(target, ChStatus), status);
+      end while (!status[2] && vif.cycle - start < 400000);
+      receiver.full_scale[target] = 0;
+      stop_and_settle();
+      if (!status[2] || status[5]) begin
+        report_error($sformatf("chain %0d: CH_STATUS 0x%08h, expected FAULTED without a rollback",
+                               target, status));
+        return;
+      end
+
+      // a new set on probation, then muted by the clip limit
+      image(target, 0);
+      wait_ready(target);
+      single_strobe(10);
+      env.wait_cycles(250);
+      expect_bits(32'h0000_000e, 32'h0000_000c, "faulted, swapped in on probation");
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(3000);
+      guard_limits(32'hffff_ffff, 3, 32'hffff);
+
+      // The mute comes 4 cycles after the strobe and its rollback lands at the boundary 32
+      // cycles after it, so the clear completes in between.
+      strobe = vif.cycle + 40;
+      clear.write = 1;
+      clear.addr  = chain_reg(target, ChCmd);
+      clear.data  = CmdClearFault;
+      clear.strb  = 4'hf;
+      fork
+        strobe_at(strobe);
+        access_at(clear, strobe + 12);
+      join
+      guard_limits();
+      expect_bits(32'h0000_0026, 32'h0000_0026, "CLEAR_FAULT while the mute's rollback waits");
+      env.wait_cycles(400);
+      expect_bits(32'h0000_0026, 32'h0000_0006, "after the rollback");
+      read_expect(RegFaultLo, 32'(1) << target, 32'(1) << target, "FAULT_LO after the ignored clear");
+
+      // a clear after the rollback ends the fault and the mute
+      quiet();
+      command(target, CmdClearFault);
+      env.wait_cycles(20);
+      expect_bits(32'h0000_0026, 32'h0000_0000, "cleared after the rollback");
+      check_status_all("end");
+    endtask
+  endclass
+
+  function automatic gd_test gd_make_sched_test(string name, gd_env env);
+    case (name)
+      "sched_force_in_flight": begin
+        gd_sched_force_in_flight test = new(env);
+        return test;
+      end
+      "sched_force_waiting": begin
+        gd_sched_force_waiting test = new(env);
+        return test;
+      end
+      "sched_force_ineligible": begin
+        gd_sched_force_ineligible test = new(env);
+        return test;
+      end
+      "sched_force_cancel": begin
+        gd_sched_force_cancel test = new(env);
+        return test;
+      end
+      "sched_clear_fault_rollback": begin
+        gd_sched_clear_fault_rollback test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
