@@ -49,8 +49,15 @@ package gd_sched_tests_pkg;
       longint start = vif.cycle;
       while (input_picks(from) < count && vif.cycle - start < limit) env.wait_cycles(50);
       if (input_picks(from) < count)
-        report_error($sformatf("input %0d: %0d picks in %0d cycles, expected %0d", target_input,
-                               input_picks(from), limit, count));
+        report_error($sformatf(
+                     "input %0d: %0d picks in %0d cycles, expected %0d",
+                     target_input,
+                     input_picks(
+                         from
+                     ),
+                     limit,
+                     count
+                     ));
     endtask
 
     // first pick of the target's input from index FROM on, -1 if none came within the limit
@@ -94,8 +101,9 @@ package gd_sched_tests_pkg;
         busy = cycle;
         if (vif.cycle - start > limit) break;
       end
-      report_error($sformatf("chain %0d still in flight after %0d cycles, CH_STATUS 0x%08h", target,
-                             limit, status));
+      report_error(
+          $sformatf(
+          "chain %0d still in flight after %0d cycles, CH_STATUS 0x%08h", target, limit, status));
     endtask
 
     // The target became eligible between the reads BUSY and FREE, so a pick of another chain
@@ -107,8 +115,8 @@ package gd_sched_tests_pkg;
       while (first >= 0 && picks[first].rise <= busy) next_input_pick(first + 1, first);
       if (first < 0) return;
       if (picks[first].chain == target) begin
-        $display("%s: chain %0d picked in cycle %0d, eligible from cycle %0d to %0d", what,
-                 target, picks[first].rise, busy, free);
+        $display("%s: chain %0d picked in cycle %0d, eligible from cycle %0d to %0d", what, target,
+                 picks[first].rise, busy, free);
         return;
       end
       if (picks[first].rise <= free + 8) begin
@@ -186,8 +194,8 @@ package gd_sched_tests_pkg;
       command(target, CmdForce);
       status_at(target, status, cycle);
       if (!status[4])
-        report_error($sformatf("chain %0d not in flight at the force, CH_STATUS 0x%08h", target,
-                               status));
+        report_error($sformatf(
+                     "chain %0d not in flight at the force, CH_STATUS 0x%08h", target, status));
       picks.delete();
       wait_flight_end(busy, free);
       expect_next_pick(busy, free, "force in flight");
@@ -216,8 +224,8 @@ package gd_sched_tests_pkg;
       command(target, CmdForce);
       written = vif.cycle;
       if (status[4] || !status[8])
-        report_error($sformatf("chain %0d not eligible before the force, CH_STATUS 0x%08h", target,
-                               status));
+        report_error($sformatf(
+                     "chain %0d not eligible before the force, CH_STATUS 0x%08h", target, status));
       index = 0;
       do next_input_pick(index, index); while (index >= 0 && picks[index++].rise <= written);
       if (index < 0) return;
@@ -232,8 +240,12 @@ package gd_sched_tests_pkg;
                      written
                      ));
       else
-        $display("force while waiting: chain %0d picked in cycle %0d, forced in cycle %0d", target,
-                 picks[index].rise, written);
+        $display(
+            "force while waiting: chain %0d picked in cycle %0d, forced in cycle %0d",
+            target,
+            picks[index].rise,
+            written
+        );
       finish_up();
     endtask
   endclass
@@ -265,8 +277,8 @@ package gd_sched_tests_pkg;
       env.wait_cycles(2000);
       status_at(target, status, busy);
       if (status[4])
-        report_error($sformatf("chain %0d picked with adaptation off, CH_STATUS 0x%08h", target,
-                               status));
+        report_error($sformatf(
+                     "chain %0d picked with adaptation off, CH_STATUS 0x%08h", target, status));
 
       write(chain_reg(target, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
       commit();
@@ -289,8 +301,12 @@ package gd_sched_tests_pkg;
                      strobe
                      ));
       else
-        $display("force while ineligible: chain %0d picked in cycle %0d, strobe in cycle %0d",
-                 target, picks[index].rise, strobe);
+        $display(
+            "force while ineligible: chain %0d picked in cycle %0d, strobe in cycle %0d",
+            target,
+            picks[index].rise,
+            strobe
+        );
       finish_up();
     endtask
   endclass
@@ -313,13 +329,13 @@ package gd_sched_tests_pkg;
       wait_input_picks(0, 2 * served + 1);
       stop_and_settle();
       for (int k = picks.size() - 1; k >= 0; k--)
-      if (picks[k].input_index == target_input) begin
-        if (last_chain >= 0) begin
-          target = picks[k].chain;
-          break;
+        if (picks[k].input_index == target_input) begin
+          if (last_chain >= 0) begin
+            target = picks[k].chain;
+            break;
+          end
+          last_chain = picks[k].chain;
         end
-        last_chain = picks[k].chain;
-      end
       $display("chain %0d picked last but one on input %0d", target, target_input);
 
       command(target, CmdForce);
@@ -347,7 +363,8 @@ package gd_sched_tests_pkg;
                      target_input,
                      served - 1
                      ));
-      else $display("force cancelled: chain %0d picked as pick %0d of %0d", target, order + 1, served);
+      else
+        $display("force cancelled: chain %0d picked as pick %0d of %0d", target, order + 1, served);
       finish_up();
     endtask
   endclass
@@ -403,8 +420,9 @@ package gd_sched_tests_pkg;
       receiver.full_scale[target] = 0;
       stop_and_settle();
       if (!status[2] || status[5]) begin
-        report_error($sformatf("chain %0d: CH_STATUS 0x%08h, expected FAULTED without a rollback",
-                               target, status));
+        report_error(
+            $sformatf(
+            "chain %0d: CH_STATUS 0x%08h, expected FAULTED without a rollback", target, status));
         return;
       end
 
@@ -422,9 +440,9 @@ package gd_sched_tests_pkg;
       // cycles after it, so the clear completes in between.
       strobe = vif.cycle + 40;
       clear.write = 1;
-      clear.addr  = chain_reg(target, ChCmd);
-      clear.data  = CmdClearFault;
-      clear.strb  = 4'hf;
+      clear.addr = chain_reg(target, ChCmd);
+      clear.data = CmdClearFault;
+      clear.strb = 4'hf;
       fork
         strobe_at(strobe);
         access_at(clear, strobe + 12);
@@ -433,7 +451,8 @@ package gd_sched_tests_pkg;
       expect_bits(32'h0000_0026, 32'h0000_0026, "CLEAR_FAULT while the mute's rollback waits");
       env.wait_cycles(400);
       expect_bits(32'h0000_0026, 32'h0000_0006, "after the rollback");
-      read_expect(RegFaultLo, 32'(1) << target, 32'(1) << target, "FAULT_LO after the ignored clear");
+      read_expect(RegFaultLo, 32'(1) << target, 32'(1) << target,
+                  "FAULT_LO after the ignored clear");
 
       // a clear after the rollback ends the fault and the mute
       quiet();
