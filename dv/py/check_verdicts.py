@@ -8,8 +8,8 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
-from check_loop import (ENVELOPE_MAX, FULL_SCALE, SETTLE_SAMPLES, Plant, Window, basis,  # noqa: E402
-                        clip, delayed, figure, neighbors)
+from check_loop import (ENVELOPE_MAX, FULL_SCALE, LAGS, SETTLE_SAMPLES, Plant, Window,  # noqa: E402
+                        align, basis, clip, delayed, figure, neighbors)
 from measure import CheckError, read_table  # noqa: E402
 
 E_SCALE = 2.0 ** 16
@@ -20,7 +20,7 @@ IDENTIFIED = 1e-2
 
 
 def read_events(path):
-    events = {"env": {}, "picks": [], "verdicts": {}, "windows": {}, "counts": {}}
+    events = {"env": {}, "picks": [], "verdicts": {}, "windows": {}, "counts": {}, "status": []}
     try:
         lines = pathlib.Path(path).read_text().splitlines()
     except OSError as error:
@@ -32,8 +32,10 @@ def read_events(path):
                 continue
             if words[0] == "env":
                 events["env"][int(words[1])] = int(words[2])
-            elif words[0] == "clip_level":
-                events["clip_level"] = int(words[1])
+            elif words[0] in ("clip_level", "guard_margin"):
+                events[words[0]] = int(words[1])
+            elif words[0] == "status":
+                events["status"].append(tuple(int(word) for word in words[1:6]))
             elif words[0] == "pick":
                 events["picks"].append(tuple(int(word) for word in words[1:5]))
             elif words[0] == "verdict":
@@ -68,11 +70,15 @@ def chain_output(plant, dac, cycles, chain, gain=None):
     return output
 
 
-def error_metric(pa, x):
-    """The aligner's E on the PA output itself, without the receiver."""
-    pa, x = pa[SETTLE_SAMPLES:], x[SETTLE_SAMPLES:]
-    cross = np.vdot(x, pa)
-    return 1.0 - abs(cross) ** 2 / (np.vdot(pa, pa).real * np.vdot(x, x).real)
+def error_metric(pa, applied, x):
+    """The aligner's E on the PA output itself, without the receiver. The PA output is aligned
+    to the actuator output with the fractional delay of the aligner, because the loop learns
+    the set against that alignment and E at a whole-sample lag is far larger."""
+    window = slice(128, pa.size - 128)
+    aligned, _ = align(pa, applied, window, LAGS)
+    y, x = aligned[window], x[window]
+    cross = np.vdot(x, y)
+    return 1.0 - abs(cross) ** 2 / (np.vdot(y, y).real * np.vdot(x, x).real)
 
 
 class Verdict:
@@ -114,13 +120,20 @@ class Verdict:
         return basis(window.actuator[self.chain], window.actuator[a], window.actuator[b],
                      self.shift, window.hit[self.chain], limit)
 
+    def applied(self, kind):
+        """Actuator output of the chain with set KIND on the samples of the new window."""
+        return self.columns(self.windows["new"], self.limit) @ self.sets[kind]
+
     def output(self, plant, kind, cycles=None, gain=None):
         """PA output of the chain with set KIND in place of the one on air in the new window."""
         window = self.windows["new"]
         dac = window.dac / FULL_SCALE
-        dac[self.chain] = self.columns(window, self.limit) @ self.sets[kind]
+        dac[self.chain] = self.applied(kind)
         return chain_output(plant, dac, window.cycles if cycles is None else cycles, self.chain,
                             gain)
+
+    def metric(self, plant, kind, cycles=None, gain=None):
+        return error_metric(self.output(plant, kind, cycles, gain), self.applied(kind), self.x())
 
     def x(self):
         return self.windows["new"].actuator[self.chain] / FULL_SCALE
@@ -133,6 +146,19 @@ def capture_cycles(events, verdict):
     if len(picks) < 2:
         return None, None
     return tuple(pick[3] - 4096 - verdict.offset for pick in picks[-2:])
+
+
+def intervals(events):
+    """Longest time between two swaps seen of each chain, and the last cycle polled."""
+    seen, longest = {}, {}
+    last = 0
+    for cycle, chain, _, swaps, _ in events["status"]:
+        last = max(last, cycle)
+        if chain in seen and swaps > seen[chain][1]:
+            longest[chain] = max(longest.get(chain, 0), cycle - seen[chain][0])
+        if chain not in seen or swaps > seen[chain][1]:
+            seen[chain] = (cycle, swaps)
+    return longest, last
 
 
 def main():
@@ -159,51 +185,59 @@ def main():
         print("FAIL")
         return 1
 
-    print(f"{len(verdicts)} failed verdicts (CH_STATUS.RESULT 6)")
+    longest, last = intervals(events)
+    if longest:
+        chain = max(longest, key=longest.get)
+        print(f"longest time between two swaps seen: {longest[chain]} cycles (chain {chain}), "
+              f"polls up to cycle {last}")
+    margin = events.get("guard_margin", DEFAULT_MARGIN)
+    print(f"{len(verdicts)} failed verdicts (CH_STATUS.RESULT 6), GUARD_MARGIN 0x{margin:02x}")
     if not verdicts:
         print("PASS")
         return 0
     depth = plant.gain_depth
-    print("ACLR in dBc and E of the guard (NumPy, no receiver) of the new and the last-good set on "
-          "the PA at the verdict; E_stored and E_last as CH_ERR read them")
-    print("verdict  chain  plant cycle  interval  ACLR new  ACLR old  E new     E old     "
-          "E_stored  E_last    old at store  ratio  fit new  fit old  swept ratio")
+    print("ACLR in dBc of the new and the last-good set on the PA at the verdict, E of the guard "
+          "in LSB of Q0.16: NumPy on the PA output without the receiver (new set at the verdict, "
+          "last-good set at the verdict and at the capture before, where its metric was stored), "
+          "and CH_ERR as read after the verdict")
+    print("verdict  chain  plant cycle  interval  ACLR new  ACLR old  E new  E old  E old before"
+          "  NumPy ratio  E_last  E_stored  CH_ERR ratio  swept ratio")
     worst = 0.0
+    needed = 0.0
     for verdict in verdicts:
         chain = verdict.chain
         window = verdict.windows["new"]
-        x = verdict.x()
-        new_pa, old_pa = verdict.output(plant, "new"), verdict.output(plant, "old")
-        aclr_new = figure(new_pa, window, chain, clip_level)
-        aclr_old = figure(old_pa, window, chain, clip_level)
-        e_new, e_old = error_metric(new_pa, x), error_metric(old_pa, x)
+        aclr_new = figure(verdict.output(plant, "new"), window, chain, clip_level)
+        aclr_old = figure(verdict.output(plant, "old"), window, chain, clip_level)
+        e_new, e_old = verdict.metric(plant, "new"), verdict.metric(plant, "old")
         stored, judged = capture_cycles(events, verdict)
         if stored is not None:
             cycles = stored + np.arange(window.cycles.size)
-            e_store = error_metric(verdict.output(plant, "old", cycles), x)
+            e_store = verdict.metric(plant, "old", cycles)
             interval = judged - stored
         else:
             e_store, interval = float("nan"), -1
 
         # the drift's gain over its full swing, for the set that failed and the one it replaced
         gains = 1.0 + depth * np.linspace(-1.0, 1.0, 9)
-        swept_new = [error_metric(verdict.output(plant, "new", gain=g), x) for g in gains]
-        swept_old = [error_metric(verdict.output(plant, "old", gain=g), x) for g in gains]
+        swept_new = [verdict.metric(plant, "new", gain=g) for g in gains]
+        swept_old = [verdict.metric(plant, "old", gain=g) for g in gains]
         swept = max(swept_new) / min(swept_old)
         worst = max(worst, swept)
+        last, kept = verdict.entry["last"], verdict.entry["stored"]
+        if kept:
+            needed = max(needed, last / kept)
         ratio = e_new / e_store if e_store == e_store else float("nan")
         print(f"{verdict.number:7d}  {chain:5d}  {window.cycles[0]:11.0f}  {interval:8d}  "
-              f"{aclr_new:8.2f}  {aclr_old:8.2f}  {e_new:.2e}  {e_old:.2e}  "
-              f"{verdict.entry['stored'] / E_SCALE:.2e}  {verdict.entry['last'] / E_SCALE:.2e}  "
-              f"{e_store:.2e}      {ratio:5.2f}  {verdict.fits['new']:.1e}  "
-              f"{verdict.fits['old']:.1e}  {swept:11.2f}")
+              f"{aclr_new:8.2f}  {aclr_old:8.2f}  {e_new * E_SCALE:5.2f}  {e_old * E_SCALE:5.2f}"
+              f"  {e_store * E_SCALE:12.2f}  {ratio:11.2f}  {last:6d}  {kept:8d}  "
+              f"{last / kept if kept else float('inf'):12.2f}  {swept:11.2f}")
         if verdict.rolled_in_window:
             print(f"         verdict {verdict.number}: the rollback landed inside the window of "
                   "the new set")
-    margin = int(np.ceil(worst * MARGIN_SCALE))
-    print(f"largest E of a new set over E of the set it replaced, with the drift gain swept over "
-          f"1 +- {depth}: {worst:.2f}, GUARD_MARGIN 0x{margin:02x} or more "
-          f"(default 0x{DEFAULT_MARGIN:02x} = {DEFAULT_MARGIN / MARGIN_SCALE})")
+    print(f"swept ratio: largest E of the new set over the smallest E of the last-good set with "
+          f"the drift gain swept over 1 +- {depth}, largest {worst:.2f}")
+    print(f"largest CH_ERR ratio {needed:.2f} against the margin {margin / MARGIN_SCALE:.3f}")
     bad = [v for v in verdicts if max(v.fits.values()) > IDENTIFIED]
     if bad:
         print(f"sets not identified to {IDENTIFIED} in verdicts "

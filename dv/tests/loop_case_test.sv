@@ -47,6 +47,7 @@ package loop_case_pkg;
     int base[Chains];
     bit judge_verdicts = 0;
     int verdicts = 0;
+    bit [31:0] guard_margin = 32'h60;
 
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, source, plant);
@@ -139,7 +140,7 @@ package loop_case_pkg;
       localparam int Length = 8192;
       int number = verdicts++;
       bit [31:0] error, at_start, at_end;
-      string name = $sformatf("verdict_%0d", number);
+      string  name = $sformatf("verdict_%0d", number);
       longint start = vif.cycle;
       read(chain_reg(chain, ChErr), error);
       $fdisplay(fd_events, "verdict %0d %0d %0d %0d %0d %0d", number, chain, vif.cycle,
@@ -306,6 +307,9 @@ package loop_case_pkg;
         watch_picks();
       join_none
       configure();
+      if ($value$plusargs("GUARD_MARGIN=%h", guard_margin))
+        write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
+      $fdisplay(fd_events, "guard_margin %0d", guard_margin);
       env.wait_cycles(2000);
       env.radio.hold();
       start_identity();
@@ -795,10 +799,10 @@ package loop_case_pkg;
       forever begin
         int busy = 0;
         for (int c = input_index * Served; c < (input_index + 1) * Served; c++)
-          if (c != Chain) begin
-            status(c, value);
-            if (value[4] && value[3]) busy++;
-          end
+        if (c != Chain) begin
+          status(c, value);
+          if (value[4] && value[3]) busy++;
+        end
         if (busy == 0 || vif.cycle - picks[index].rise > LongSettle - 8000) break;
         env.wait_cycles(1000);
       end
@@ -810,8 +814,11 @@ package loop_case_pkg;
       write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
       read(RegGuardMargin, value);
       if (value[7:0] != 8'h0 || picks[index].fall >= 0) begin
-        fail($sformatf("GUARD_MARGIN 0x%02h read back with the switch %s", value[7:0],
-                       picks[index].fall >= 0 ? "off" : "on"));
+        fail($sformatf(
+             "GUARD_MARGIN 0x%02h read back with the switch %s",
+             value[7:0],
+             picks[index].fall >= 0 ? "off" : "on"
+             ));
         return;
       end
       wait_fall(index, LongSettle + 200000);
@@ -821,7 +828,7 @@ package loop_case_pkg;
         status(Chain, value);
       end while (value[22:20] != 3'd6 && vif.cycle - picks[index].fall < 200000);
       failed = vif.cycle;
-      write_expect(RegGuardMargin, 32'h60, 0, "GUARD_MARGIN");
+      write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
       if (value[22:20] != 3'd6) begin
         fail($sformatf("verdict did not fail, CH_STATUS 0x%08h", value));
         return;
