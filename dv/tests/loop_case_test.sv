@@ -47,7 +47,6 @@ package loop_case_pkg;
     int base[Chains];
     bit judge_verdicts = 0;
     int verdicts = 0;
-    bit [31:0] guard_margin = 32'h60;
 
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, source, plant);
@@ -307,8 +306,6 @@ package loop_case_pkg;
         watch_picks();
       join_none
       configure();
-      if ($value$plusargs("GUARD_MARGIN=%h", guard_margin))
-        write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
       $fdisplay(fd_events, "guard_margin %0d", guard_margin);
       env.wait_cycles(2000);
       env.radio.hold();

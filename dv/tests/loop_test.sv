@@ -24,6 +24,7 @@ package loop_pkg;
     // with its reset value (two full steps, then mu of 1/2)
     int env_shift = 3;
     bit [31:0] solve_ctrl = 32'h0218_1001;
+    bit [31:0] guard_margin = 32'h60;
     bit [Chains-1:0] adapting = '1;
 
     // CFR with its clipper at this level on every chain (0 leaves the CFR bypassed), and chains
@@ -109,6 +110,8 @@ package loop_pkg;
     task configure();
       write_expect(RegObsCdelay, delay_setting, 0, "OBS_CDELAY");
       write_expect(RegSolveCtrl, solve_ctrl, 0, "SOLVE_CTRL");
+      if ($value$plusargs("GUARD_MARGIN=%h", guard_margin))
+        write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
       if (clip_level > 0) begin
         write_expect(RegClipLevel, clip_level, 0, "CLIP_LEVEL");
         $fdisplay(fd_events, "clip_level %0d", clip_level);
