@@ -470,8 +470,9 @@ receivers while it runs.
      - every other chain picked within ``(1 + T) * N + ceil(N / R)`` picks of
        becoming eligible, chain 0 renewed
    * - ``recheck``
-     - ``GUARD_MARGIN`` of zero from the end of a capture of chain 1, on
-       probation after two updates, until its verdict fails (``RESULT`` 6)
+     - chain 1 on probation after two updates, its next pick given an
+       ``OBS_SETTLE`` of 60,000, and ``GUARD_MARGIN`` of zero written and read
+       back inside that settle, kept until the verdict fails (``RESULT`` 6)
      - one rollback, the chain is off probation, no pick of another chain on
        its input starts between the rollback and the chain's next pick, and
        that observation leads to an update
@@ -479,17 +480,55 @@ receivers while it runs.
      - every chain adapting for three updates
      - picks and cycles between updates within the bounds of the
        specification, with ``t_obs`` taken as the longest time from one pick
-       to the next on the input
+       to the next on the input, and a plant window of 8,192 cycles before
+       and after the rollback of every failed verdict
 
 Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.
 In ``recheck`` the verdict and the rollback are polled every 200 cycles. No
 flagged or forced pick is made before the one it checks, so the share rule
-leaves the recheck free to take the next pick. A verdict of another chain of
-the same input cannot fall in the window of zero margin, because the capture
-of chain 1 waited for the buffer until the observation before it had been
-judged. With two inputs a chain of the other input can fail too, which does
-not matter, because each input keeps its own share count.
+leaves the recheck free to take the next pick. The margin is written once no
+other chain of the input is in flight on probation, which the long settle
+allows for (an alignment takes well under 60,000 cycles), and the read-back
+must find the switch still on the chain. No other verdict on the input can then
+meet the zero margin, and the outcome does not depend on the order of the
+polls, which differs between the simulator and Verilator. The settle returns
+to 1,024 when the capture ends. With two inputs a chain of the other input
+can fail too, which does not matter, because each input keeps its own share
+count.
+
+In ``revisit`` a poll that finds ``RESULT`` 6 reads ``CH_ERR`` and dumps a
+plant window while the new set is still on air (``verdict_n_new``), then
+another one 1,000 cycles after the rollback has been counted
+(``verdict_n_old``). The events log the swap and rollback counts around each
+window, so a window that a boundary crossed can be told. For every failed
+verdict ``dv/py/check_verdicts.py RUN_FOLDER`` identifies the two sets from
+the DAC samples of their windows, puts each on the PA of the first window
+with the other chains as dumped, and reports the ACLR and the error metric
+``E`` of both, ``E`` of the last-good set on the PA at the capture before
+(where its stored metric was measured), and the largest ratio of ``E`` of the
+new set to ``E`` of the last-good set with the drift gain swept over its full
+range. It is a report for the analysis and is not a post-check of the test.
+
+``scripts/guard_margin.py`` derives the ``GUARD_MARGIN`` that the plant's
+drift needs. It learns a set in double precision with four full steps on a
+chain's PA at one drift gain and takes ``E`` at every other gain of the drift's
+range, with the receiver noise as a floor. The drift's phase turns the whole
+PA input and output, which the aligner's gain takes out, so only the gain
+counts. A round of picks at 64 chains takes longer than half the shortest
+drift period, so the full swing of the gain (1 +- 0.0116) can fall between
+two observations of a chain. Over that swing ``E`` at the verdict is at most
+1.17 times the stored ``E`` on the 64 PAs of seed 1
+(``scripts/guard_margin.py --plant`` with the ``plant.txt`` of
+``loop_n64_revisit_obs2``), so a margin of 1.17 would do on exact values.
+``E`` is held in Q0.16, however, and a tracked set sits at about 0.6 to 1.3
+LSB. In ``loop_obs1`` ``CH_ERR`` matched the NumPy ``E`` of the exported
+captures to the nearest LSB and read 1 or 2 after the first update. A stored
+value of 1 LSB can stand for up to 1.5 LSB, and 1.17 times that rounds to 2,
+so the smallest margin that passes every stored value of 1 LSB or more is 2.0
+(0x80). The 64-chain tests of ``dv/tests/loop_n64.list`` set it with
+``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``. A stored
+value of 0 fails every verdict whose ``E`` is not 0, whatever the margin.
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
@@ -555,14 +594,18 @@ widest, because the PAs follow the readings and a failed verdict would cost
 an update that the revisit bound does not allow for. ``CH_TSTAT`` and
 ``CH_TEMP`` of every chain are read about every 700 cycles. ``DUE``, ``STEP_QUEUED`` and ``STEP_STARTED`` must never be set on
 these adapting chains, ``CH_TEMP.T`` must follow the last reading, and the
-revisit bounds of ``revisit`` must hold.
+revisit bounds of ``revisit`` must hold. ``loop_case_revisit_temp_wide``
+(``+TEST=loop_temp_wide``) runs the same case with readings moving by up to
+4 degrees C between 8 and 40 degrees C and ``GUARD_MARGIN`` at its reset
+value.
 
 Tests
 -----
 
 All top-level tests build with 4 chains and one observation input unless the
 table says otherwise, and a test whose name ends in ``_obs2`` builds with two
-observation inputs. Every test compares every output sample and checks every
+observation inputs. The ``_obs2`` builds of the ``sched_force`` tests have 8
+chains, so that each input serves four. Every test compares every output sample and checks every
 APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
 stop comparing the output where the model cannot tell which of two requests
 came first or cannot follow an update. ``temp_adapt`` and ``temp_meet`` stop
@@ -844,6 +887,35 @@ cannot be taken for the chain's own.
        chains and with the boundary read before the init can start
      - the init dropped with ``RESULT`` superseded and the shadow empty after
        the boundary, then the init built after the rollback and swapped in
+   * - ``sched_force_waiting``, ``sched_force_waiting_obs2``
+     - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` on a chain that has just
+       been observed and waits, eligible, behind older chains
+     - the next pick of its input is the forced chain
+   * - ``sched_force_in_flight``, ``sched_force_in_flight_obs2``
+     - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` while the chain's capture
+       runs
+     - the chain is the next pick of its input once out of flight, or the
+       pick after one that rose between the last status read in flight and
+       the first out of it
+   * - ``sched_force_ineligible``, ``sched_force_ineligible_obs2``
+     - ``OBS_CTRL.SHARE`` of 1, a chain just observed has ``ADAPT_EN``
+       cleared by a commit, is forced once out of flight, and has
+       ``ADAPT_EN`` set again by a commit
+     - no pick of the chain while adaptation is off, the first pick of its
+       input after the strobe of the second commit is the chain
+   * - ``sched_force_cancel``, ``sched_force_cancel_obs2``
+     - with the scheduler off, ``CH_CMD.FORCE`` on the chain picked last but
+       one of its input, then a commit clearing its ``ENABLE`` and one
+       setting it again, then the scheduler on with ``OBS_CTRL.SHARE`` of 1
+     - the chain is picked no earlier than pick ``N - 1`` of its input (``N``
+       the chains the input serves), by age
+   * - ``sched_clear_fault_rollback``, ``sched_clear_fault_rollback_obs2``
+     - a chain off probation faulted on overrange with ``OVR_LIMIT`` of 2,
+       then a set swapped in on probation, a mute by the clip limit at a
+       strobe and ``CH_CMD.CLEAR_FAULT`` completing 12 cycles after it
+     - ``FAULTED``, ``MUTED`` and ``RB_PENDING`` after the clear,
+       ``FAULTED``, ``MUTED`` and ``FAULT_LO`` after the rollback, both
+       ended by a ``CLEAR_FAULT`` after the rollback
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two
