@@ -480,8 +480,10 @@ receivers while it runs.
      - every chain adapting for three updates
      - picks and cycles between updates within the bounds of the
        specification, with ``t_obs`` taken as the longest time from one pick
-       to the next on the input, and a plant window of 8,192 cycles before
-       and after the rollback of every failed verdict
+       to the next on the input, the bound with a failed verdict for an
+       interval in which ``CH_UPDATES`` counted a rollback, and a plant
+       window of 8,192 cycles before and after the rollback of every failed
+       verdict
 
 Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.

@@ -19,6 +19,7 @@ package loop_case_pkg;
     int chain;
     bit [31:0] status;
     int swaps;
+    int rollbacks;
   } poll_t;
 
   typedef struct {
@@ -99,6 +100,7 @@ package loop_case_pkg;
           read(chain_reg(c, ChStatus), entry.status);
           read(chain_reg(c, ChUpdates), updates);
           entry.swaps = int'(updates[15:0]);
+          entry.rollbacks = int'(updates[31:16]);
           polls.push_back(entry);
           if (judge_verdicts && entry.status[22:20] == 3'd6 && results[c] != 3'd6)
             fork
@@ -866,12 +868,17 @@ package loop_case_pkg;
         fail($sformatf("recheck picked %0d cycles after the rollback", picked - rolled));
     endtask
 
-    // revisit in picks and in cycles against the bounds of the specification
+    // revisit in picks and in cycles against the bounds of the specification, the second one for
+    // an interval in which a verdict failed and rolled the chain back
     task case_revisit();
+      localparam int TAbort = Settle + CaptureLength;
       counts_t now;
-      longint t_obs[Obs];
-      longint bound_cycles;
+      longint  t_obs[Obs];
+      longint bound_cycles[Obs], bound_failed[Obs];
+      int aborted[Obs];
       int updates = 3;
+      int p_full = Served + (Served + Share - 1) / Share;
+      int p_abort = Retries * Served;
       judge_verdicts = 1;
       scheduler(1);
       for (int c = 0; c < Chains; c++)
@@ -885,12 +892,30 @@ package loop_case_pkg;
               t_obs[picks[k].obs_input] = picks[j].rise - picks[k].rise;
             break;
           end
-      $display(
-          "chain  picks  mean on  max on  swaps  max cycles between swaps  bound  max waited picks");
+
+      // L of the bound: chains of the input that aborted at any time of the case
+      foreach (aborted[i]) aborted[i] = 0;
       for (int c = 0; c < Chains; c++) begin
-        int count = 0, worst = 0, input_index = c / Served;
-        longint on_total = 0, on_max = 0, gap = 0, last = enabled_at;
-        int seen = base[c];
+        counts(c, now);
+        if (now.aborts > 0) aborted[c/Served]++;
+      end
+      foreach (t_obs[i]) begin
+        int f_r = Share + aborted[i] + 2;
+        int a_r = Retries * (Share + aborted[i] + 1);
+        if (f_r > p_full) f_r = p_full;
+        if (a_r > p_abort) a_r = p_abort;
+        bound_cycles[i] = p_full * t_obs[i] + p_abort * (TAbort + delay_setting) + slot_period
+            + 1000;
+        bound_failed[i] = (p_full + f_r) * t_obs[i] + (p_abort + a_r) * (TAbort + delay_setting)
+            + 2 * slot_period + 1000;
+      end
+
+      $display(
+          "chain  picks  mean on  max on  swaps  rollbacks  max cycles between swaps  bound  max waited picks");
+      for (int c = 0; c < Chains; c++) begin
+        int count = 0, worst = 0, input_index = c / Served, rolled = 0;
+        longint on_total = 0, on_max = 0, gap = 0, last = enabled_at, limit = 0;
+        int seen = base[c], rolled_at_swap = 0;
         foreach (picks[k])
         if (picks[k].chain == c && picks[k].fall >= 0) begin
           count++;
@@ -899,24 +924,45 @@ package loop_case_pkg;
           if (waited_picks(k) > worst) worst = waited_picks(k);
         end
         foreach (polls[p])
-        if (polls[p].chain == c && polls[p].swaps > seen) begin
-          if (polls[p].cycle - last > gap) gap = polls[p].cycle - last;
-          last = polls[p].cycle;
-          seen = polls[p].swaps;
+        if (polls[p].chain == c) begin
+          if (polls[p].swaps > seen) begin
+            bit failed = polls[p].rollbacks > rolled_at_swap;
+            longint allowed = failed ? bound_failed[input_index] : bound_cycles[input_index];
+            if (polls[p].cycle - last > allowed)
+              fail($sformatf(
+                   "chain %0d: %0d cycles between updates up to cycle %0d, bound %0d%s",
+                   c,
+                   polls[p].cycle - last,
+                   polls[p].cycle,
+                   allowed,
+                   failed ? " with a failed verdict" : ""
+                   ));
+            if (polls[p].cycle - last > gap) begin
+              gap   = polls[p].cycle - last;
+              limit = allowed;
+            end
+            last = polls[p].cycle;
+            seen = polls[p].swaps;
+            rolled_at_swap = polls[p].rollbacks;
+          end
+          rolled = polls[p].rollbacks;
         end
-        bound_cycles = (Served + (Served + Share - 1) / Share) * t_obs[input_index]
-            + Retries * Served * (Settle + delay_setting + CaptureLength) + slot_period + 1000;
-        $display("%5d  %5d  %7d  %6d  %5d  %24d  %5d  %16d", c, count,
-                 count ? on_total / count : 0, on_max, seen - base[c], gap, bound_cycles, worst);
-        $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
-                  seen - base[c], gap, bound_cycles, worst);
-        if (gap > bound_cycles)
-          fail($sformatf("chain %0d: %0d cycles between updates, bound %0d", c, gap, bound_cycles));
+        $display("%5d  %5d  %7d  %6d  %5d  %9d  %24d  %5d  %16d", c, count,
+                 count ? on_total / count : 0, on_max, seen - base[c], rolled, gap, limit, worst);
+        $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
+                  seen - base[c], gap, limit, worst, rolled);
         if (worst > pick_bound())
           fail($sformatf(
                "chain %0d: %0d picks of others while eligible, bound %0d", c, worst, pick_bound()));
       end
-      foreach (t_obs[i]) $display("input %0d: longest pick to pick %0d cycles", i, t_obs[i]);
+      foreach (t_obs[i])
+        $display(
+            "input %0d: longest pick to pick %0d cycles, bound %0d, with a failed verdict %0d",
+            i,
+            t_obs[i],
+            bound_cycles[i],
+            bound_failed[i]
+        );
     endtask
 
     task run();
