@@ -531,6 +531,17 @@ so the smallest margin that passes every stored value of 1 LSB or more is 2.0
 (0x80). The 64-chain tests of ``dv/tests/loop_n64.list`` set it with
 ``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``. A stored
 value of 0 fails every verdict whose ``E`` is not 0, whatever the margin.
+
+Six verdicts failed in ``loop_n64_revisit_obs1`` (chains 4, 10, 25 and 45) and
+``loop_n64_revisit_obs2`` (chains 38 and 55) of ``make loop64``, run at the
+reset margin before it was raised. Every one had a stored ``E`` of 1 LSB and
+a verdict ``E`` of 2 LSB, except chain 10 with 4 LSB. On the PA at the verdict
+the new set had the lower ``E`` and an ACLR 5.3 to 9.2 dB below the last-good
+set (``check_verdicts.py``), so each rollback threw a better set away. Between
+its two observations, 1.73 M to 2.54 M cycles apart, ``E`` of the last-good set
+moved by 12 % at most, so the drift was not the cause. A margin of 2.0 would
+have passed five of the six, and the verdict of chain 10 fails at every margin
+that the 8-bit field holds.
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
