@@ -495,7 +495,10 @@ allows for (an alignment takes well under 60,000 cycles), and the read-back
 must find the switch still on the chain. No other verdict on the input can then
 meet the zero margin, and the outcome does not depend on the order of the
 polls, which differs between the simulator and Verilator. The settle returns
-to 1,024 when the capture ends. With two inputs a chain of the other input
+to 1,024 when the capture ends. A verdict whose ``E`` reads 0 LSB passes even
+a zero margin, which ends probation without ``RESULT`` 6, so the case then
+checks that ``CH_ERR`` shows 0 and repeats on the chain's next update, three
+times at most. With two inputs a chain of the other input
 can fail too, which does not matter, because each input keeps its own share
 count.
 
