@@ -498,9 +498,8 @@ polls, which differs between the simulator and Verilator. The settle returns
 to 1,024 when the capture ends. A verdict whose ``E`` reads 0 LSB passes even
 a zero margin, which ends probation without ``RESULT`` 6, so the case then
 checks that ``CH_ERR`` shows 0 and repeats on the chain's next update, three
-times at most. With two inputs a chain of the other input
-can fail too, which does not matter, because each input keeps its own share
-count.
+times at most. With two inputs a chain of the other input can fail too, which
+does not matter, because each input keeps its own share count.
 
 In ``revisit`` a poll that finds ``RESULT`` 6 reads ``CH_ERR`` and dumps a
 plant window while the new set is still on air (``verdict_n_new``), then
@@ -545,6 +544,7 @@ its two observations, 1.73 M to 2.54 M cycles apart, ``E`` of the last-good set
 moved by 12 % at most, so the drift was not the cause. A margin of 2.0 would
 have passed five of the six, and the verdict of chain 10 fails at every margin
 that the 8-bit field holds.
+
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
