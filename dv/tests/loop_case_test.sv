@@ -19,6 +19,7 @@ package loop_case_pkg;
     int chain;
     bit [31:0] status;
     int swaps;
+    int rollbacks;
   } poll_t;
 
   typedef struct {
@@ -33,6 +34,7 @@ package loop_case_pkg;
     localparam int Retries = 2;
     localparam int Share = 16;
     localparam int Settle = 1024;
+    localparam int LongSettle = 60000;
     localparam int CaptureLength = `GD_CAP_LEN;
     localparam int Served = Chains / Obs;
 
@@ -44,6 +46,8 @@ package loop_case_pkg;
     longint enabled_at = -1;
     longint gate_fall;
     int base[Chains];
+    bit judge_verdicts = 0;
+    int verdicts = 0;
 
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, source, plant);
@@ -96,7 +100,14 @@ package loop_case_pkg;
           read(chain_reg(c, ChStatus), entry.status);
           read(chain_reg(c, ChUpdates), updates);
           entry.swaps = int'(updates[15:0]);
+          entry.rollbacks = int'(updates[31:16]);
           polls.push_back(entry);
+          if (judge_verdicts && entry.status[22:20] == 3'd6 && results[c] != 3'd6)
+            fork
+              automatic int chain = c;
+              automatic bit [31:0] counted = updates;
+              dump_verdict(chain, counted);
+            join_none
           if (entry.status[22:20] != results[c] || updates != seen[c])
             $fdisplay(
                 fd_events,
@@ -111,6 +122,47 @@ package loop_case_pkg;
           seen[c] = updates;
         end
       end
+    endtask
+
+    task plant_dump(string name, int length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+      if (gd_plant_dump(name, length, -1) != 0) begin
+        fail({"plant refused the dump ", name});
+        return;
+      end
+      $fdisplay(fd_events, "verdict_window %s %0d %0d", name, gd_plant_cycle(), length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+    endtask
+
+    // A failed verdict is dumped twice on the plant: before its rollback lands with the new set
+    // still on air, and after it with the last-good set back. The swap and rollback counts around
+    // each window tell whether a boundary fell inside it.
+    task dump_verdict(int chain, bit [31:0] updates);
+      localparam int Length = 8192;
+      int number = verdicts++;
+      bit [31:0] error, at_start, at_end;
+      string  name = $sformatf("verdict_%0d", number);
+      longint start = vif.cycle;
+      read(chain_reg(chain, ChErr), error);
+      $fdisplay(fd_events, "verdict %0d %0d %0d %0d %0d %0d", number, chain, vif.cycle,
+                gd_plant_cycle(), error[15:0], error[31:16]);
+
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_new"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_new %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
+
+      do begin
+        env.wait_cycles(1000);
+        read(chain_reg(chain, ChUpdates), at_start);
+      end while (at_start[31:16] == updates[31:16] && vif.cycle - start < 4 * slot_period);
+      env.wait_cycles(1000);
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_old"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_old %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
     endtask
 
     task counts(int chain, output counts_t value);
@@ -256,6 +308,7 @@ package loop_case_pkg;
         watch_picks();
       join_none
       configure();
+      $fdisplay(fd_events, "guard_margin %0d", guard_margin);
       env.wait_cycles(2000);
       env.radio.hold();
       start_identity();
@@ -725,33 +778,73 @@ package loop_case_pkg;
     // a failed verdict rolls the chain back, and its recheck is picked ahead of the oldest chains
     task case_recheck();
       localparam int Chain = 1;
+      localparam int Attempts = 3;
       counts_t earlier, later;
-      bit [31:0] value;
+      bit [31:0] value, error;
       int index, recheck, input_index = Chain / Served, others = 0;
       longint failed, rolled, picked, updated;
       scheduler(1);
       wait_counts(Chain, base[Chain] + 2, 0, 0, earlier);
-      status(Chain, value);
-      if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
 
-      // The margin is held at zero from the end of the capture to its verdict. The verdict of the
-      // chain picked before is made by then, because this capture waited for the buffer.
-      next_pick(Chain, input_index, picks.size(), index);
-      if (index < 0) return;
-      wait_fall(index);
-      counts(Chain, earlier);
-      write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
-      do begin
-        env.wait_cycles(200);
+      // A verdict whose E reads 0 LSB passes even a zero margin, so the case moves on to the
+      // chain's next update when that happens.
+      for (int attempt = 1; attempt <= Attempts; attempt++) begin
         status(Chain, value);
-      end while (value[22:20] != 3'd6 && vif.cycle - picks[index].rise < 200000);
-      failed = vif.cycle;
-      write_expect(RegGuardMargin, 32'h60, 0, "GUARD_MARGIN");
-      if (value[22:20] != 3'd6) begin
-        fail($sformatf("verdict did not fail, CH_STATUS 0x%08h", value));
-        return;
-      end
+        if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
 
+        // The pick is given a settle far longer than an alignment, and the margin goes to zero
+        // inside it once no other chain of the input is in flight on probation, that is,
+        // waiting for its verdict. Only this chain's verdict on the input can then meet the zero
+        // margin, whatever the order of the polls.
+        write_expect(RegObsSettle, LongSettle, 0, "OBS_SETTLE");
+        next_pick(Chain, input_index, picks.size(), index);
+        if (index < 0) return;
+        wait_until(picks[index].rise + Settle);
+        forever begin
+          int busy = 0;
+          for (int c = input_index * Served; c < (input_index + 1) * Served; c++)
+          if (c != Chain) begin
+            status(c, value);
+            if (value[4] && value[3]) busy++;
+          end
+          if (busy == 0 || vif.cycle - picks[index].rise > LongSettle - 8000) break;
+          env.wait_cycles(1000);
+        end
+        if (vif.cycle - picks[index].rise > LongSettle - 8000) begin
+          fail("another chain of the input still waits for its verdict late in the settle");
+          return;
+        end
+        counts(Chain, earlier);
+        write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
+        read(RegGuardMargin, value);
+        if (value[7:0] != 8'h0 || picks[index].fall >= 0) begin
+          fail($sformatf(
+               "GUARD_MARGIN 0x%02h read back with the switch %s",
+               value[7:0],
+               picks[index].fall >= 0 ? "off" : "on"
+               ));
+          return;
+        end
+        wait_fall(index, LongSettle + 200000);
+        write_expect(RegObsSettle, Settle, 0, "OBS_SETTLE");
+
+        // a failed verdict shows RESULT 6, a passed one ends probation
+        do begin
+          env.wait_cycles(200);
+          status(Chain, value);
+        end while (value[22:20] != 3'd6 && value[3] && vif.cycle - picks[index].fall < 200000);
+        failed = vif.cycle;
+        write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
+        if (value[22:20] == 3'd6) break;
+        read(chain_reg(Chain, ChErr), error);
+        $fdisplay(fd_events, "recheck_passed %0d %0d %0d", attempt, error[15:0], error[31:16]);
+        if (value[3] || error[31:16] != 16'd0 || attempt == Attempts) begin
+          fail($sformatf("verdict did not fail, CH_STATUS 0x%08h, CH_ERR 0x%08h", value, error));
+          return;
+        end
+        $display("verdict at zero margin passed with E of 0 LSB, again on the next update");
+        wait_counts(Chain, earlier.swaps + 1, 0, 0, later);
+      end
       // the rollback takes effect at the next boundary and ends the flight
       do begin
         env.wait_cycles(200);
@@ -787,12 +880,18 @@ package loop_case_pkg;
         fail($sformatf("recheck picked %0d cycles after the rollback", picked - rolled));
     endtask
 
-    // revisit in picks and in cycles against the bounds of the specification
+    // revisit in picks and in cycles against the bounds of the specification, the second one for
+    // an interval in which a verdict failed and rolled the chain back
     task case_revisit();
+      localparam int TAbort = Settle + CaptureLength;
       counts_t now;
-      longint t_obs[Obs];
-      longint bound_cycles;
+      longint  t_obs[Obs];
+      longint bound_cycles[Obs], bound_failed[Obs];
+      int aborted[Obs];
       int updates = 3;
+      int p_full = Served + (Served + Share - 1) / Share;
+      int p_abort = Retries * Served;
+      judge_verdicts = 1;
       scheduler(1);
       for (int c = 0; c < Chains; c++)
         wait_counts(c, base[c] + updates, 0, 0, now, 500000 * Chains);
@@ -805,12 +904,30 @@ package loop_case_pkg;
               t_obs[picks[k].obs_input] = picks[j].rise - picks[k].rise;
             break;
           end
-      $display(
-          "chain  picks  mean on  max on  swaps  max cycles between swaps  bound  max waited picks");
+
+      // L of the bound: chains of the input that aborted at any time of the case
+      foreach (aborted[i]) aborted[i] = 0;
       for (int c = 0; c < Chains; c++) begin
-        int count = 0, worst = 0, input_index = c / Served;
-        longint on_total = 0, on_max = 0, gap = 0, last = enabled_at;
-        int seen = base[c];
+        counts(c, now);
+        if (now.aborts > 0) aborted[c/Served]++;
+      end
+      foreach (t_obs[i]) begin
+        int f_r = Share + aborted[i] + 2;
+        int a_r = Retries * (Share + aborted[i] + 1);
+        if (f_r > p_full) f_r = p_full;
+        if (a_r > p_abort) a_r = p_abort;
+        bound_cycles[i] = p_full * t_obs[i] + p_abort * (TAbort + delay_setting) + slot_period
+            + 1000;
+        bound_failed[i] = (p_full + f_r) * t_obs[i] + (p_abort + a_r) * (TAbort + delay_setting)
+            + 2 * slot_period + 1000;
+      end
+
+      $display(
+          "chain  picks  mean on  max on  swaps  rollbacks  max cycles between swaps  bound  max waited picks");
+      for (int c = 0; c < Chains; c++) begin
+        int count = 0, worst = 0, input_index = c / Served, rolled = 0;
+        longint on_total = 0, on_max = 0, gap = 0, last = enabled_at, limit = 0;
+        int seen = base[c], rolled_at_swap = 0;
         foreach (picks[k])
         if (picks[k].chain == c && picks[k].fall >= 0) begin
           count++;
@@ -819,29 +936,51 @@ package loop_case_pkg;
           if (waited_picks(k) > worst) worst = waited_picks(k);
         end
         foreach (polls[p])
-        if (polls[p].chain == c && polls[p].swaps > seen) begin
-          if (polls[p].cycle - last > gap) gap = polls[p].cycle - last;
-          last = polls[p].cycle;
-          seen = polls[p].swaps;
+        if (polls[p].chain == c) begin
+          if (polls[p].swaps > seen) begin
+            bit failed = polls[p].rollbacks > rolled_at_swap;
+            longint allowed = failed ? bound_failed[input_index] : bound_cycles[input_index];
+            if (polls[p].cycle - last > allowed)
+              fail($sformatf(
+                   "chain %0d: %0d cycles between updates up to cycle %0d, bound %0d%s",
+                   c,
+                   polls[p].cycle - last,
+                   polls[p].cycle,
+                   allowed,
+                   failed ? " with a failed verdict" : ""
+                   ));
+            if (polls[p].cycle - last > gap) begin
+              gap   = polls[p].cycle - last;
+              limit = allowed;
+            end
+            last = polls[p].cycle;
+            seen = polls[p].swaps;
+            rolled_at_swap = polls[p].rollbacks;
+          end
+          rolled = polls[p].rollbacks;
         end
-        bound_cycles = (Served + (Served + Share - 1) / Share) * t_obs[input_index]
-            + Retries * Served * (Settle + delay_setting + CaptureLength) + slot_period + 1000;
-        $display("%5d  %5d  %7d  %6d  %5d  %24d  %5d  %16d", c, count,
-                 count ? on_total / count : 0, on_max, seen - base[c], gap, bound_cycles, worst);
-        $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
-                  seen - base[c], gap, bound_cycles, worst);
-        if (gap > bound_cycles)
-          fail($sformatf("chain %0d: %0d cycles between updates, bound %0d", c, gap, bound_cycles));
+        $display("%5d  %5d  %7d  %6d  %5d  %9d  %24d  %5d  %16d", c, count,
+                 count ? on_total / count : 0, on_max, seen - base[c], rolled, gap, limit, worst);
+        $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
+                  seen - base[c], gap, limit, worst, rolled);
         if (worst > pick_bound())
           fail($sformatf(
                "chain %0d: %0d picks of others while eligible, bound %0d", c, worst, pick_bound()));
       end
-      foreach (t_obs[i]) $display("input %0d: longest pick to pick %0d cycles", i, t_obs[i]);
+      foreach (t_obs[i])
+        $display(
+            "input %0d: longest pick to pick %0d cycles, bound %0d, with a failed verdict %0d",
+            i,
+            t_obs[i],
+            bound_cycles[i],
+            bound_failed[i]
+        );
     endtask
 
     task run();
       void'($value$plusargs("CASE=%s", case_name));
       if (case_name == "single") adapting = 2;
+      if ($test$plusargs("VERDICT_DUMP")) judge_verdicts = 1;
       set_up();
       $display("case %s from cycle %0d", case_name, vif.cycle);
       case (case_name)
