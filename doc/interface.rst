@@ -827,6 +827,15 @@ changes neither, because the set on air stays until that swap. An init's build
 that is aborted, dropped by a rollback or replaced by a later build is never
 brought in, so the chain keeps its stored metric.
 
+The comparison is made on ``E`` as reported in ``CH_ERR``. A converged chain
+reads 1 or 2 LSB there, so one LSB more is a ratio of 2 and a stored 0
+fails every later ``E`` that is not 0. With the plant of the verification
+plan (Plant models), whose gain drift moves ``E`` by a factor of at most
+1.17 between two observations of a chain at 64 chains, software sets
+``GUARD_MARGIN`` to 0x80 (2.0). The reset value 0x60 suits a loop that
+revisits a chain before the drift and the rounding of ``E`` add up to one
+LSB, as at 4 chains.
+
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
 rollback requested by a mute, an overrange fault or a renewal on probation it
