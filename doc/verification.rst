@@ -295,12 +295,19 @@ eight samples later, from the sample whose own output would leave in cycle
 ``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT`` write
 completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
 returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
-eight samples later. While the rollback that a mute on probation requested has
-yet to take effect, a ``CLEAR_FAULT`` that would act in the cycle of the mute
-or later is ignored, sticky bits included. Probation starts at a swap of a
-chain with a stored metric and ends at a rollback, at an invalidation, or at
-the strobe whose mute requests the rollback, whatever the answer, so a later
-strobe over a limit requests none. The swap of an init's set
+eight samples later. The probation check of a strobe over a limit is made in
+cycle ``t + 3``, after a boundary read in that cycle, so a swap read there is
+on probation for the check and an accepted rollback removes the set it
+brought in. A software rollback accepted in the same cycle and the mute make
+one request. A ``CLEAR_FAULT`` that would act in the cycle of the mute or
+later is ignored, sticky bits included, until the mute's rollback has taken
+effect. When that rollback was refused because another rollback was pending,
+the clear is ignored until the boundary that applies the pending one, and
+after a refusal for lack of a valid last-good bank it is served. Probation
+starts at a swap of a chain with a stored metric and ends at a rollback, at
+an invalidation, or at the check of a strobe whose mute requests the
+rollback, whatever the answer, so a later strobe over a limit requests none.
+The swap of an init's set
 clears the stored metric, and between the init and that swap the probation bit
 is not compared. The fault bits, ``FAULT_LO`` and ``CH_POWER`` are compared
 only in the tests that ask the model for them with
@@ -885,10 +892,12 @@ cannot be taken for the chain's own.
        boundary and one after it
      - the mute's rollback refused, ``PROBATION`` clear from the request on,
        one rollback in ``CH_UPDATES`` and no further request
-   * - ``outcome_mute_refused_clear``
+   * - ``outcome_mute_refused_clear``, ``outcome_mute_refused_clear_obs2``
      - the same with ``CLEAR_FAULT`` written 40 cycles after the refused
-       request and before the boundary
-     - the clear served, so ``RB_REFUSED`` stays clear at the second strobe
+       request, again 16 cycles before the boundary that applies the
+       software rollback, and once more 32 cycles after it
+     - both clears before the boundary ignored, with ``MUTED`` and
+       ``RB_REFUSED`` kept, and the clear after it served
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two

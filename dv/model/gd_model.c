@@ -46,6 +46,7 @@
 #define FEED_LEAD 8
 #define SLOT_COUNT_MAX 0x1ffffu
 #define UNMUTE_DELAY 2
+#define GUARD_CHECK_DELAY 3
 
 typedef struct {
   int32_t i;
@@ -130,6 +131,9 @@ typedef struct {
   int unmute_due;
   int64_t unmute_cycle;
   int mute_rb_wait;
+  int rb_check_due;
+  int64_t rb_check_cycle;
+  int64_t sw_rb_cycle;
   uint64_t slot_power;
   uint32_t slot_clip;
   uint32_t slot_sat;
@@ -753,26 +757,48 @@ static void guard_strobe(void) {
     if (!over) continue;
     ch->mute_due = 1;
     ch->mute_cycle = model.t + MUTE_DELAY;
-    if (!ch->bank.probation) continue;
-
-    /* the request ends probation whatever its answer, so a later strobe asks for no second
-       rollback */
-    ch->bank.probation = 0;
-    ch->probation_change = model.t;
-    if (request_rollback(c, ch->bank.gen)) ch->mute_rb_wait = 1;
+    ch->rb_check_due = 1;
+    ch->rb_check_cycle = model.t + GUARD_CHECK_DELAY;
   }
   model.power_change = model.t + 1;
 }
 
+/* The probation check of an over-limit strobe is made three cycles after it, behind the
+   boundary read of that cycle, so a swap there puts its own set up for the rollback. */
+static void guard_rollback_checks(void) {
+  int c;
+  for (c = 0; c < model.n_chains; c++) {
+    chain_t *ch = &chains[c];
+    bank_t *bank = &ch->bank;
+    if (!ch->rb_check_due || model.t < ch->rb_check_cycle) continue;
+    ch->rb_check_due = 0;
+    if (!bank->probation) continue;
+
+    /* the request ends probation whatever its answer, so a later strobe asks for no second
+       rollback */
+    bank->probation = 0;
+    ch->probation_change = model.t;
+
+    /* a software rollback accepted in this cycle and the mute make one request */
+    if (ch->sw_rb_cycle == model.t && bank->rb_pending) {
+      ch->mute_rb_wait = 1;
+      continue;
+    }
+
+    /* a refusal behind another pending rollback keeps the mute up to that rollback's boundary */
+    if (request_rollback(c, bank->gen) || bank->rb_pending) ch->mute_rb_wait = 1;
+  }
+}
+
 static void clear_fault(int c) {
   chain_t *ch = &chains[c];
-  /* ignored once it would act no earlier than a mute whose rollback has yet to take effect */
-  if (ch->mute_rb_wait && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
+  if (ch->mute_rb_wait) return;
+  if (ch->rb_check_due && ch->bank.probation && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
   ch->renewed = 0;
   ch->faulted = 0;
-  if (ch->muted && !ch->mute_rb_wait) {
+  if (ch->muted) {
     ch->unmute_due = 1;
     ch->unmute_cycle = model.t + UNMUTE_DELAY;
   }
@@ -812,7 +838,10 @@ static void model_reset(void) {
   model.guard_pwr_limit = 0xffffffffu;
   model.guard_sat_limit = 0xffff;
   model.guard_clip_limit = 0xffff;
-  for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) bank_reset(&chains[c].bank);
+  for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
+    bank_reset(&chains[c].bank);
+    chains[c].sw_rb_cycle = -1;
+  }
   temp_reset();
 }
 
@@ -975,7 +1004,7 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
         if (refused) return;
         if (value & 1u) request_init(c);
         if ((value & 2u) && ch->defer_rollback) ch->deferred = 1;
-        else if (value & 2u) request_rollback(c, ch->bank.gen);
+        else if ((value & 2u) && request_rollback(c, ch->bank.gen)) ch->sw_rb_cycle = model.t;
         if (value & 8u) clear_fault(c);
         if (value & 0x10u) temp_save(c, (int)((value >> 8) & 7u));
         if (value & 0x20u) temp_clear_hold(c);
@@ -1235,6 +1264,7 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
   }
 
   boundaries_at(t - ACTUATOR_DELAY);
+  guard_rollback_checks();
   for (c = 0; c < model.n_chains; c++) actuator(c, t - ACTUATOR_DELAY);
 
   model.t++;

@@ -513,8 +513,8 @@ static void probation_setup(void) {
   run(200);
 }
 
-/* a mute on probation whose rollback is refused ends probation, and the next strobe over the
-   limit asks for no rollback */
+/* a mute on probation whose rollback is refused behind a software rollback ends probation, the
+   next strobe over the limit asks for no rollback, and CLEAR_FAULT waits for the boundary */
 static void test_mute_refused(void) {
   int c, status, mask;
   probation_setup();
@@ -526,6 +526,10 @@ static void test_mute_refused(void) {
   for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
   run(300);
   step(1);
+  run(2);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40028) == 0x28, "no request before the check cycle", status & 0x40028, 0x28);
+  step(0);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x40028) == 0x40020, "mute's rollback refused, probation ended",
         status & 0x40028, 0x40020);
@@ -535,18 +539,66 @@ static void test_mute_refused(void) {
   write_reg(0x1008, 0x8);
   step(0);
   status = gd_model_ch_status(0, &mask);
-  check((status & 0x40000) == 0, "RB_REFUSED cleared", status & 0x40000, 0);
-  check(!gd_model_muted(0), "unmuted by the clear", 1, 0);
+  check((status & 0x40000) != 0, "RB_REFUSED kept by the clear", status & 0x40000, 0x40000);
+  check(gd_model_muted(0), "clear ignored before the boundary", 0, 1);
 
   /* a second strobe over the limit before the boundary of the first */
   run(4);
   step(1);
   run(20);
   status = gd_model_ch_status(0, &mask);
-  check((status & 0x40028) == 0x20, "no second request", status & 0x40028, 0x20);
+  check((status & 0x40028) == 0x40020, "no second request", status & 0x40028, 0x40020);
   check((mask & 0x8) != 0, "probation compared again", mask & 0x8, 8);
+  write_reg(0x1008, 0x8);
+  check(gd_model_muted(0), "second clear ignored", 0, 1);
   run(200);
   check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "one rollback",
+        gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
+
+  /* served once the software rollback has taken effect */
+  write_reg(0x1008, 0x8);
+  step(0);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40000) == 0, "RB_REFUSED cleared after the boundary", status & 0x40000, 0);
+  check(!gd_model_muted(0), "unmuted after the boundary", 1, 0);
+}
+
+/* a mute whose check falls in the boundary read of a swap requests the rollback of the set
+   just swapped in, though the chain was not on probation at the strobe */
+static void test_mute_at_swap(void) {
+  int coef[40];
+  int c, status, mask, swap_strobe;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x7);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  gd_model_set_judged(0);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  load_image(0, coef);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  swap_strobe = gd_model_cycle_count();
+  step(1);
+  write_reg(0x04c, 0);
+  while (gd_model_cycle_count() < swap_strobe + GD_MODEL_BND_ADVANCE + GD_MODEL_LATENCY - 4)
+    step(0);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x8) == 0 && ((unsigned)status >> 24) == 1, "not on probation before the swap",
+        status, 0x01000000);
+  step(1);
+  run(3);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x40428) == 0x420 && ((unsigned)status >> 24) == 2,
+        "swapped, rollback accepted with the new generation", status, 0x02000420);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check(((unsigned)status >> 24) == 3 && (status & 0x40d28) == 0x900, "swapped set rolled back",
+        status, 0x03000900);
+  check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "two swaps and a rollback",
         gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
 }
 
@@ -849,6 +901,7 @@ int gd_model_self_test(void) {
   test_guard_probation();
   test_loop_rollback();
   test_mute_refused();
+  test_mute_at_swap();
   test_build_behind_rollback();
   test_temp_interpolation();
   test_temp_steps();

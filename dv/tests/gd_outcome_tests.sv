@@ -846,8 +846,8 @@ package gd_outcome_tests_pkg;
 
   // A mute on probation whose rollback is refused because a software rollback waits. Probation
   // ends with the request, so a second strobe over the limit requests no rollback, before the
-  // boundary or after it. With clear_early, a CLEAR_FAULT after the refusal and before the
-  // boundary clears RB_REFUSED, so a second request would show.
+  // boundary or after it. With clear_early, two CLEAR_FAULT writes between the refusal and the
+  // boundary that applies the software rollback are ignored, and one written after it is served.
   class gd_outcome_mute_refused extends gd_safety_test;
     bit clear_early;
 
@@ -888,7 +888,7 @@ package gd_outcome_tests_pkg;
     endtask
 
     task run();
-      longint first, second;
+      longint first, second, applied;
       set_budget(3000000);
       bring_up();
       gd_model_guard_checks(GuardFaults);
@@ -920,26 +920,39 @@ package gd_outcome_tests_pkg;
       env.wait_cycles(16);
       expect_bits(32'h0004_002a, 32'h0004_0022, "refused, probation ended, muted");
 
-      // a second strobe over the limit before the boundary requests nothing
+      // clear ignored while the software rollback waits
+      applied = first + BoundaryAdvance + Latency;
       if (clear_early) begin
         clear_at(first + 40);
         env.wait_cycles(4);
-        expect_bits(32'h0004_002a, 32'h0000_0020, "cleared, rollback still pending");
+        expect_bits(32'h0004_002a, 32'h0004_0022, "clear ignored, rollback still pending");
       end
+
+      // a second strobe over the limit before the boundary requests nothing
       second = first + 72;
       strobe_at(second);
       env.wait_cycles(12);
       expect_bits(32'h0000_000a, 32'h0000_0002, "muted again, probation still ended");
-      if (clear_early) expect_bits(32'h0004_0000, 32'h0, "no second request");
 
-      // the software rollback takes effect, then the chain is cleared and a later strobe over
-      // the limit requests nothing either
-      while (vif.cycle < first + BoundaryAdvance + Latency + 100) @(negedge vif.clk);
+      // a clear shortly before the boundary is ignored too, one after it is served
+      if (clear_early) begin
+        clear_at(applied - 16);
+        while (vif.cycle < applied + 8) @(negedge vif.clk);
+        expect_bits(32'h0004_0f2a, 32'h0004_0902, "rolled back, both clears ignored");
+        clear_at(applied + 32);
+        env.wait_cycles(4);
+        expect_bits(32'h0004_002a, 32'h0, "cleared after the boundary");
+      end
+
+      // after the rollback, cleared, and a later strobe over the limit requests nothing either
+      while (vif.cycle < applied + 100) @(negedge vif.clk);
       check_status_all("rolled back");
-      expect_bits(32'h0000_0f2a, 32'h0000_0902, "rolled back, judged, muted");
-      clear_mutes();
-      env.wait_cycles(20);
-      expect_bits(32'h0004_002a, 32'h0, "cleared after the rollback");
+      if (!clear_early) begin
+        expect_bits(32'h0004_0f2a, 32'h0004_0902, "rolled back, judged, muted");
+        clear_mutes();
+        env.wait_cycles(20);
+        expect_bits(32'h0004_002a, 32'h0, "cleared after the rollback");
+      end
       strobe_at(vif.cycle + 300);
       env.wait_cycles(250);
       check_status_all("strobe over the limit after the rollback");
