@@ -369,6 +369,28 @@ From the envelope ``u(n)`` and the chain's shift ``ENV_SHIFT``::
    idx  = v[30:25]
    frac = v[24:15]
 
+An envelope at or above ``2^(31 - ENV_SHIFT)`` reads the top of the last
+segment, so the predistorter holds its gain over those samples and cannot
+expand the peaks that the PA compresses most. Software sets ``ENV_SHIFT`` to
+the largest value for which the squared peak amplitude of the actuator input
+stays below ``2^(31 - ENV_SHIFT)``.
+
+.. list-table:: ENV_SHIFT used by software
+   :header-rows: 1
+
+   * - Actuator input
+     - Amplitude at the top of the LUT
+     - ``ENV_SHIFT``
+   * - 100 MHz OFDM at -15 dBFS with the CFR bypassed
+     - 0.71 of full scale, 12 dB above the rms
+     - 2
+   * - clipper on at a level ``C`` of 16,383 or less
+     - 0.5 of full scale
+     - 3
+
+The reset value 0 keeps every envelope in range and places the -15 dBFS
+signal in the first 17 entries.
+
 Branches
 ~~~~~~~~
 

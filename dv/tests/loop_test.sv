@@ -20,9 +20,9 @@ package loop_pkg;
     int downlink;
     longint cycle_limit = 3000000;
 
-    // ENV_SHIFT 3 spreads the -15 dBFS signal over the LUT segments, and SOLVE_CTRL is written
-    // with its reset value (two full steps, then mu of 1/2)
-    int env_shift = 3;
+    // ENV_SHIFT 2 keeps the uncut peaks of the -15 dBFS signal inside the LUT, and SOLVE_CTRL is
+    // written with its reset value (two full steps, then mu of 1/2)
+    int env_shift = 2;
     bit [31:0] solve_ctrl = 32'h0218_1001;
     bit [Chains-1:0] adapting = '1;
 
