@@ -179,8 +179,9 @@ def delayed(values, lag):
     return np.concatenate([np.zeros(lag, values.dtype), values[:values.size - lag]])
 
 
-def basis(x, neighbor_a, neighbor_b, env_shift, hit=None, limit=ENVELOPE_MAX):
-    """The 40 columns for integer samples x and the neighbors' samples, full scale 1.0.
+def basis(x, neighbor_a, neighbor_b, env_shift, hit=None, limit=ENVELOPE_MAX, layout=COLUMNS):
+    """The columns of the layout, (branch, order) each, for integer samples x and the neighbors'
+    samples, full scale 1.0.
 
     A sample that the clipper hit takes the clamped envelope, min(C*C, 2^31 - 1), as the limit.
     """
@@ -190,8 +191,8 @@ def basis(x, neighbor_a, neighbor_b, env_shift, hit=None, limit=ENVELOPE_MAX):
     address = np.minimum(power << env_shift, 2 ** 31 - 1)
     index = address >> 25
     frac = (address >> 15) & 1023
-    columns = np.empty((x.size, len(COLUMNS)), complex)
-    for column, (branch, order) in enumerate(COLUMNS):
+    columns = np.empty((x.size, len(layout)), complex)
+    for column, (branch, order) in enumerate(layout):
         if branch < 12:
             lag, envelope_lag = branch // 3, branch // 3 + branch % 3
             data = delayed(x, lag)
@@ -344,10 +345,10 @@ def align(observed, reference, window, lags):
 class Reference:
     """Double-precision direct learning on the exported captures, as the specification states it.
 
-    The coefficients in use during a capture are identified from its actuator input and output.
-    The observation is aligned to the actuator output, and mu times the solution of the Gram
+    The observation is aligned to the actuator output, and the step is the solution of the Gram
     system for the error x - y/G over the solver's window, with the Tikhonov term
-    maxdiag * 2^-TIKH on its diagonal, is added to them.
+    maxdiag * 2^-TIKH on its diagonal. The coefficients in use during the capture are identified
+    from its actuator input and output, which checks that the 40 columns explain the capture.
     """
 
     def __init__(self, plant, envs, solve_ctrl, clip_level):
@@ -496,6 +497,12 @@ def measure_chain(folder, events, names, windows, actuator, hits, reference, cha
     swaps = swap_cycles(events, chain)
     pair = neighbors(events["env"][chain], chain, reference.plant.chains)
     hardware, numpy = [], []
+
+    # The reference adds its steps to its own set from the identity of the init. A set identified
+    # from the 3,840 samples of a capture is loose in the weak directions of the basis, and with
+    # ENV_SHIFT 2 that moved its figure on a window by more than 1 dB.
+    weights = np.zeros(len(COLUMNS), complex)
+    weights[0] = 1.0
     for update, mu in enumerate(steps, 1):
         after = [name for name, count in counts if count == update]
         if len(swaps) < update or not after:
@@ -518,11 +525,13 @@ def measure_chain(folder, events, names, windows, actuator, hits, reference, cha
                              f"limit {reference.limit}")
         locate(capture, actuator, hits, chain, pair, name)
         reference.hits.append(capture.hit[SOLVE_WINDOW].mean())
-        start, step = reference.solve(capture, chain)
+        _, step = reference.solve(capture, chain)
         window = windows[after[0]]
         hardware.append(figure(window.pa[chain], window, chain, reference.clip_level))
-        numpy.append(reference.aclr(window, chain, start + mu * step))
-    return hardware, numpy, reference.aclr(window, chain, start + step)
+        numpy.append(reference.aclr(window, chain, weights + mu * step))
+        undamped = weights + step
+        weights = weights + mu * step
+    return hardware, numpy, reference.aclr(window, chain, undamped)
 
 
 def main(judge_undamped=False):
