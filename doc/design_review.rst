@@ -596,3 +596,20 @@ listed here with its fix, including one that turned out to lie in the test.
        next on its input after the rollback, then updated),
        ``safety_guard_rollback_obs2`` (no pick between a renewal on
        probation and its rollback)
+   * - 54
+     - With ``ENV_SHIFT`` 3 the LUT address clamps at 0.5 of full scale,
+       below the peaks of the uncut -15 dBFS OFDM signal (0.62 to 0.73 of
+       full scale). After two updates chain 2 of seeds 4 and 8 improved by
+       only 12.1 to 14.9 dB at 4 chains, and chains 22 and 62 by 12.8 to
+       14.6 dB at 64 chains, with the NumPy solution in agreement, because
+       both solve the same clamped basis.
+     - high
+     - The specification (Actuator arithmetic, LUT address) gives the rule
+       for ``ENV_SHIFT`` and the value 2 for that signal, 3 with the clipper
+       at 16,383 or less, and the loop tests use it. The Tikhonov term, the
+       sharing of the columns, the gain normalization and the window were
+       measured and are unchanged. The NumPy reference keeps a set of its
+       own, because a set identified from a capture moved its figure by
+       more than 1 dB at the new shift.
+     - ``make loop-seeds``, ``make loop64`` (``loop_n64_obs1``,
+       ``loop_n64_obs2``), ``scripts/loop_study.py``

@@ -384,7 +384,12 @@ every capture through the DMA, solves each update again in double precision
 with the 40-column basis and the Tikhonov term of ``SOLVE_CTRL.TIKH``, and
 reproduces every dumped PA output from the plant parameters to 1e-9 before it
 reports a figure. The solution in double precision serves as the
-floating-point model of alignment and solver. The Gram matrix of the OFDM
+floating-point model of alignment and solver. The reference adds each of its
+steps to a coefficient set of its own that starts from the identity set of
+the init. It does not take the set in use from the capture, because a set
+identified from 3,840 samples is loose in the weak directions of the basis.
+Taken that way, the reference differed from the hardware by 1.2 dB on chain
+2 of ``loop_obs1`` seed 8, against 0.0 dB with its own set. The Gram matrix of the OFDM
 signal is badly conditioned, so a plain least-squares solution differs from
 the regularized one in its weak directions and can miss the hardware's ACLR by
 more than 1 dB.
@@ -495,6 +500,108 @@ full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
 shadow to be ready before the next, because the builder's init queue holds
 four and refuses a fifth (``top_dpd_init_n8``).
+
+Envelope range of the loop tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop tests set ``CH_ENV.ENV_SHIFT`` to 2, the value that the
+specification (Actuator arithmetic, LUT address) gives for the uncut
+-15 dBFS OFDM signal, and ``loop_obs1_cfr_clip`` sets 3 for its clip level
+of 11,500. With ``ENV_SHIFT`` 3 the LUT ends at 0.5 of full scale, which the
+uncut signal exceeds on about 4 samples in 10,000. Six 64-chain signals of
+``dv/py/ofdm.py`` exceeded 0.71 of full scale, the end with ``ENV_SHIFT`` 2,
+on one sample in 2 x 10^7. With ``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
+improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds``), and
+the NumPy solution agreed within 0.1 dB.
+
+The table gives the improvement after two full updates in double precision
+under other settings, computed by ``scripts/loop_study.py`` from the run
+folders of ``loop_obs1`` seeds 4 and 8 of ``make loop-seeds``. The first
+update solves the exported capture of the identity set, which is the same
+under every setting. Each later update solves a capture that the PA mirror
+makes at the sample indices of the run's own capture, with the receiver gain
+and noise of the plant. The first row reproduces the run's figures within
+0.5 dB. In the first capture of chain 2 the top LUT entry held 2 of the 3,840
+samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
+
+.. list-table:: Improvement over bypass in double precision, dB
+   :header-rows: 1
+
+   * - Setting
+     - Seed 4, chain 2
+     - Seed 8, chain 2
+     - Lowest other chain
+   * - ``ENV_SHIFT`` 3, ``maxdiag * 2^-16`` (the failing runs)
+     - 11.6
+     - 13.8
+     - 17.0
+   * - ``maxdiag * 2^-12``, ``2^-20``, ``2^-24``, ``2^-28``
+     - 11.7 to 12.0
+     - 14.0 to 14.3
+     - 16.5 to 17.3
+   * - ``G_jj * 2^-8``
+     - 11.3
+     - 13.0
+     - 16.2
+   * - ``G_jj * 2^-10``, ``2^-12``, ``2^-16``, ``2^-20``
+     - 11.5 to 11.7
+     - 13.8 to 14.1
+     - 16.6 to 16.8
+   * - neighbor columns given to orders 6 and 7 of taps 1 and 2 and to
+       two lagged envelopes
+     - 7.8
+     - 10.7
+     - 14.0
+   * - orders 1 to 7 on all four taps, lagged envelopes of order 3 only
+     - 11.8
+     - 14.0
+     - 17.0
+   * - gain ``G`` of the first update kept for the second
+     - 11.7
+     - 14.1
+     - 17.0
+   * - gain ``G`` from the samples below the rms
+     - 11.6
+     - 13.7
+     - 16.2
+   * - window of 16,128 samples in captures of 16,384
+     - 12.2
+     - 15.1
+     - 17.6
+   * - six updates
+     - 11.7
+     - 14.4
+     - 18.4
+   * - ``ENV_SHIFT`` 2
+     - 20.6
+     - 20.4
+     - 19.4
+   * - ``ENV_SHIFT`` 1
+     - 22.0
+     - 20.8
+     - 19.3
+   * - ``ENV_SHIFT`` 0
+     - 21.5
+     - 18.5
+     - 18.2
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-10``
+     - 19.6
+     - 17.9
+     - 19.6
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-12``
+     - 21.6
+     - 20.0
+     - 19.6
+   * - ``ENV_SHIFT`` 2, six updates
+     - 26.0
+     - 22.8
+     - 25.2
+
+No Tikhonov term, sharing of the columns, gain normalization or longer
+window brings chain 2 to 15 dB with ``ENV_SHIFT`` 3, and more updates leave
+it where it was. Every shift that keeps the peaks inside the LUT does. The
+peaks that the address clamps are those that the PA compresses most, and
+the predistorter holds its gain on them.
 
 Temperature steps on the plant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -922,8 +1029,8 @@ identity set. They do not compare the output samples with the model.
      - tracking with a damped step against the NumPy solution with the same
        steps
    * - ``loop_obs1_cfr_clip``
-     - ``loop_obs1`` with the CFR on and the clipper at a level of 11,500
-       (about 6 dB above the rms of the signal)
+     - ``loop_obs1`` with the CFR on, the clipper at a level of 11,500
+       (about 6 dB above the rms of the signal) and ``ENV_SHIFT`` 3
      - clip hits and envelope limit in the basis, clipper regrowth taken out
        of the figure
    * - ``loop_obs1_silent_neighbor``
