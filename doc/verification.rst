@@ -536,17 +536,17 @@ samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
      - 13.8
      - 17.0
    * - ``maxdiag * 2^-12``, ``2^-20``, ``2^-24``, ``2^-28``
-     - 11.7 to 12.0
-     - 14.0 to 14.3
-     - 16.5 to 17.3
+     - 11.7 to 11.8
+     - 14.0 to 14.1
+     - 16.8 to 17.1
    * - ``G_jj * 2^-8``
-     - 11.3
-     - 13.0
-     - 16.2
+     - 11.2
+     - 12.9
+     - 16.3
    * - ``G_jj * 2^-10``, ``2^-12``, ``2^-16``, ``2^-20``
      - 11.5 to 11.7
-     - 13.8 to 14.1
-     - 16.6 to 16.8
+     - 13.5 to 14.1
+     - 16.8 to 16.9
    * - neighbor columns given to orders 6 and 7 of taps 1 and 2 and to
        two lagged envelopes
      - 7.8
@@ -554,54 +554,56 @@ samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
      - 14.0
    * - orders 1 to 7 on all four taps, lagged envelopes of order 3 only
      - 11.8
-     - 14.0
+     - 13.9
      - 17.0
    * - gain ``G`` of the first update kept for the second
-     - 11.7
-     - 14.1
-     - 17.0
+     - 11.5
+     - 13.9
+     - 17.1
    * - gain ``G`` from the samples below the rms
-     - 11.6
-     - 13.7
-     - 16.2
+     - 11.4
+     - 13.5
+     - 16.1
    * - window of 16,128 samples in captures of 16,384
      - 12.2
-     - 15.1
-     - 17.6
+     - 15.2
+     - 17.7
    * - six updates
-     - 11.7
-     - 14.4
-     - 18.4
-   * - ``ENV_SHIFT`` 2
-     - 20.6
-     - 20.4
-     - 19.4
-   * - ``ENV_SHIFT`` 1
-     - 22.0
-     - 20.8
-     - 19.3
-   * - ``ENV_SHIFT`` 0
-     - 21.5
+     - 12.0
+     - 14.3
      - 18.5
-     - 18.2
-   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-10``
-     - 19.6
-     - 17.9
-     - 19.6
-   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-12``
-     - 21.6
+   * - ``ENV_SHIFT`` 2
+     - 21.1
+     - 20.2
      - 20.0
+   * - ``ENV_SHIFT`` 1
+     - 22.3
+     - 20.1
+     - 19.8
+   * - ``ENV_SHIFT`` 0
+     - 21.2
+     - 18.5
+     - 18.6
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-10``
+     - 19.2
+     - 16.7
+     - 20.0
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-12``
+     - 21.8
      - 19.6
+     - 20.1
    * - ``ENV_SHIFT`` 2, six updates
-     - 26.0
-     - 22.8
-     - 25.2
+     - 26.3
+     - 22.1
+     - 25.3
 
-No Tikhonov term, sharing of the columns, gain normalization or longer
-window brings chain 2 to 15 dB with ``ENV_SHIFT`` 3, and more updates leave
-it where it was. Every shift that keeps the peaks inside the LUT does. The
-peaks that the address clamps are those that the PA compresses most, and
-the predistorter holds its gain on them.
+With ``ENV_SHIFT`` 3 no Tikhonov term, sharing of the columns or gain
+normalization brings chain 2 to 15 dB, more updates leave it where it was,
+and a window four times as long lifts seed 8 just past the target but leaves
+seed 4 at 12.2 dB. In double precision on these two seeds, every shift that
+keeps the peaks inside the LUT meets the target on every chain. The peaks
+that the address clamps are those that the PA compresses most, and the
+predistorter holds its gain on them.
 
 Temperature steps on the plant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -72,7 +72,6 @@ class Study:
                       for c in range(self.chains)]
         self.rx_gain, self.noise = self.receiver()
         self.captures = {c: self.exported(c) for c in range(self.chains)}
-        self.random = np.random.default_rng(1)
 
     def receiver(self):
         gain = sigma = None
@@ -132,6 +131,7 @@ class Study:
 
     def run(self, setting):
         """ACLR improvement of every chain after the setting's updates, each chain's in turn."""
+        self.random = np.random.default_rng(1)
         weights = [np.zeros(len(setting.layout), complex) for _ in range(self.chains)]
         for w in weights:
             w[setting.layout.index((0, 1))] = 1.0
