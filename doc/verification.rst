@@ -512,7 +512,9 @@ uncut signal exceeds on about 4 samples in 10,000. Six 64-chain signals of
 ``dv/py/ofdm.py`` exceeded 0.71 of full scale, the end with ``ENV_SHIFT`` 2,
 on one sample in 2 x 10^7. With ``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
 improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds``), and
-the NumPy solution agreed within 0.1 dB.
+the NumPy solution agreed within 0.1 dB. ``loop_obs1_shift0`` of ``make
+loop-seeds`` runs ``loop_obs1`` with the reset value 0 on seeds 1, 4 and 8,
+where every chain improved by 17.7 to 21.4 dB, within 0.1 dB of NumPy.
 
 The table gives the improvement after two full updates in double precision
 under other settings, computed by ``scripts/loop_study.py`` from the run
@@ -603,7 +605,11 @@ and a window four times as long lifts seed 8 just past the target but leaves
 seed 4 at 12.2 dB. In double precision on these two seeds, every shift that
 keeps the peaks inside the LUT meets the target on every chain. The peaks
 that the address clamps are those that the PA compresses most, and the
-predistorter holds its gain on them.
+predistorter holds its gain on them. On the dumps of ``loop_n64_obs2``
+(``make loop64``, seed 1), with the other chains left at the identity set,
+the study gives chain 22 14.8 dB with ``ENV_SHIFT`` 3 and 23.3 dB with 2
+(``--chains 22``). Its first capture held 7 samples at the top entry with
+``ENV_SHIFT`` 3.
 
 Temperature steps on the plant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1056,9 +1062,9 @@ same folder. The top-level tests use ``dv/tests/top_obs1.f`` or
 count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 ``tools/``.
 
-``make loop-seeds`` runs ``loop_obs1`` and ``loop_obs2`` on eight seeds
-(``dv/tests/loop_seeds.list``), checks each run as the test and as its
-undamped variant, and prints the chain with the smallest ACLR improvement and
+``make loop-seeds`` runs ``loop_obs1`` and ``loop_obs2`` on eight seeds and
+``loop_obs1_shift0`` on three (``dv/tests/loop_seeds.list``), checks each run
+as the test and as its undamped variant, and prints the chain with the smallest ACLR improvement and
 the largest difference from NumPy of each. It is not part of CI.
 ``make loop64 SIM=verilator`` runs the 64-chain loop tests on a Verilator
 build of each of their file lists with two threads, made once and kept in

@@ -60,7 +60,7 @@ def envelope_top(x, env_shift, hit=None, limit=ENVELOPE_MAX):
 
 
 class Study:
-    def __init__(self, folder):
+    def __init__(self, folder, chains=None):
         self.folder = folder
         (self.plant, self.events, self.names, self.windows, self.actuator,
          self.hits) = load(folder)
@@ -71,7 +71,9 @@ class Study:
         self.pairs = [neighbors(self.events["env"][c], c, self.chains)
                       for c in range(self.chains)]
         self.rx_gain, self.noise = self.receiver()
-        self.captures = {c: self.exported(c) for c in range(self.chains)}
+        # chains left out keep the identity set
+        self.studied = list(range(self.chains)) if chains is None else chains
+        self.captures = {c: self.exported(c) for c in self.studied}
 
     def receiver(self):
         gain = sigma = None
@@ -109,13 +111,18 @@ class Study:
     def made_capture(self, setting, weights, chain, start, cycle, length):
         """Sample indices and the aligned observation made by the PA mirror and the receiver."""
         index = start + np.arange(length)
-        dac = np.array([self.columns(setting, c, index) @ weights[c]
-                        for c in range(self.chains)])
+        dac = self.dac(setting, weights, index)
         pa = self.plant.outputs(dac, cycle + np.arange(length),
                                 temperatures=[None] * self.chains)[chain]
         noise = self.noise * (self.random.standard_normal(length)
                               + 1j * self.random.standard_normal(length))
         return index, FULL_SCALE * (self.rx_gain * pa + noise)
+
+    def dac(self, setting, weights, index):
+        dac = self.actuator[:, index % self.actuator.shape[1]] / FULL_SCALE
+        for chain in self.studied:
+            dac[chain] = self.columns(setting, chain, index) @ weights[chain]
+        return dac
 
     def solve(self, setting, columns, x, y, gain):
         if setting.gain == "small":
@@ -137,7 +144,7 @@ class Study:
             w[setting.layout.index((0, 1))] = 1.0
         gains = [None] * self.chains
         for update in range(setting.updates):
-            for chain in range(self.chains):
+            for chain in self.studied:
                 exported = self.captures[chain]
                 capture, start, cycle = exported[min(update, len(exported) - 1)]
                 # The identity set makes the first capture the same under every setting. A later
@@ -159,32 +166,32 @@ class Study:
                 gains[chain] = gains[chain] if gains[chain] is not None else gain
                 weights[chain] = weights[chain] + step
         last = self.windows[self.names[-1]]
-        size = self.actuator.shape[1]
-        dac = np.array([self.columns(setting, c, last.index % size) @ weights[c]
-                        for c in range(self.chains)])
-        pa = self.plant.outputs(dac, last.cycles)
+        pa = self.plant.outputs(self.dac(setting, weights, last.index), last.cycles)
         bypass = self.windows["loop_bypass"]
         return [figure(bypass.pa[c], bypass, c, self.clip_level)
-                - figure(pa[c], last, c, self.clip_level) for c in range(self.chains)]
+                - figure(pa[c], last, c, self.clip_level) for c in self.studied]
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folders", nargs="+", type=pathlib.Path, help="run folders of loop tests")
     parser.add_argument("--only", help="comma-separated setting names to run")
+    parser.add_argument("--chains", help="comma-separated chains to study, the others left at "
+                        "the identity set")
     args = parser.parse_args()
     chosen = settings()
     if args.only:
         chosen = [s for s in chosen if s.name in args.only.split(",")]
     try:
-        studies = [Study(folder) for folder in args.folders]
+        chains = [int(chain) for chain in args.chains.split(",")] if args.chains else None
+        studies = [Study(folder, chains) for folder in args.folders]
     except (CheckError, OSError, IndexError) as error:
         print(f"error: {error}")
         return 1
     for study in studies:
         print(f"{study.folder}: samples at the top LUT entry in the first capture, "
               "ENV_SHIFT 3 and 2, by chain")
-        for chain in range(study.chains):
+        for chain in study.studied:
             capture = study.captures[chain][0][0]
             counts = [envelope_top(capture.x[SOLVE_WINDOW], shift, capture.hit[SOLVE_WINDOW],
                                    study.limit) for shift in (3, 2)]
