@@ -607,9 +607,9 @@ keeps the peaks inside the LUT meets the target on every chain. The peaks
 that the address clamps are those that the PA compresses most, and the
 predistorter holds its gain on them. On the dumps of ``loop_n64_obs2``
 (``make loop64``, seed 1), with the other chains left at the identity set,
-the study gives chain 22 14.8 dB with ``ENV_SHIFT`` 3 and 23.3 dB with 2
-(``--chains 22``). Its first capture held 7 samples at the top entry with
-``ENV_SHIFT`` 3.
+the study gives chain 22 14.8 dB with ``ENV_SHIFT`` 3 and 23.3 dB with 2,
+and chain 62 15.2 and 21.7 dB (``--chains 22`` and ``--chains 62``). Their
+first captures held 7 and 3 samples at the top entry with ``ENV_SHIFT`` 3.
 
 Temperature steps on the plant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
