@@ -598,11 +598,11 @@ listed here with its fix, including one that turned out to lie in the test.
        probation and its rollback)
    * - 54
      - With ``ENV_SHIFT`` 3 the LUT address clamps at 0.5 of full scale,
-       below the peaks of the uncut -15 dBFS OFDM signal (0.62 to 0.73 of
-       full scale). After two updates chain 2 of seeds 4 and 8 improved by
-       only 12.1 to 14.9 dB at 4 chains, and chains 22 and 62 by 12.8 to
-       14.6 dB at 64 chains, with the NumPy solution in agreement, because
-       both solve the same clamped basis.
+       below the peaks of the uncut -15 dBFS OFDM signal, and the top entry
+       holds the highest peaks. After two updates chain 2 of seeds 4 and 8
+       improved by only 12.1 to 14.9 dB at 4 chains, and chains 22 and 62 by
+       12.8 to 14.6 dB at 64 chains, with the NumPy solution in agreement,
+       because both solve the same clamped basis.
      - high
      - The specification (Actuator arithmetic, LUT address) gives the rule
        for ``ENV_SHIFT`` and the value 2 for that signal, 3 with the clipper

@@ -507,10 +507,9 @@ Envelope range of the loop tests
 The loop tests set ``CH_ENV.ENV_SHIFT`` to 2, the value that the
 specification (Actuator arithmetic, LUT address) gives for the uncut
 -15 dBFS OFDM signal, and ``loop_obs1_cfr_clip`` sets 3 for its clip level
-of 11,500. With ``ENV_SHIFT`` 3 the LUT ends at 0.5 of full scale, which the
-uncut signal exceeds on about 4 samples in 10,000. Six 64-chain signals of
-``dv/py/ofdm.py`` exceeded 0.71 of full scale, the end with ``ENV_SHIFT`` 2,
-on one sample in 2 x 10^7. With ``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
+of 11,500. With ``ENV_SHIFT`` 3 the LUT ends at 0.5 of full scale, below the
+peaks of the uncut signal, and with 2 it ends at 0.71 of full scale. With
+``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
 improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds``), and
 the NumPy solution agreed within 0.1 dB. ``loop_obs1_shift0`` of ``make
 loop-seeds`` runs ``loop_obs1`` with the reset value 0 on seeds 1, 4 and 8,
