@@ -521,8 +521,10 @@ folders of ``loop_obs1`` seeds 4 and 8 of ``make loop-seeds``. The first
 update solves the exported capture of the identity set, which is the same
 under every setting. Each later update solves a capture that the PA mirror
 makes at the sample indices of the run's own capture, with the receiver gain
-and noise of the plant. The first row reproduces the run's figures within
-0.5 dB. In the first capture of chain 2 the top LUT entry held 2 of the 3,840
+and noise of the plant. The first row is within 0.5 dB of the run's figures
+on chain 2, and 1.1 to 3.8 dB below them on the other chains, whose aligned
+observations the made captures match less well. The table therefore compares
+the settings with each other. In the first capture of chain 2 the top LUT entry held 2 of the 3,840
 samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
 
 .. list-table:: Improvement over bypass in double precision, dB
