@@ -693,3 +693,20 @@ listed here with its fix, including one that turned out to lie in the test.
        ``s_ch_nbr_a`` into ``gd_act``, and hold at WC by 524 ps and at BC by
        299 ps on input ports into the units, where the hold repair reached
        its buffer limit. These misses are open.
+   * - 60
+     - With ``ENV_SHIFT`` 3 the LUT address clamps at 0.5 of full scale,
+       below the peaks of the uncut -15 dBFS OFDM signal, and the top entry
+       holds the highest peaks. After two updates chain 2 of seeds 4 and 8
+       improved by only 12.1 to 14.9 dB at 4 chains, and chains 22 and 62 by
+       12.8 to 14.6 dB at 64 chains, with the NumPy solution in agreement,
+       because both solve the same clamped basis.
+     - high
+     - The specification (Actuator arithmetic, LUT address) gives the rule
+       for ``ENV_SHIFT`` and the value 2 for that signal, 3 with the clipper
+       at 16,383 or less, and the loop tests use it. The Tikhonov term, the
+       sharing of the columns, the gain normalization and the window were
+       measured and are unchanged. The NumPy reference keeps a set of its
+       own, because a set identified from a capture moved its figure by
+       more than 1 dB at the new shift.
+     - ``make loop-seeds``, ``make loop64`` (``loop_n64_obs1``,
+       ``loop_n64_obs2``), ``scripts/loop_study.py``

@@ -412,7 +412,12 @@ every capture through the DMA, solves each update again in double precision
 with the 40-column basis and the Tikhonov term of ``SOLVE_CTRL.TIKH``, and
 reproduces every dumped PA output from the plant parameters to 1e-9 before it
 reports a figure. The solution in double precision serves as the
-floating-point model of alignment and solver. The Gram matrix of the OFDM
+floating-point model of alignment and solver. The reference adds each of its
+steps to a coefficient set of its own that starts from the identity set of
+the init. It does not take the set in use from the capture, because a set
+identified from 3,840 samples is loose in the weak directions of the basis.
+Taken that way, the reference differed from the hardware by 1.2 dB on chain
+2 of ``loop_obs1`` seed 8, against 0.0 dB with its own set. The Gram matrix of the OFDM
 signal is badly conditioned, so a plain least-squares solution differs from
 the regularized one in its weak directions and can miss the hardware's ACLR by
 more than 1 dB.
@@ -578,6 +583,117 @@ full slot. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
 shadow to be ready before the next, because the builder's init queue holds
 four and refuses a fifth (``top_dpd_init_n8``).
+
+Envelope range of the loop tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loop tests set ``CH_ENV.ENV_SHIFT`` to 2, the value that the
+specification (Actuator arithmetic, LUT address) gives for the uncut
+-15 dBFS OFDM signal, and ``loop_obs1_cfr_clip`` sets 3 for its clip level
+of 11,500. With ``ENV_SHIFT`` 3 the LUT ends at 0.5 of full scale, below the
+peaks of the uncut signal, and with 2 it ends at 0.71 of full scale. With
+``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
+improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds``), and
+the NumPy solution agreed within 0.1 dB. ``loop_obs1_shift0`` of ``make
+loop-seeds`` runs ``loop_obs1`` with the reset value 0 on seeds 1, 4 and 8,
+where every chain improved by 17.7 to 21.4 dB, within 0.1 dB of NumPy.
+
+The table gives the improvement after two full updates in double precision
+under other settings, computed by ``scripts/loop_study.py`` from the run
+folders of ``loop_obs1`` seeds 4 and 8 of ``make loop-seeds``. The first
+update solves the exported capture of the identity set, which is the same
+under every setting. Each later update solves a capture that the PA mirror
+makes at the sample indices of the run's own capture, with the receiver gain
+and noise of the plant. The first row is within 0.5 dB of the run's figures
+on chain 2, and 1.1 to 3.8 dB below them on the other chains, whose aligned
+observations the made captures match less well. The table therefore compares
+the settings with each other. In the first capture of chain 2 the top LUT entry held 2 of the 3,840
+samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
+
+.. list-table:: Improvement over bypass in double precision, dB
+   :header-rows: 1
+
+   * - Setting
+     - Seed 4, chain 2
+     - Seed 8, chain 2
+     - Lowest other chain
+   * - ``ENV_SHIFT`` 3, ``maxdiag * 2^-16`` (the failing runs)
+     - 11.6
+     - 13.8
+     - 17.0
+   * - ``maxdiag * 2^-12``, ``2^-20``, ``2^-24``, ``2^-28``
+     - 11.7 to 11.8
+     - 14.0 to 14.1
+     - 16.8 to 17.1
+   * - ``G_jj * 2^-8``
+     - 11.2
+     - 12.9
+     - 16.3
+   * - ``G_jj * 2^-10``, ``2^-12``, ``2^-16``, ``2^-20``
+     - 11.5 to 11.7
+     - 13.5 to 14.1
+     - 16.8 to 16.9
+   * - neighbor columns given to orders 6 and 7 of taps 1 and 2 and to
+       two lagged envelopes
+     - 7.8
+     - 10.7
+     - 14.0
+   * - orders 1 to 7 on all four taps, lagged envelopes of order 3 only
+     - 11.8
+     - 13.9
+     - 17.0
+   * - gain ``G`` of the first update kept for the second
+     - 11.5
+     - 13.9
+     - 17.1
+   * - gain ``G`` from the samples below the rms
+     - 11.4
+     - 13.5
+     - 16.1
+   * - window of 16,128 samples in captures of 16,384
+     - 12.2
+     - 15.2
+     - 17.7
+   * - six updates
+     - 12.0
+     - 14.3
+     - 18.5
+   * - ``ENV_SHIFT`` 2
+     - 21.1
+     - 20.2
+     - 20.0
+   * - ``ENV_SHIFT`` 1
+     - 22.3
+     - 20.1
+     - 19.8
+   * - ``ENV_SHIFT`` 0
+     - 21.2
+     - 18.5
+     - 18.6
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-10``
+     - 19.2
+     - 16.7
+     - 20.0
+   * - ``ENV_SHIFT`` 2, ``G_jj * 2^-12``
+     - 21.8
+     - 19.6
+     - 20.1
+   * - ``ENV_SHIFT`` 2, six updates
+     - 26.3
+     - 22.1
+     - 25.3
+
+With ``ENV_SHIFT`` 3 no Tikhonov term, sharing of the columns or gain
+normalization brings chain 2 to 15 dB, more updates leave it where it was,
+and a window four times as long lifts seed 8 just past the target but leaves
+seed 4 at 12.2 dB. In double precision on these two seeds, every shift that
+keeps the peaks inside the LUT meets the target on every chain. The peaks
+that the address clamps are those that the PA compresses most, and the
+predistorter holds its gain on them. On the dumps of ``loop_n64_obs2``
+(``make loop64``, seed 1), with the other chains left at the identity set,
+the study gives chain 22 14.8 dB with ``ENV_SHIFT`` 3 and 23.3 dB with 2,
+and chain 62 15.2 and 21.7 dB (``--chains 22`` and ``--chains 62``). Their
+first captures held 7 and 3 samples at the top entry with ``ENV_SHIFT`` 3.
 
 Temperature steps on the plant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1073,8 +1189,8 @@ identity set. They do not compare the output samples with the model.
      - tracking with a damped step against the NumPy solution with the same
        steps
    * - ``loop_obs1_cfr_clip``
-     - ``loop_obs1`` with the CFR on and the clipper at a level of 11,500
-       (about 6 dB above the rms of the signal)
+     - ``loop_obs1`` with the CFR on, the clipper at a level of 11,500
+       (about 6 dB above the rms of the signal) and ``ENV_SHIFT`` 3
      - clip hits and envelope limit in the basis, clipper regrowth taken out
        of the figure
    * - ``loop_obs1_silent_neighbor``
@@ -1098,9 +1214,9 @@ same folder. The top-level tests use ``dv/tests/top_obs1.f`` or
 count is set with ``+define+GD_NUM_CHAINS=n``. Tool commands are in
 ``tools/``.
 
-``make loop-seeds`` runs ``loop_obs1`` and ``loop_obs2`` on eight seeds
-(``dv/tests/loop_seeds.list``), checks each run as the test and as its
-undamped variant, and prints the chain with the smallest ACLR improvement and
+``make loop-seeds`` runs ``loop_obs1`` and ``loop_obs2`` on eight seeds and
+``loop_obs1_shift0`` on three (``dv/tests/loop_seeds.list``), checks each run
+as the test and as its undamped variant, and prints the chain with the smallest ACLR improvement and
 the largest difference from NumPy of each. It is not part of CI.
 ``make loop64 SIM=verilator`` runs the 64-chain loop tests on a Verilator
 build of each of their file lists with two threads, made once and kept in
