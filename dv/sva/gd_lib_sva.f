@@ -1,3 +1,4 @@
++incdir+rtl
 dv/sva/gd_fifo_sva.sv
 dv/sva/gd_recip_seq_sva.sv
 dv/sva/gd_ram_1r1w_sva.sv

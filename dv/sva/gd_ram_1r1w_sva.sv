@@ -1,3 +1,5 @@
+`include "gd_defs.vh"
+
 module gd_ram_1r1w_sva #(
     parameter int DEPTH       = 192,
     parameter int ADDR_W      = 8,
@@ -19,11 +21,19 @@ module gd_ram_1r1w_sva #(
     end
   end
 
-  // The wrapper has no reset, so the checks start once the logic that drives the ports is known,
-  // which a reset asserted from time zero gives it after it has passed the reset tree.
+  // The wrapper has no reset, so the checks start once a reset asserted from time zero has passed
+  // the reset tree and set the logic that drives the ports. Counting the edges matters in a
+  // two-state random start, where the ports are never unknown.
   logic started;
-  initial started = 1'b0;
-  always @(posedge clk) if (!$isunknown({s_wr_en, s_rd_en})) started <= 1'b1;
+  int   edges;
+  initial begin
+    started = 1'b0;
+    edges   = 0;
+  end
+  always @(posedge clk) begin
+    if (edges <= `GD_RESET_DELAY) edges <= edges + 1;
+    if (edges >= `GD_RESET_DELAY && !$isunknown({s_wr_en, s_rd_en})) started <= 1'b1;
+  end
 
   a_wr_addr :
   assert property (@(posedge clk) started && s_wr_en |-> 32'(s_wr_addr) < DEPTH);
