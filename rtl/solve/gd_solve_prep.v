@@ -96,6 +96,8 @@ module gd_solve_prep #(
   reg signed [EXP_W-1:0] lambda_exp_reg;
   reg signed [EXP_W-1:0] sum_exp_reg;
   reg [MANT_W:0] sum_mant_reg;
+  reg [MANT_W:0] addend_a_reg;
+  reg [MANT_W:0] addend_b_reg;
   reg signed [7:0] shift_u_exp_reg;
   reg [FX_W-1:0] threshold_reg;
   reg threshold_round_reg;
@@ -206,22 +208,28 @@ module gd_solve_prep #(
           // rounded up, so that pivot < threshold in gd_solve_post is pivot * 2^PIVOT < diagonal
           threshold_reg <= threshold_reg + {{(FX_W - 1) {1'b0}}, threshold_round_reg};
           if (!use_lambda) begin
-            sum_mant_reg <= {1'b0, op_mant_reg};
+            addend_a_reg <= {1'b0, op_mant_reg};
+            addend_b_reg <= {(MANT_W + 1) {1'b0}};
             sum_exp_reg  <= op_exp_s;
           end else if (op_zero) begin
-            sum_mant_reg <= {1'b0, max_mant_reg};
+            addend_a_reg <= {1'b0, max_mant_reg};
+            addend_b_reg <= {(MANT_W + 1) {1'b0}};
             sum_exp_reg  <= lambda_exp_reg;
           end else if (align_diff >= 0) begin
-            sum_mant_reg <= {1'b0, op_mant_reg} + lambda_aligned;
+            addend_a_reg <= {1'b0, op_mant_reg};
+            addend_b_reg <= lambda_aligned;
             sum_exp_reg  <= op_exp_s;
           end else begin
-            sum_mant_reg <= {1'b0, max_mant_reg} + diag_aligned;
+            addend_a_reg <= {1'b0, max_mant_reg};
+            addend_b_reg <= diag_aligned;
             sum_exp_reg  <= lambda_exp_reg;
           end
           state_reg <= STATE_NORM;
         end
 
+        // the aligned add gets a cycle of its own after the shift
         STATE_NORM: begin
+          sum_mant_reg <= addend_a_reg + addend_b_reg;
           state_reg <= STATE_WRITE;
         end
 
