@@ -851,8 +851,15 @@ package gd_outcome_tests_pkg;
   class gd_outcome_mute_refused extends gd_safety_test;
     bit clear_early;
 
+    // the name comes from a function, because Verilator drops the temporary of a conditional
+    // string in the argument of super.new
+    static function string test_name(bit clear_early);
+      if (clear_early) return "outcome_mute_refused_clear";
+      return "outcome_mute_refused";
+    endfunction
+
     function new(gd_env env, bit clear_early);
-      super.new(env, clear_early ? "outcome_mute_refused_clear" : "outcome_mute_refused");
+      super.new(env, test_name(clear_early));
       this.clear_early = clear_early;
     endfunction
 
