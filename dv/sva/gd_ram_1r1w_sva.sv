@@ -1,5 +1,3 @@
-`include "gd_defs.vh"
-
 module gd_ram_1r1w_sva #(
     parameter int DEPTH       = 192,
     parameter int ADDR_W      = 8,
@@ -21,19 +19,15 @@ module gd_ram_1r1w_sva #(
     end
   end
 
-  // The wrapper has no reset, so the checks start once a reset asserted from time zero has passed
-  // the reset tree and set the logic that drives the ports. Counting the edges matters in a
-  // two-state random start, where the ports are never unknown.
   logic started;
-  int   edges;
-  initial begin
-    started = 1'b0;
-    edges   = 0;
-  end
-  always @(posedge clk) begin
-    if (edges <= `GD_RESET_DELAY) edges <= edges + 1;
-    if (edges >= `GD_RESET_DELAY && !$isunknown({s_wr_en, s_rd_en})) started <= 1'b1;
-  end
+
+  gd_ram_start #(
+      .WIDTH(2)
+  ) u_start (
+      .clk    (clk),
+      .enables({s_wr_en, s_rd_en}),
+      .started(started)
+  );
 
   a_wr_addr :
   assert property (@(posedge clk) started && s_wr_en |-> 32'(s_wr_addr) < DEPTH);

@@ -1,5 +1,3 @@
-`include "gd_defs.vh"
-
 module gd_ram_1rw_sva #(
     parameter int DEPTH  = 1024,
     parameter int ADDR_W = 10
@@ -15,19 +13,15 @@ module gd_ram_1rw_sva #(
     end
   end
 
-  // The wrapper has no reset, so the checks start once a reset asserted from time zero has passed
-  // the reset tree and set the logic that drives the ports. Counting the edges matters in a
-  // two-state random start, where the ports are never unknown.
   logic started;
-  int   edges;
-  initial begin
-    started = 1'b0;
-    edges   = 0;
-  end
-  always @(posedge clk) begin
-    if (edges <= `GD_RESET_DELAY) edges <= edges + 1;
-    if (edges >= `GD_RESET_DELAY && !$isunknown(s_en)) started <= 1'b1;
-  end
+
+  gd_ram_start #(
+      .WIDTH(1)
+  ) u_start (
+      .clk    (clk),
+      .enables(s_en),
+      .started(started)
+  );
 
   a_addr :
   assert property (@(posedge clk) started && s_en |-> 32'(s_addr) < DEPTH);
