@@ -57,7 +57,7 @@ module gd_act_sva (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rd_bnd |-> m_rd_en);
 
   boundary_read_time :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_env_bnd |-> ##RD_LEAD m_rd_bnd);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && s_env_bnd |-> ##RD_LEAD m_rd_bnd);
 
   boundary_read_only :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) settled && m_rd_bnd |-> bnd_line[RD_LEAD-1]);

@@ -27,7 +27,7 @@ module gd_cap_sva (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_free |-> state == STATE_IDLE && !s_exp_lock);
 
   start_takes_buffer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_start && m_free |=> !m_free);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && s_start && m_free |=> !m_free);
 
   grant_only_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted |-> state == STATE_IDLE);
@@ -40,13 +40,13 @@ module gd_cap_sva (
 
   // completion
   done_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |=> !m_done);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_done |=> !m_done);
 
   done_holds :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |-> state == STATE_HELD);
 
   abort_frees :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) capturing && s_abort |=> state == STATE_IDLE);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && capturing && s_abort |=> state == STATE_IDLE);
 
   // one port per memory, so writes only while capturing and reads only while held or exported
   write_while_capturing :

@@ -54,10 +54,10 @@ module gd_cfr_sva #(
 
       a_busy_span :
       assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-          claim[alloc] |=> busy[alloc] [* BUSY_CYCLES - 1] ##1 !busy[alloc]);
+          rst_n && claim[alloc] |=> busy[alloc] [* BUSY_CYCLES - 1] ##1 !busy[alloc]);
 
       a_busy_from_claim :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !busy[alloc] ##1 busy[alloc] |-> $past(
+      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !busy[alloc] ##1 busy[alloc] |-> $past(
           claim[alloc]
       ));
 
@@ -66,7 +66,7 @@ module gd_cfr_sva #(
           claim[alloc] |-> (busy & ((NUM_ALLOC'(1) << alloc) - 1'b1)) == ((NUM_ALLOC'(1) << alloc) - 1'b1));
 
       c_reclaim :
-      cover property (@(posedge clk) disable iff (rst_n !== 1'b1) claim[alloc] ##BUSY_CYCLES claim[alloc]);
+      cover property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && claim[alloc] ##BUSY_CYCLES claim[alloc]);
     end
   endgenerate
 

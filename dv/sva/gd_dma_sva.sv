@@ -69,38 +69,38 @@ module gd_dma_sva (
 
   // valid held with a stable payload until ready
   a_aw_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_awvalid && !m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_axi_awvalid && !m_axi_awready |=>
       m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ));
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_wvalid && !m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_axi_wvalid && !m_axi_wready |=>
       m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_axi_arvalid && !m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_axi_arvalid && !m_axi_arready |=>
       m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   ));
 
   a_img_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_img_valid && !m_img_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_img_valid && !m_img_ready |=>
       m_img_valid && $stable(
       {m_img_coef, m_img_last}
   ));
 
   a_tld_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_tld_valid && !m_tld_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_tld_valid && !m_tld_ready |=>
       m_tld_valid && $stable(
       {m_tld_chain, m_tld_point, m_tld_coef, m_tld_last}
   ));
 
   // a point read request is never withdrawn, because its words come without a stall
   a_tex_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_tex_valid && !m_tex_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_tex_valid && !m_tex_ready |=>
       m_tex_valid && $stable(
       {m_tex_chain, m_tex_point}
   ));

@@ -49,7 +49,7 @@ module gd_guard_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_go[obs] |-> vrd_ack[obs]);
 
     a_ack_pulse :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_ack[obs] |=> !vrd_ack[obs]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && vrd_ack[obs] |=> !vrd_ack[obs]);
 
     a_ack_requested :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_ack[obs] |-> $past(vrd_valid[obs], 5));
@@ -57,10 +57,10 @@ module gd_guard_sva #(
 
   // status and metrics reads answer in time
   a_stat_answer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stat_req || stat_clear |-> ##[1:7] stat_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && (stat_req || stat_clear) |-> ##[1:7] stat_ack);
 
   a_met_answer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) met_req |-> ##[1:7] met_ack);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && met_req |-> ##[1:7] met_ack);
 
   // per chain views kept at module level, because Verilator 5.052 reads a net declared inside a
   // generate block from the first iteration when a concurrent assertion samples it
@@ -131,7 +131,7 @@ module gd_guard_sva #(
     // a judge names the generation of the capture that passed
     a_judge_tag :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        go_chain[chain] |=> judge_gen[8*chain+:8] == $past(
+        rst_n && go_chain[chain] |=> judge_gen[8*chain+:8] == $past(
         go_gen[8*chain+:8]
     ));
 
@@ -149,18 +149,18 @@ module gd_guard_sva #(
     // a mute holds until a clear command for that chain
     a_mute_holds :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        mute[chain] && !(cmd_valid && cmd_bits[CMD_CLEAR_FAULT] && cmd_chain == chain) |=>
+        rst_n && mute[chain] && !(cmd_valid && cmd_bits[CMD_CLEAR_FAULT] && cmd_chain == chain) |=>
         mute[chain]);
 
     // a mute rises only in the third cycle after a boundary
     a_mute_at_check :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !mute[chain] ##1 mute[chain] |-> $past(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !mute[chain] ##1 mute[chain] |-> $past(
         bnd, 3
     ));
 
     // every passing verdict judges, and nothing else does
     a_go_judges :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) go_chain[chain] |=> judge[chain]);
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && go_chain[chain] |=> judge[chain]);
 
     a_judge_after_go :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) judge[chain] |-> $past(go_chain[chain]));
@@ -169,19 +169,21 @@ module gd_guard_sva #(
     // request in the same cycle ends it (checked inside the chain)
     a_swap_with_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        swap[chain] && has_metric[chain] |=> probation[chain] || rollback_req[chain]);
+        rst_n && swap[chain] && has_metric[chain] |=> probation[chain] || rollback_req[chain]);
 
     a_swap_without_metric :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        swap[chain] && !has_metric[chain] |=> !probation[chain]);
+        rst_n && swap[chain] && !has_metric[chain] |=> !probation[chain]);
 
     a_probation_at_swap :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        !probation[chain] && !swap[chain] |=> !probation[chain]);
+        rst_n && !probation[chain] && !swap[chain] |=> !probation[chain]);
   end
 
   a_fault_vec :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ##1 fault_vec == $past(mute | faulted));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n |=> fault_vec == $past(
+      mute | faulted
+  ));
 
   // dma and commit event bits belong to other units
   a_irq_bits :
@@ -255,23 +257,24 @@ module gd_guard_chain_sva (
   // a build replacing a ready shadow counts the waiting result as superseded
   a_replaced_superseded :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      replaced && !vrd_done && !ovr_fault && !renew && !res_valid |=> result == `GD_RES_SUPERSEDED);
+      rst_n && replaced && !vrd_done && !ovr_fault && !renew && !res_valid |=>
+      result == `GD_RES_SUPERSEDED);
 
   // A clear written with a rollback is served after it, so the refusal of that rollback does
   // not outlast the clear when no other request follows.
   a_clear_after_rollback :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      clear_take && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
+      rst_n && clear_take && cmd_rollback ##1 rollback_req ##1 (!rollback_req && !cmd_rollback) [* 15] |->
       !rb_refused);
 
   // a mute's rollback request ends probation in its cycle, also against a swap
   a_mute_request_ends_probation :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      mute_rollback |=> rollback_req && !probation);
+      rst_n && mute_rollback |=> rollback_req && !probation);
 
   a_swap_starts_probation :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      swap && stored_valid && !new_set && !mute_rollback |=> probation);
+      rst_n && swap && stored_valid && !new_set && !mute_rollback |=> probation);
 
 endmodule
 

@@ -85,7 +85,7 @@ module gd_lutb_sva #(
 
   // one count for the whole set
   a_crd_count_set :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_crd_valid && !m_crd_last |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_crd_valid && !m_crd_last |=> $stable(
       m_crd_count
   ));
 

@@ -92,7 +92,9 @@ module gd_obs_sva #(
 
   // the switch
   select_moves_disabled :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $changed(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && $changed(
       m_obs_sel
   ) |-> !m_obs_en && !$past(
       m_obs_en

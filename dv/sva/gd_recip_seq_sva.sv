@@ -18,13 +18,13 @@ module gd_recip_seq_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |-> s_value != 48'd0);
 
   a_busy :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |=> !s_ready [* (LATENCY - 1)] ##1 s_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && accept |=> !s_ready [* (LATENCY - 1)] ##1 s_ready);
 
   a_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) accept |-> ##LATENCY m_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && accept |-> ##LATENCY m_valid);
 
   a_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_valid |=> !m_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_valid |=> !m_valid);
 
   a_known :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({s_ready, m_valid}));

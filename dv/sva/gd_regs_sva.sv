@@ -51,7 +51,7 @@ module gd_regs_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pslverr |-> pready);
 
   a_pready_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |=> !pready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && pready |=> !pready);
 
   // an init handed to the builder finds room in its queue, because nothing waits for it there
   a_init_room :
@@ -59,7 +59,7 @@ module gd_regs_sva #(
 
   // shadow copies hold while a commit is pending
   a_shadow_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pending |=> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && pending |=> $stable(
       cfr_shadow
   ) && $stable(
       pulse1_shadow
@@ -73,7 +73,7 @@ module gd_regs_sva #(
 
   // commit applied at the strobe after the request, pending held for the hold time
   a_commit_apply :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) slot_strobe && requested |=> commit && bnd);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && slot_strobe && requested |=> commit && bnd);
 
   a_commit_only_requested :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit |-> $past(
@@ -82,7 +82,7 @@ module gd_regs_sva #(
 
   a_pending_hold :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      slot_strobe && requested |=> pending [* (HOLD - 1)] ##1 !pending);
+      rst_n && slot_strobe && requested |=> pending [* (HOLD - 1)] ##1 !pending);
 
   // the cycle after a reset compares with reset values, so it is left out
   a_active_only_at_commit :
@@ -102,7 +102,7 @@ module gd_regs_sva #(
 
   // status port requests are single pulses
   a_stat_req_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stat_req || stat_clear |=> !stat_req && !stat_clear);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && (stat_req || stat_clear) |=> !stat_req && !stat_clear);
 
   a_stat_req_clear :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(stat_req && stat_clear));

@@ -55,7 +55,7 @@ module gd_solve_sva #(
   // update job handshake
   a_upd_hold :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_upd_valid && !m_upd_ready |=> m_upd_valid && $stable(
+      rst_n && m_upd_valid && !m_upd_ready |=> m_upd_valid && $stable(
       m_upd_coef
   ) && $stable(
       m_upd_last
@@ -77,7 +77,7 @@ module gd_solve_sva #(
       m_upd_valid && m_upd_ready |-> m_upd_last == (beats == 39));
 
   a_crd_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_crd_req |=> !m_crd_req);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_crd_req |=> !m_crd_req);
 
   c_upd_stall :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) m_upd_valid && !m_upd_ready);

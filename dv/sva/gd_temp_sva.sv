@@ -65,7 +65,7 @@ module gd_temp_sva #(
 
   a_step_held :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_step_valid && !m_step_ready |=> m_step_valid && $stable(
+      rst_n && m_step_valid && !m_step_ready |=> m_step_valid && $stable(
       m_step_chain
   ) && $stable(
       m_step_gen
@@ -76,7 +76,7 @@ module gd_temp_sva #(
 
   a_started_blocks :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      s_go && s_go_chain < NUM_CHAINS |=> m_step_block[$past(
+      rst_n && s_go && s_go_chain < NUM_CHAINS |=> m_step_block[$past(
       s_go_chain
   )]);
 
@@ -100,7 +100,7 @@ module gd_temp_sva #(
 
   a_export_burst :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      m_tex_valid && !m_tex_last |=> m_tex_valid);
+      rst_n && m_tex_valid && !m_tex_last |=> m_tex_valid);
 
 endmodule
 

@@ -113,14 +113,14 @@ module gd_temp_table_sva #(
 
   a_valid_after_write :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      point_last && !clobbered_reg && !op_cleared |=> op_valid);
+      rst_n && point_last && !clobbered_reg && !op_cleared |=> op_valid);
 
   a_clear_within_write :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      point_last && (clobbered_reg || op_cleared) |=> !op_valid);
+      rst_n && point_last && (clobbered_reg || op_cleared) |=> !op_valid);
 
   a_grid_clear :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_clear_all |=> points_reg == '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && s_clear_all |=> points_reg == '0);
 
 endmodule
 
