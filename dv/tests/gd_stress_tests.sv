@@ -855,6 +855,149 @@ package gd_stress_tests_pkg;
     endtask
   endclass
 
+  // resets of one cycle with samples, an APB write, image load bursts and captures in flight
+  class gd_test_reset_one_cycle extends gd_stress_test;
+    localparam int Settle = 64;
+    gd_coef_set set = new;
+    longint reset_cycles[$];
+
+    function new(gd_env env);
+      super.new(env, "reset_one_cycle");
+    endfunction
+
+    task watch_reset();
+      fork
+        forever begin
+          @(negedge vif.clk);
+          if (vif.rst_n_s === 1'b0) reset_cycles.push_back(vif.cycle);
+        end
+      join_none
+    endtask
+
+    // one chain of each input adapts, never the input's first, so no select is at the lowest
+    // chain when the reset comes
+    task configure();
+      bit [Chains-1:0] adapt = '0;
+      for (int i = 0; i < Obs; i++) adapt[i*(Chains/Obs)+$urandom_range(1, Chains/Obs-1)] = 1'b1;
+      dpd_on(adapt, 1);
+      identity_all("identity swapped in");
+    endtask
+
+    // every input with its switch enabled for longer than the settle time and a capture started
+    task wait_captures(int round);
+      longint start = vif.cycle;
+      bit all_running;
+      do begin
+        env.wait_cycles(1);
+        all_running = 1;
+        for (int i = 0; i < Obs; i++) begin
+          longint rise = last_of(obs_rise[i]);
+          if (!obs_enabled[i] || rise < start || vif.cycle - rise < Settle + 100) all_running = 0;
+        end
+      end while (!all_running && vif.cycle - start < 100000);
+      if (!all_running) report_error($sformatf("round %0d: no capture running on every input", round));
+    endtask
+
+    task reset_mid_traffic(int round);
+      bit [31:0] addr = 32'($urandom_range(16, 200)) << 12;
+      int apb_phase = round % 2 == 0 ? 2 : 1;
+      int strobe_offset = $urandom_range(0, 5) - 3;
+      longint done_cycle, reset_cycle;
+      int resets_before = reset_cycles.size();
+      gd_apb_item item = new;
+
+      observation_start(Settle);
+      wait_captures(round);
+
+      // a commit requested, and an image load with read bursts outstanding
+      write(RegCfrThr1, 32'($urandom_range(16'h1800, 16'h3000)));
+      commit();
+      void'(set.randomize());
+      env.axi.write_image(addr, set.coef_i, set.coef_q);
+      env.axi.min_latency = $urandom_range(20, 40);
+      env.axi.max_latency = env.axi.min_latency + $urandom_range(0, 40);
+      dma_command(addr, 320, {18'd0, 6'($urandom_range(0, Chains - 1)), 6'd0, 2'd1}, done_cycle);
+      while ((count_after(ar_cycles, done_cycle) == 0 || env.axi.read_queue.size() == 0) &&
+             vif.cycle - done_cycle < 2000)
+        env.wait_cycles(1);
+
+      // The strobe that applies the commit falls from three cycles before the reset to two after
+      // it. reset_offered applies the reset in the third cycle after the one it is called in.
+      env.radio.start(10);
+      env.wait_cycles(8 - strobe_offset);
+      if (env.axi.read_queue.size() == 0)
+        report_error($sformatf("round %0d: no read burst outstanding at the reset", round));
+      env.reset_offered(1, apb_phase, RegCfrThr1, 32'h1234, 1);
+      env.radio.hold();
+      generation = 0;
+
+      // the access set up in the first cycle after the reset waits until the registers leave it
+      item.write = 0;
+      item.addr = RegId;
+      item.start_cycle = vif.cycle + 1;
+      env.apb.transfer(item);
+      gd_model_obs_running(0);
+
+      if (reset_cycles.size() != resets_before + 1) begin
+        report_error($sformatf("round %0d: %0d cycles of reset, expected one", round,
+                               reset_cycles.size() - resets_before));
+        return;
+      end
+      reset_cycle = reset_cycles[resets_before];
+      $display("round %0d: reset in cycle %0d, APB phase %0d, strobe at offset %0d", round,
+               reset_cycle, apb_phase, strobe_offset);
+      if (item.setup_cycle != reset_cycle + 1)
+        report_error($sformatf("round %0d: first access set up in cycle %0d, expected %0d", round,
+                               item.setup_cycle, reset_cycle + 1));
+      if (item.slverr || item.rdata != 32'h4744_0001 ||
+          item.done_cycle != item.setup_cycle + 1 + ResetDelay)
+        report_error($sformatf("round %0d: first access after reset: %s", round, item.describe()));
+
+      // the switches open until the registers take their reset values, then no transfer and no
+      // new switch
+      for (int i = 0; i < Obs; i++)
+        if (last_of(obs_fall[i]) != reset_cycle + ResetDelay + 1)
+          report_error($sformatf("round %0d: switch %0d fell in cycle %0d, expected %0d", round, i,
+                                 last_of(obs_fall[i]), reset_cycle + ResetDelay + 1));
+      env.wait_cycles(500);
+      if (count_after(ar_cycles, reset_cycle) + count_after(r_cycles, reset_cycle) +
+          count_after(aw_cycles, reset_cycle) + count_after(w_cycles, reset_cycle) != 0)
+        report_error($sformatf("round %0d: bus traffic after the reset", round));
+      for (int i = 0; i < Obs; i++)
+        if (last_of(obs_rise[i]) > reset_cycle)
+          report_error($sformatf("round %0d: switch %0d enabled after the reset", round, i));
+      check_bus_drained($sformatf("round %0d", round));
+
+      // every register at its reset value, the write offered in the reset left no trace
+      read_expect(RegCfrThr1, 32'h7fff, 32'hffff, "write offered in reset left no trace");
+      read_expect(RegCommitStatus, 0, '1, "COMMIT_STATUS after reset");
+      read_expect(RegDmaStatus, 0, '1, "DMA_STATUS after reset");
+      read_expect(RegIrqStatus, 0, '1, "IRQ_STATUS after reset");
+      read_expect(RegObsCtrl, 32'h0004_1000, '1, "OBS_CTRL after reset");
+      for (int c = 0; c < Chains; c++) begin
+        check_status(c, "after reset");
+        read_expect(chain_reg(c, ChCtrl), 1, '1, "CH_CTRL after reset");
+        read_expect(chain_reg(c, ChObs), 0, '1, "CH_OBS after reset");
+      end
+      check_latency($sformatf("after reset %0d", round));
+    endtask
+
+    task run();
+      set_budget(1500000);
+      bring_up();
+      start_watch();
+      watch_reset();
+      env.source.make_ofdm(24, 6000.0);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.obs.mode = 1;
+      for (int round = 0; round < 2; round++) begin
+        configure();
+        reset_mid_traffic(round);
+      end
+      finish_checks();
+    endtask
+  endclass
+
   // capture export holding the buffer while the scheduler waits for it
   class gd_test_meet_export extends gd_stress_test;
     localparam int Settle = 64;
@@ -1580,6 +1723,10 @@ package gd_stress_tests_pkg;
       end
       "dma_reset": begin
         gd_test_dma_reset test = new(env);
+        return test;
+      end
+      "reset_one_cycle": begin
+        gd_test_reset_one_cycle test = new(env);
         return test;
       end
       "meet_guard_rollback": begin
