@@ -200,6 +200,73 @@ showed it, and count a request only when that read is at most 256 cycles old.
      - a strobe applies a commit that changes ``TEMP_GRID`` within 400 cycles
        of the last beat of a table load
 
+Bound checkers
+--------------
+
+Every unit carries a checker module in ``dv/sva``, bound to each of its
+instances, so the unit testbenches and the top-level testbench run the same
+assertions. ``dv/sva/gd_lib_sva.f`` holds the checkers of the library and
+``dv/sva/gd_sva.f`` adds those of the other units. A checker is disabled while
+the reset of its unit is low, and it takes that reset from the unit's own
+reset stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+   * - ``gd_fifo_sva``, ``gd_recip_seq_sva``
+     - ``gd_fifo``, ``gd_recip_seq``
+   * - ``gd_ram_1r1w_sva``, ``gd_ram_1rw_sva``
+     - ``gd_ram_1r1w``, ``gd_ram_1rw``
+   * - ``gd_regs_sva``
+     - ``gd_regs``
+   * - ``gd_cfr_sva``
+     - ``gd_cfr_stage``
+   * - ``gd_act_sva``, ``gd_bank_sva``
+     - ``gd_act``, ``gd_bank``
+   * - ``gd_chain_gen_sva``
+     - every chain of ``gd_top_array`` (through ``gd_top_array_sva``)
+   * - ``gd_lutb_sva``, ``gd_solve_sva``, ``gd_solve_store_sva``
+     - ``gd_lutb``, ``gd_solve``, ``gd_solve_store``
+   * - ``gd_obs_sva``, ``gd_cap_sva``, ``gd_top_loop_sva``
+     - ``gd_obs``, ``gd_cap``, ``gd_top_loop``
+   * - ``gd_guard_sva``, ``gd_guard_chain_sva``
+     - ``gd_guard``, ``gd_guard_chain``
+   * - ``gd_temp_sva``, ``gd_temp_table_sva``
+     - ``gd_temp``, ``gd_temp_table``
+   * - ``gd_dma_sva``
+     - ``gd_dma``
+
+The simulator evaluates ``disable iff`` on current values. The reset of a unit
+is a register output and rises at the edge that ends the unit's last cycle of
+reset, so an attempt that starts at that edge is not disabled, although its
+first cycle was sampled with the reset low. After a reset of one cycle the
+unit has run on as without reset in that cycle, and such an attempt can meet
+a true antecedent and then the reset values of the next cycle. The checkers
+therefore keep two rules:
+
+* A property that looks ahead (``|=>`` or ``##``) also requires ``rst_n`` in
+  its first cycle, as sampled.
+* A property that compares a cycle with an earlier one (``$past``,
+  ``$stable``, ``$changed``) also requires ``$past(rst_n)`` where the earlier
+  value can come from a cycle of reset. ``gd_bank_sva`` and
+  ``gd_chain_gen_sva`` use the monitor register ``rst_n_last`` for it.
+
+Neither rule changes a check in a cycle in which the reset is high. The checks
+of the reset itself (``!rst_n |=> ...``) have no disable. Note that
+``select_moves_disabled`` leaves out the first cycle after a reset, because
+the select takes its reset value at the edge at which the enable falls, as
+the specification (Clock and reset) prescribes. The port assertion
+``switch_still_a`` leaves out the cycles around a reset as well.
+
+The RAM wrappers ``gd_ram_1r1w`` and ``gd_ram_1rw`` have no reset. Both of
+their checkers take their start from one module, ``gd_ram_start``, and check
+addresses from the rising edge ``GD_RESET_DELAY`` + 1 after time zero on, once
+the enables are known. By then a reset asserted from time zero has reached the
+logic that drives the ports. The count of edges is needed in a two-state random
+start, where the enables are never unknown.
+
 Reference model
 ---------------
 
@@ -963,6 +1030,19 @@ cannot be taken for the chain's own.
      - no AXI transfer after reset, ``DMA_STATUS`` and ``IRQ_STATUS`` zero,
        first access completed ``GD_RESET_DELAY`` + 1 cycles after its setup,
        a clean image and metrics export after each reset
+   * - ``top_reset_one_cycle``, ``top_reset_one_cycle_obs2``
+     - two resets of exactly one cycle under peaky traffic, each with a
+       capture running on every input (one chain of each input adapting,
+       never its first), read bursts of an image load outstanding, a
+       ``COMMIT`` whose strobe falls from 3 cycles before the reset to 2
+       after it, and an APB write whose access phase (first reset) or setup
+       (second reset) falls in the reset cycle, then a read of ``ID`` set up
+       in the first cycle after the reset
+     - the read completed ``GD_RESET_DELAY`` + 1 cycles after its setup, every
+       switch enable falling in cycle 3 and not rising again, no AXI transfer
+       from the reset cycle on and none owed, registers at reset values, the
+       write offered in reset without effect, latency 96 after the reset, no
+       checker firing
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after
