@@ -3,6 +3,7 @@
 output that the plant mirror makes for each capture."""
 
 import argparse
+import copy
 import pathlib
 import sys
 
@@ -198,6 +199,8 @@ class Run:
         self.captures = [(line.split()[1], *(int(w) for w in line.split()[2:8]))
                          for line in lines if line.startswith("capture ")]
         self.sets = self.identify()
+        self.uncoupled = copy.copy(self.plant)
+        self.uncoupled.couple = {chain: (0j, 0j) for chain in self.plant.couple}
 
     def receiver(self):
         gain = sigma = None
@@ -246,6 +249,23 @@ class Run:
                 return error >> 16
         return None
 
+    def converge(self, plant, weights, columns, dac, cycles, chain, target):
+        """PA output after more direct-learning steps in double precision on the capture."""
+        window = PAD + np.arange(SOLVE_WINDOW.start, SOLVE_WINDOW.stop)
+        gram = columns[window].conj().T @ columns[window]
+        tikhonov = (self.events["solve_ctrl"] >> 8) & 0x1f
+        regularization = np.max(gram.diagonal().real) * 2.0 ** -tikhonov * np.eye(gram.shape[0])
+        target = target[SOLVE_WINDOW] / FULL_SCALE
+        trial = dac / FULL_SCALE
+        for _ in range(FLOOR_STEPS):
+            trial[chain] = columns @ weights
+            output = chain_output(plant, trial, cycles, chain)[window]
+            error = target - output / (np.vdot(target, output) / np.vdot(target, target))
+            weights = weights + np.linalg.solve(gram + regularization,
+                                                columns[window].conj().T @ error)
+        trial[chain] = columns @ weights
+        return chain_output(plant, trial, cycles, chain)
+
     def study(self, entry, held=None, previous=None):
         name, _, chain, fall = entry[:4]
         observations = entry[5]
@@ -284,26 +304,13 @@ class Run:
         result = {"name": name, "chain": chain, "update": counts[chain],
                   "residual": residuals[lag] / (self.sigma * FULL_SCALE)}
 
-        # floor of the basis
+        # floor of the basis, with and without the coupling of the neighbors
         columns = self.columns(chain, index)
-        weights = np.linalg.lstsq(columns[PAD:PAD + CAPTURE_LENGTH], capture.y / FULL_SCALE,
-                                  rcond=None)[0]
-        gram_columns = columns[PAD + window]
-        gram = gram_columns.conj().T @ gram_columns
-        tikhonov = (self.events["solve_ctrl"] >> 8) & 0x1f
-        regularization = np.max(gram.diagonal().real) * 2.0 ** -tikhonov * np.eye(gram.shape[0])
-        target = capture.x[window] / FULL_SCALE
-        for _ in range(FLOOR_STEPS):
-            trial = dac.copy() / FULL_SCALE
-            trial[chain] = columns @ weights
-            output = chain_output(self.plant, trial, cycles, chain)[PAD + window]
-            error = target - output / (np.vdot(target, output) / np.vdot(target, target))
-            weights = weights + np.linalg.solve(gram + regularization,
-                                                gram_columns.conj().T @ error)
-        trial = dac.copy() / FULL_SCALE
-        trial[chain] = columns @ weights
-        converged = scale * chain_output(self.plant, trial, cycles, chain)
-        _, result["floor"] = best_delay(converged, x, PAD + window, 0.0)
+        start = np.linalg.lstsq(columns[PAD:PAD + CAPTURE_LENGTH], capture.y / FULL_SCALE,
+                                rcond=None)[0]
+        for key, plant in (("floor", self.plant), ("uncoupled", self.uncoupled)):
+            converged = self.converge(plant, start, columns, dac, cycles, chain, capture.x)
+            _, result[key] = best_delay(scale * converged, x, PAD + window, 0.0)
 
         # set of a double-precision solve
         if previous is not None and counts[chain] > 0:
@@ -405,6 +412,9 @@ def main():
     print(f"  delay of the capture less the delay of the capture the set was learned from: rms "
           f"{np.sqrt(np.mean(moved[:, 0] ** 2)):.4f}, best delay less it: rms "
           f"{np.sqrt(np.mean(moved[:, 1] ** 2)):.4f} samples")
+    uncoupled = np.mean([r["uncoupled"] for r in kept]) / LSB
+    print(f"  floor with the coupling of the neighbors taken out of the PA mirror: "
+          f"{uncoupled:.3f} LSB")
     double = np.mean([r["double"] - r["best"] for r in kept]) / LSB
     print(f"  PA output at the best delay with the set of a double-precision solve, less with the "
           f"set in use: {double:+.3f} LSB")
