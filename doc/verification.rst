@@ -602,7 +602,7 @@ band-limited interpolation delay that gives the smallest ``E``. The receiver
 noise is drawn again so that it can be added before quantization.
 
 A bit model of the aligner in the script reproduces ``CH_ERR`` in all 43
-verdicts, 16 of them on identity sets. It follows the correlator's 16-bit
+verdicts, 16 of them on the identity set. It follows the correlator's 16-bit
 sums, the fit of the fractional delay, the tap evaluation and rounding of the
 interpolator, the exact sums and the math unit with its 24-bit mantissas and
 restoring reciprocal. Its delay differs from the double-precision fit by
@@ -667,17 +667,18 @@ the nearest LSB.
      - 0.364
      -
 
-The 16-bit quantization alone, taken on the noise drawn again, adds 0.0004 LSB.
-After two or more updates ``E`` before rounding was 0.40 to 0.78 LSB, and 1.26
-LSB in the capture whose delay moved most. The receiver noise is about half of
-it and the floor of the basis on the plant PA about 0.1 LSB, and ``CH_ERR``
-read 0 or 1. With the coupling of the neighbors taken out of the PA mirror
-the floor falls to 0.003 LSB, so the floor is the part of the coupling that
-the neighbor columns of the basis cannot follow, and the memory of the PA
+The 16-bit quantization alone, taken on the noise drawn again, adds 0.0004
+LSB. After two or more updates ``E`` before rounding was 0.40 to 0.78 LSB, and
+1.26 LSB in the capture whose delay moved most. The receiver noise is about
+half of it and the floor of the basis on the plant PA about 0.1 LSB, and
+``CH_ERR`` read 0 or 1. With the coupling of the neighbors taken out of the PA
+mirror the floor falls to 0.003 LSB, so the floor is the part of the coupling
+that the neighbor columns of the basis cannot follow, and the memory of the PA
 adds almost nothing to it. A set solved in double precision from the capture
 that the set in use was solved from gives an ``E`` lower by 0.002 LSB on
-average, so the solver adds nothing measurable. The step of the set in use is the loop's own
-convergence, large after the first update and 0.05 LSB after the second.
+average, so the solver adds nothing measurable. The step of the set in use is
+the loop's own convergence, large after the first update and 0.05 LSB after
+the second.
 
 The delay step comes from the aligner, which aligns the observation to the
 actuator output on every capture. The set in use was learned at the delay
