@@ -607,8 +607,8 @@ sums, the fit of the fractional delay, the tap evaluation and rounding of the
 interpolator, the exact sums and the math unit with its 24-bit mantissas and
 restoring reciprocal. Its delay differs from the double-precision fit by 9e-5
 samples at most, and the integer lag is -1 in every capture. The design
-therefore computes the specification's formula on the capture, and its fixed-
-point arithmetic adds 0.02 LSB on average (0.04 at most) before ``E`` is
+therefore computes the specification's formula on the capture, and its
+fixed-point arithmetic adds 0.02 LSB on average (0.04 at most) before ``E`` is
 rounded to the nearest LSB. The sums are exact, and the addition comes mostly
 from the truncation to 24-bit mantissas and the floored reciprocal of the math
 unit. A value that lies that little below half an LSB therefore reads one LSB
