@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
-"""Error metric E of the exported captures of a loop test, recomputed step by step from the PA
-output that the plant mirror makes for each capture."""
+"""Error metric E of the exported captures of a loop test, step by step from the PA output.
+
+The plant mirror makes the PA output of each capture, and E is taken from it through the
+aligner's delay, the interpolator, the receiver noise and a bit model of the aligner.
+"""
 
 import argparse
 import copy
