@@ -837,26 +837,31 @@ Guard verdict
 ~~~~~~~~~~~~~
 
 After a swap, a chain that has a stored metric is on probation. At its next
-completed observation, if ``E > E_stored * GUARD_MARGIN`` a rollback is
-requested for the next boundary, the solver skips the capture and the chain is
-flagged for a recheck. Otherwise ``E`` becomes ``E_stored``, the active bank is
-judged and the solve goes ahead. A chain that is not on probation always
-stores ``E``, judges its active bank and goes ahead. A chain has no stored
-metric after reset, after the swap that brings in the build of an init and
-after its banks are invalidated, and it is not on probation then, so the first
-observation of a new set always passes. The ``CH_CMD.INIT`` write alone
-changes neither, because the set on air stays until that swap. An init's build
-that is aborted, dropped by a rollback or replaced by a later build is never
-brought in, so the chain keeps its stored metric.
+completed observation, if ``E > max(E_stored, FLOOR) * MARGIN`` (the fields
+of ``GUARD_MARGIN``) a rollback is requested for the next boundary, the
+solver skips the capture and the chain is flagged for a recheck. Otherwise
+``E`` becomes ``E_stored``, the active bank is judged and the solve goes
+ahead. A chain that is not on probation always stores ``E``, judges its
+active bank and goes ahead. A chain has no stored metric after reset, after
+the swap that brings in the build of an init and after its banks are
+invalidated, and it is not on probation then, so the first observation of a
+new set always passes. The ``CH_CMD.INIT`` write alone changes neither,
+because the set on air stays until that swap. An init's build that is
+aborted, dropped by a rollback or replaced by a later build is never brought
+in, so the chain keeps its stored metric.
 
 The comparison is made on ``E`` as reported in ``CH_ERR``. A converged chain
-reads 1 or 2 LSB there, so one LSB more is a ratio of 2 and a stored 0
-fails every later ``E`` that is not 0. With the plant of the verification
-plan (Plant models), whose gain drift moves ``E`` by a factor of at most
-1.17 between two observations of a chain at 64 chains, software sets
-``GUARD_MARGIN`` to 0x80 (2.0). The reset value 0x60 suits a loop that
-revisits a chain before the drift and the rounding of ``E`` add up to one
-LSB, as at 4 chains.
+reads 1 or 2 LSB there, so one LSB more is a ratio of 2, and with ``FLOOR``
+at 0 a stored 0 fails every later ``E`` that is not 0. ``FLOOR`` is the
+least stored value that the comparison uses, in LSB of ``CH_ERR``. It
+changes only the comparison and never the stored metric. With ``FLOOR`` 2
+and ``MARGIN`` 0x80, for example, a chain that stored 0, 1 or 2 passes every
+``E`` up to 4, and with ``FLOOR`` 0 the verdict fails when
+``E > E_stored * MARGIN``. With the plant of the verification plan (Plant
+models), whose gain drift moves ``E`` by a factor of at most 1.17 between
+two observations of a chain at 64 chains, software sets ``MARGIN`` to 0x80
+(2.0). The reset value 0x60 suits a loop that revisits a chain before the
+drift and the rounding of ``E`` add up to one LSB, as at 4 chains.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
@@ -1249,6 +1254,20 @@ Outcome where requests meet
      - the rollback is requested with the new generation, so an accepted
        rollback removes the set just swapped in. Probation ends with the
        request, also when that swap would start it
+   * - ``CH_CMD.CLEAR_FAULT`` write completing in cycle ``w`` near a strobe
+       in cycle ``t`` whose counts are above a limit of a chain on probation
+     - The counts are checked in cycle ``t + 3`` and the rollback is
+       requested in cycle ``t + 4``. A write with ``w <= t + 1`` is served
+       before the check. It clears the sticky bits of ``CH_STATUS``,
+       ``CH_STATUS.FAULTED`` and the overrange count and drops a mute in
+       cycle ``w + 2``, and the strobe then mutes the chain in cycle
+       ``t + 4``. A write with ``w >= t + 2`` counts as written after the
+       request. The guard and the scheduler both ignore it, and the mute,
+       ``FAULTED``, the sticky bits and the overrange count stay as they
+       were. Writes are ignored in this way until the rollback takes effect
+       or is refused. The banks answer the request in cycle ``t + 6``. After
+       a refusal or a stale drop, with no other rollback of the chain
+       pending, a write with ``w >= t + 6`` is served as usual
    * - capture that is stale and below ``SOLVE_MIN_DRIVE``
      - ``CH_STATUS.RESULT`` is stale capture
    * - capture waiting for its input's buffer after the chain of the
@@ -1302,8 +1321,9 @@ probation at once, so ``CH_STATUS.PROBATION`` is clear from cycle ``t + 4``
 on, whether the rollback is then accepted, refused or dropped as stale. A
 later strobe over a limit requests no further rollback unless a swap has put
 the chain on probation again. A ``CH_CMD.CLEAR_FAULT`` written before the
-rollback has taken effect or been refused is ignored. It leaves the mute,
-``CH_STATUS.FAULTED`` and the chain's overrange count as they were.
+rollback has taken effect or been refused is ignored (Outcome where
+requests meet gives the cycles). It leaves the mute, ``CH_STATUS.FAULTED``,
+the sticky bits and the chain's overrange count as they were.
 ``CH_CMD.ROLLBACK`` requests a rollback through the same path.
 
 Registers
@@ -1405,7 +1425,8 @@ Global registers
      - ``GUARD_MARGIN``
      - RW
      - 0x60
-     - [7:0] margin, unsigned Q2.6
+     - [7:0] MARGIN, unsigned Q2.6; [15:8] FLOOR, unsigned, in LSB of
+       ``CH_ERR``
    * - 0x044
      - ``GUARD_PWR_LIMIT``
      - RW
