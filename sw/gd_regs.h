@@ -133,6 +133,8 @@
 /* guard limits */
 #define GD_GUARD_MARGIN_SHIFT       0
 #define GD_GUARD_MARGIN_MASK        0x000000FFu
+#define GD_GUARD_FLOOR_SHIFT        8
+#define GD_GUARD_FLOOR_MASK         0x0000FF00u
 #define GD_GUARD_SAT_LIMIT_SHIFT    0
 #define GD_GUARD_SAT_LIMIT_MASK     0x0000FFFFu
 #define GD_GUARD_CLIP_LIMIT_SHIFT   0

@@ -64,6 +64,7 @@ module gd_guard_chain (
     output wire [`GD_BANK_GEN_W-1:0] m_judge_gen,
     output wire                      m_flag,
     output wire                      m_release,
+    output wire                      m_fault_clear,
 
     // readout
     output wire                 m_rb_refused,
@@ -134,6 +135,7 @@ module gd_guard_chain (
   reg  [`GD_BANK_GEN_W-1:0] judge_gen_reg;
   reg                       flag_reg;
   reg                       release_reg;
+  reg                       fault_clear_reg;
 
   // counters
   reg  [              31:0] clip_count_reg;
@@ -289,7 +291,9 @@ module gd_guard_chain (
   assign vrd_pass = s_vrd_done && !s_vrd_stale && !s_vrd_fail;
   assign invalidated = s_gen_step && (s_role_valid == 3'b000);
 
-  // A clear written while the rollback of a mute on probation waits is ignored.
+  // A clear that arrives with the check requesting a mute's rollback, or while that rollback
+  // waits, counts as written after the request and is ignored. The scheduler takes only the
+  // clears passed on in m_fault_clear, so FAULTED and the overrange count follow the same rule.
   assign clear_take = s_cmd_clear && !rb_wait_reg && !mute_rollback;
   assign rollback_busy = rollback_any || rollback_req_reg || rb_out_reg;
 
@@ -318,7 +322,7 @@ module gd_guard_chain (
       mute_rise_reg <= mute_set;
       if (mute_set) begin
         mute_reg <= 1'b1;
-      end else if (s_cmd_clear && !rb_wait_reg) begin
+      end else if (clear_take) begin
         mute_reg <= 1'b0;
       end
 
@@ -404,8 +408,10 @@ module gd_guard_chain (
       judge_gen_reg    <= {`GD_BANK_GEN_W{1'b0}};
       flag_reg         <= 1'b0;
       release_reg      <= 1'b0;
+      fault_clear_reg  <= 1'b0;
     end else begin
       rollback_req_reg <= rollback_any;
+      fault_clear_reg  <= clear_take;
       judge_reg        <= vrd_pass;
       flag_reg         <= vrd_fail || ovr_fail || renew_fail || s_rollback_done;
       release_reg      <= vrd_stale || s_rb_refused || rb_dropped;
@@ -507,6 +513,7 @@ module gd_guard_chain (
   assign m_judge_gen    = judge_gen_reg;
   assign m_flag         = flag_reg;
   assign m_release      = release_reg;
+  assign m_fault_clear  = fault_clear_reg;
 
   assign m_rb_refused   = rb_refused_reg;
   assign m_stale        = stale_reg;

@@ -6,6 +6,7 @@ module gd_guard_verdict #(
     input wire       clk,
     input wire       rst_n,
     input wire [7:0] s_margin,
+    input wire [7:0] s_floor,
 
     // request from the aligner
     input  wire                      s_vrd_valid,
@@ -41,6 +42,7 @@ module gd_guard_verdict #(
   reg                             moved_reg;
   reg                             compare_valid_reg;
   reg     [        PRODUCT_W-1:0] product_reg;
+  reg     [                 15:0] floor_product_reg;
   reg                             gen_differs_reg;
   reg                             ack_reg;
   reg                             go_reg;
@@ -126,6 +128,7 @@ module gd_guard_verdict #(
       moved_reg         <= 1'b0;
       compare_valid_reg <= 1'b0;
       product_reg       <= {PRODUCT_W{1'b0}};
+      floor_product_reg <= 16'd0;
       gen_differs_reg   <= 1'b0;
     end else begin
       if (accept) begin
@@ -135,16 +138,19 @@ module gd_guard_verdict #(
       end
       compare_valid_reg <= view_valid;
       if (view_valid) begin
-        product_reg     <= view[VIEW_W-1-:`GD_ERR_W] * s_margin;
-        gen_differs_reg <= view[`GD_BANK_GEN_W-1:0] != gen_reg;
+        product_reg       <= view[VIEW_W-1-:`GD_ERR_W] * s_margin;
+        floor_product_reg <= s_floor * s_margin;
+        gen_differs_reg   <= view[`GD_BANK_GEN_W-1:0] != gen_reg;
       end
     end
   end
 
-  // margin is unsigned Q2.6, so E is scaled by 64 before the compare
-  assign over  = {2'b00, err_reg, 6'd0} > product_reg;
+  // Margin is unsigned Q2.6, so E is scaled by 64 before the compare. E above max(stored,
+  // floor) * margin is taken as E above both products, which keeps the max off the multiply.
+  assign over  = ({2'b00, err_reg, 6'd0} > product_reg) &&
+      ({2'b00, err_reg, 6'd0} > {{(PRODUCT_W - 16) {1'b0}}, floor_product_reg});
   assign stale = gen_differs_reg || moved_reg || step_now;
-  assign fail  = !stale && over && probation_now;
+  assign fail = !stale && over && probation_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -23,7 +23,6 @@ module gd_obs #(
     input wire [NUM_CHAINS-1:0] s_force,
     input wire [NUM_CHAINS-1:0] s_release,
     input wire [NUM_CHAINS-1:0] s_clear_fault,
-    input wire [NUM_CHAINS-1:0] s_mute,
     input wire [NUM_CHAINS-1:0] s_cancel,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -152,8 +151,6 @@ module gd_obs #(
   reg  [        COUNT-1:0] flag_hold_next;
   reg  [        COUNT-1:0] force_hold_reg;
   reg  [        COUNT-1:0] force_hold_next;
-  reg  [        COUNT-1:0] clear_free_reg;
-  reg  [        COUNT-1:0] clear_muted_reg;
   reg  [  COUNT*OVR_W-1:0] ovr_count_reg;
   reg  [  COUNT*OVR_W-1:0] ovr_count_next;
   reg  [COUNT*LOCAL_W-1:0] rank_reg;
@@ -205,7 +202,8 @@ module gd_obs #(
   assign flag_now    = elig_now & flag_req;
   assign force_now   = elig_now & force_req;
   assign release_now = s_release[BASE+:COUNT];
-  assign clear_now   = clear_free_reg | (clear_muted_reg & ~s_mute[BASE+:COUNT]);
+  // clears the guard took, one cycle after their command
+  assign clear_now   = s_clear_fault[BASE+:COUNT];
 
   wire candidates_changed = (elig_now != cand_elig_reg) ||
                             (flag_now != cand_flag_reg) ||
@@ -478,19 +476,6 @@ module gd_obs #(
         en_next    = 1'b0;
       end
     endcase
-  end
-
-  // The guard ignores a clear while the rollback of a mute waits, and only the mute staying on
-  // shows that here. Every clear is therefore taken one cycle late, and one written to a muted
-  // chain only if the mute has dropped.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      clear_free_reg  <= {COUNT{1'b0}};
-      clear_muted_reg <= {COUNT{1'b0}};
-    end else begin
-      clear_free_reg  <= s_clear_fault[BASE+:COUNT] & ~s_mute[BASE+:COUNT];
-      clear_muted_reg <= s_clear_fault[BASE+:COUNT] & s_mute[BASE+:COUNT];
-    end
   end
 
   always @(posedge clk) begin

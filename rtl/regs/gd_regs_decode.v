@@ -48,6 +48,7 @@ module gd_regs_decode #(
     input wire [               31:0] s_solve_min_drive,
     input wire [               31:0] s_solve_coef_bound,
     input wire [                7:0] s_guard_margin,
+    input wire [                7:0] s_guard_floor,
     input wire [               31:0] s_guard_pwr_limit,
     input wire [               15:0] s_guard_sat_limit,
     input wire [               15:0] s_guard_clip_limit,
@@ -264,7 +265,7 @@ module gd_regs_decode #(
           dec_kind = `GD_WR_SOLVE_COEF_BOUND;
         end
         ADDR_GUARD_MARGIN: begin
-          dec_read = {24'd0, s_guard_margin};
+          dec_read = {16'd0, s_guard_floor, s_guard_margin};
           dec_kind = `GD_WR_GUARD_MARGIN;
         end
         ADDR_GUARD_PWR_LIMIT: begin

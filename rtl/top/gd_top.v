@@ -165,6 +165,7 @@ module gd_top #(
   wire init_ready;
   wire [2:0] init_level;
   wire [N-1:0] fault_vec;
+  wire [N-1:0] fault_clear;
 
   // chain array
   wire [IQ*N-1:0] act_x;
@@ -364,6 +365,7 @@ module gd_top #(
       .s_fault_vec    (fault_vec),
       .s_guard_flag   (guard_flag),
       .s_guard_release(guard_release),
+      .s_fault_clear  (fault_clear),
       .m_dpd_live     (dpd_live),
       .m_in_flight    (in_flight),
       .m_faulted      (obs_faulted),
@@ -758,6 +760,7 @@ module gd_top #(
       .m_judge_gen       (judge_gen),
       .m_flag            (guard_flag),
       .m_release         (guard_release),
+      .m_fault_clear     (fault_clear),
       .m_fault_vec       (fault_vec)
   );
 

@@ -205,6 +205,7 @@ module gd_top_control #(
     output wire [`GD_BANK_GEN_W*NUM_CHAINS-1:0] m_judge_gen,
     output wire [               NUM_CHAINS-1:0] m_flag,
     output wire [               NUM_CHAINS-1:0] m_release,
+    output wire [               NUM_CHAINS-1:0] m_fault_clear,
     output wire [               NUM_CHAINS-1:0] m_fault_vec
 );
 
@@ -243,6 +244,7 @@ module gd_top_control #(
 
   // register file to dma and guard
   wire [7:0] guard_margin;
+  wire [7:0] guard_floor;
   wire [31:0] guard_pwr_limit;
   wire [15:0] guard_sat_limit;
   wire [15:0] guard_clip_limit;
@@ -344,6 +346,7 @@ module gd_top_control #(
       .m_solve_min_drive (m_solve_min_drive),
       .m_solve_coef_bound(m_solve_coef_bound),
       .m_guard_margin    (guard_margin),
+      .m_guard_floor     (guard_floor),
       .m_guard_pwr_limit (guard_pwr_limit),
       .m_guard_sat_limit (guard_sat_limit),
       .m_guard_clip_limit(guard_clip_limit),
@@ -390,6 +393,7 @@ module gd_top_control #(
       .rst_n          (guard_reset_n),
       .s_bnd          (m_bnd),
       .s_margin       (guard_margin),
+      .s_floor        (guard_floor),
       .s_pwr_limit    (guard_pwr_limit),
       .s_sat_limit    (guard_sat_limit),
       .s_clip_limit   (guard_clip_limit),
@@ -441,6 +445,7 @@ module gd_top_control #(
       .m_judge_gen    (m_judge_gen),
       .m_flag         (m_flag),
       .m_release      (m_release),
+      .m_fault_clear  (m_fault_clear),
       .m_probation    (probation),
       .m_irq_event    (guard_irq_event),
       .m_fault_vec    (m_fault_vec),

@@ -48,6 +48,7 @@ module gd_top_loop #(
     input  wire [NUM_CHAINS-1:0] s_fault_vec,
     input  wire [NUM_CHAINS-1:0] s_guard_flag,
     input  wire [NUM_CHAINS-1:0] s_guard_release,
+    input  wire [NUM_CHAINS-1:0] s_fault_clear,
     output wire [NUM_CHAINS-1:0] m_dpd_live,
     output wire [NUM_CHAINS-1:0] m_in_flight,
     output wire [NUM_CHAINS-1:0] m_faulted,
@@ -58,7 +59,7 @@ module gd_top_loop #(
     // software commands
     input wire                   s_cmd_valid,
     input wire [`GD_CHAIN_W-1:0] s_cmd_chain,
-    // init and rollback go to the builder and the guard
+    // only the force bit is read here, the guard passes on the clears it takes
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [            3:0] s_cmd_bits,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -195,18 +196,15 @@ module gd_top_loop #(
       (adapt_last_reg & ~s_ch_adapt_en) | (valid_last_reg & ~active_valid) |
       (s_mute & ~mute_last_reg);
 
-  // software commands decoded per chain
+  // force commands decoded per chain
   reg [N-1:0] force_vec;
-  reg [N-1:0] clear_fault_vec;
   integer cmd_index;
 
   always @(*) begin
     force_vec = {N{1'b0}};
-    clear_fault_vec = {N{1'b0}};
     for (cmd_index = 0; cmd_index < N; cmd_index = cmd_index + 1) begin
       if (s_cmd_valid && s_cmd_chain == cmd_index[CHAIN_W-1:0]) begin
         force_vec[cmd_index] = s_cmd_bits[2];
-        clear_fault_vec[cmd_index] = s_cmd_bits[3];
       end
     end
   end
@@ -391,8 +389,7 @@ module gd_top_loop #(
           .s_flag            (recheck_vec),
           .s_force           (force_vec),
           .s_release         (loop_release_reg),
-          .s_clear_fault     (clear_fault_vec),
-          .s_mute            (s_mute),
+          .s_clear_fault     (s_fault_clear),
           .s_cancel          (cancel_vec),
           .s_dl_gate         (s_dl_gate),
           .s_obs_data        (s_obs_data[IQ*obs+:IQ]),
