@@ -249,7 +249,9 @@ module gd_guard_chain_sva (
     input logic       stored_valid,
     input logic       new_set,
     input logic       mute_rollback,
-    input logic       probation
+    input logic       probation,
+    input logic       mute,
+    input logic       fault_clear
 );
 
   // a build replacing a ready shadow counts the waiting result as superseded
@@ -273,6 +275,18 @@ module gd_guard_chain_sva (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       swap && stored_valid && !new_set && !mute_rollback |=> probation);
 
+  // a clear with the check of a mute's rollback counts as after the request
+  a_clear_at_mute_request_ignored :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cmd_clear && mute_rollback |=> mute && !fault_clear);
+
+  // the scheduler sees exactly the clears that the guard takes, and only they drop a mute
+  a_fault_clear_taken :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ##1 fault_clear == $past(clear_take));
+
+  a_unmute_taken :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $fell(mute) |-> $past(clear_take));
+
 endmodule
 
 bind gd_guard_chain gd_guard_chain_sva u_gd_guard_chain_sva (
@@ -293,5 +307,7 @@ bind gd_guard_chain gd_guard_chain_sva u_gd_guard_chain_sva (
     .stored_valid (stored_valid_reg),
     .new_set      (new_set),
     .mute_rollback(mute_rollback),
-    .probation    (m_probation)
+    .probation    (m_probation),
+    .mute         (m_mute),
+    .fault_clear  (m_fault_clear)
 );

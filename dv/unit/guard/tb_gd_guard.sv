@@ -49,6 +49,7 @@ module tb_gd_guard;
   logic                     rst_n;
   logic                     s_bnd;
   logic [              7:0] s_margin;
+  logic [              7:0] s_floor;
   logic [             31:0] s_pwr_limit;
   logic [             15:0] s_sat_limit;
   logic [             15:0] s_clip_limit;
@@ -100,6 +101,7 @@ module tb_gd_guard;
   wire  [ 8*NUM_CHAINS-1:0] m_judge_gen;
   wire  [   NUM_CHAINS-1:0] m_flag;
   wire  [   NUM_CHAINS-1:0] m_release;
+  wire  [   NUM_CHAINS-1:0] m_fault_clear;
   wire  [   NUM_CHAINS-1:0] m_probation;
   wire  [    `GD_IRQ_W-1:0] m_irq_event;
   wire  [   NUM_CHAINS-1:0] m_fault_vec;
@@ -124,6 +126,7 @@ module tb_gd_guard;
       .rst_n          (rst_n),
       .s_bnd          (s_bnd),
       .s_margin       (s_margin),
+      .s_floor        (s_floor),
       .s_pwr_limit    (s_pwr_limit),
       .s_sat_limit    (s_sat_limit),
       .s_clip_limit   (s_clip_limit),
@@ -175,6 +178,7 @@ module tb_gd_guard;
       .m_judge_gen    (m_judge_gen),
       .m_flag         (m_flag),
       .m_release      (m_release),
+      .m_fault_clear  (m_fault_clear),
       .m_probation    (m_probation),
       .m_irq_event    (m_irq_event),
       .m_fault_vec    (m_fault_vec),
@@ -1313,6 +1317,159 @@ module tb_gd_guard;
     lg_valid[chain] = 1'b1;
   endtask
 
+  // verdict on probation against a stored metric, with the floor and margin given; the
+  // specification fails E > max(E_stored, FLOOR) * MARGIN, MARGIN in Q2.6
+  task automatic floor_case(int chain, logic [15:0] stored, logic [7:0] floor, logic [7:0] margin);
+    int unsigned base;
+    int unsigned highest;
+    bit go;
+    int requests;
+    base = stored > floor ? stored : floor;
+    highest = (base * margin) / 64;
+    s_floor = floor;
+    s_margin = margin;
+
+    if (highest <= 16'hffff) begin
+      store_metric(chain, stored);
+      swap_in(chain);
+      if (!m_probation[chain]) fail("floor case: probation not started");
+      requests = rollback_reqs[chain];
+      verdict(chain, gen[chain], 16'(highest), go);
+      if (!go || rollback_reqs[chain] != requests)
+        fail($sformatf("stored %0d floor %0d margin %h: E %0d failed", stored, floor, margin,
+                       highest));
+      expect_word(chain, CH_ERR, {16'(highest), 16'(highest)});
+    end
+
+    if (highest < 16'hffff) begin
+      store_metric(chain, stored);
+      expect_word(chain, CH_ERR, {stored, stored});
+      swap_in(chain);
+      requests = rollback_reqs[chain];
+      verdict(chain, gen[chain], 16'(highest + 1), go);
+      if (go || rollback_reqs[chain] != requests + 1)
+        fail($sformatf("stored %0d floor %0d margin %h: E %0d passed", stored, floor, margin,
+                       highest + 1));
+      expect_word(chain, CH_ERR, {16'(highest + 1), stored});
+      boundary();
+      tick(3);
+      lg_valid[chain] = 1'b1;
+    end
+  endtask
+
+  task automatic check_floor();
+    int chain = chain_of(1);
+    clear_counts();
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+
+    // floor 0 as before, then a floor over a small stored metric
+    floor_case(chain, 16'd0, 8'd0, 8'h80);
+    floor_case(chain, 16'd0, 8'd2, 8'h80);
+    floor_case(chain, 16'd1, 8'd2, 8'h80);
+    floor_case(chain, 16'd2, 8'd2, 8'h80);
+    floor_case(chain, 16'd3, 8'd2, 8'h80);
+    floor_case(chain, 16'd2, 8'd3, 8'h60);
+    floor_case(chain, 16'd1, 8'hff, 8'hff);
+    floor_case(chain, 16'h1000, 8'hff, 8'h60);
+    floor_case(chain, 16'h4000, 8'hff, 8'hff);
+    floor_case(chain, 16'd0, 8'h10, 8'h00);
+
+    for (int i = 0; i < 24; i++) begin
+      floor_case(chain, 16'(rnd_range(0, 40)), 8'(rnd_range(0, 40)), 8'(rnd_range(0, 255)));
+    end
+    s_floor  = 8'h00;
+    s_margin = 8'h60;
+  endtask
+
+  // A CH_CMD.CLEAR_FAULT near a strobe over a limit of a chain on probation. With the strobe in
+  // cycle t, s_bnd is high in t + 1 and a write completing in cycle w reaches the guard in
+  // w + 1, so offset = w - t is also the distance from s_bnd to the command here. The banks of
+  // the top answer in t + 6, two cycles after the request, as bank_delay 2 does.
+  task automatic clear_near_strobe(int chain, int offset, bit muted_before, bit refuse);
+    string what;
+    bit taken;
+    bit expect_mute;
+    int requests;
+    int pulses;
+    logic [31:0] data;
+    what = $sformatf("clear at w - t = %0d, %s, %s", offset, muted_before ? "muted" : "not muted",
+                     refuse ? "refused" : "accepted");
+
+    command(chain, CMD_CLEAR);
+    lg_valid[chain] = 1'b1;
+    if (muted_before) begin
+      strobe_over_limit(chain, what);
+      if (!m_mute[chain]) fail({what, ": mute before the case"});
+    end
+    start_probation(chain);
+    obs_event(chain, 1'b1, 1'b0, 1'b1, 1'b0);
+    expect_status_bit(chain, ST_RENEWED, 1'b1, {what, ": renewed before the case"});
+    requests = rollback_reqs[chain];
+
+    refuse_all = refuse;
+    bank_delay = 2;
+    s_sat_limit = 16'd0;
+    taken = offset <= 1 || (offset >= 6 && refuse);
+    pulses = 0;
+    for (int k = -6; k <= 14; k++) begin
+      s_sat_hit[chain] = k == -3;
+      s_bnd = k == 0;
+      s_cmd_valid = k == offset;
+      s_cmd_chain = 6'(chain);
+      s_cmd_bits = CMD_CLEAR;
+      tick();
+
+      // outputs of cycle k + 1
+      if (m_fault_clear[chain]) begin
+        pulses++;
+        if (!taken || k + 1 != offset + 1) fail($sformatf("%s: clear passed on in %0d", what, k + 1));
+      end
+      if ((m_fault_clear & ~(1 << chain)) != '0) fail({what, ": clear passed on for another chain"});
+      if (taken && offset <= 1) begin
+        expect_mute = (k + 1 >= 3) ? 1'b1 : (k + 1 >= offset + 1) ? 1'b0 : muted_before;
+      end else if (taken) begin
+        expect_mute = (k + 1 >= offset + 1) ? 1'b0 : (k + 1 >= 3) ? 1'b1 : muted_before;
+      end else begin
+        expect_mute = (k + 1 >= 3) ? 1'b1 : muted_before;
+      end
+      if (m_mute[chain] !== expect_mute)
+        fail($sformatf("%s: mute %b in %0d", what, m_mute[chain], k + 1));
+    end
+    s_sat_hit = '0;
+    s_bnd = 1'b0;
+    s_cmd_valid = 1'b0;
+    s_sat_limit = 16'hffff;
+    refuse_all = 1'b0;
+    bank_delay = 0;
+
+    if (pulses != (taken ? 1 : 0)) fail($sformatf("%s: %0d clears passed on", what, pulses));
+    if (rollback_reqs[chain] != requests + 1) fail({what, ": rollback request"});
+    if (rb_pending[chain] == refuse) fail({what, ": bank answer"});
+    stat_read(chain, CH_STATUS, data);
+    if (data[ST_RENEWED] !== !taken) fail({what, ": RENEWED"});
+    if (data[ST_RB_REFUSED] !== (refuse && offset < 6)) fail({what, ": RB_REFUSED"});
+    if (data[ST_PROBATION] !== 1'b0) fail({what, ": probation"});
+
+    if (rb_pending[chain]) begin
+      boundary();
+      tick(3);
+    end
+    command(chain, CMD_CLEAR);
+    if (m_mute[chain]) fail({what, ": mute after the case"});
+  endtask
+
+  task automatic check_clear_near_strobe();
+    int chain = chain_of(2);
+    clear_counts();
+    for (int offset = -4; offset <= 6; offset++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        clear_near_strobe(chain, offset, variant[0], variant[1]);
+      end
+    end
+    lg_valid[chain] = 1'b1;
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) rng_state = rng_state ^ seed;
@@ -1320,6 +1477,7 @@ module tb_gd_guard;
     rst_n = 1'b0;
     s_bnd = 1'b0;
     s_margin = 8'h60;
+    s_floor = 8'h00;
     s_pwr_limit = 32'hffffffff;
     s_sat_limit = 16'hffff;
     s_clip_limit = 16'hffff;
@@ -1401,6 +1559,8 @@ module tb_gd_guard;
     check_new_set();
     check_refused_mute_then_limit();
     check_mute_at_swap();
+    check_floor();
+    check_clear_near_strobe();
     if (foreign_events != 0) fail("dma, commit or hold event bits driven");
     tick(4);
 

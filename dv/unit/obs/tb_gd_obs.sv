@@ -28,7 +28,6 @@ module tb_gd_obs #(
   logic [NUM_CHAINS-1:0] force_pick;
   logic [NUM_CHAINS-1:0] release_chain;
   logic [NUM_CHAINS-1:0] clear_fault;
-  logic [NUM_CHAINS-1:0] mute;
   logic [NUM_CHAINS-1:0] cancel;
   logic [NUM_CHAINS-1:0] paused;
   logic                  dl_gate;
@@ -71,7 +70,6 @@ module tb_gd_obs #(
       .s_force           (force_pick),
       .s_release         (release_chain),
       .s_clear_fault     (clear_fault),
-      .s_mute            (mute),
       .s_cancel          (cancel),
       .s_dl_gate         (dl_gate),
       .s_obs_data        (obs_data),
@@ -142,8 +140,6 @@ module tb_gd_obs #(
   bit                    model_fault     [COUNT];
   int                    ovr_count       [COUNT];
   int                    retries         [COUNT];
-  bit                    clear_free      [COUNT];
-  bit                    clear_muted     [COUNT];
   int                    sequence_number;
   int                    share_count;
   int                    picks_total;
@@ -259,10 +255,6 @@ module tb_gd_obs #(
       taken_flag = 1'b0;
       taken_force = 1'b0;
       current = 0;
-      foreach (clear_free[i]) begin
-        clear_free[i]  = 1'b0;
-        clear_muted[i] = 1'b0;
-      end
 
       // a synchronous reset clears the enable from the first edge on
       if (obs_en && reset_edges > 0) fail("switch enabled in reset");
@@ -419,16 +411,13 @@ module tb_gd_obs #(
       held_force = force_prev;
       share_prev = share;
 
-      // requests of this cycle take effect in the next, a clear one cycle later, and a clear
-      // of a muted chain only if the mute drops
+      // releases and the clears that the guard has taken act in the next cycle
       for (int i = 0; i < COUNT; i++) begin
         if (release_chain[BASE+i]) model_flight[i] = 1'b0;
-        if (clear_free[i] || (clear_muted[i] && !mute[BASE+i])) begin
+        if (clear_fault[BASE+i]) begin
           model_fault[i] = 1'b0;
           ovr_count[i]   = 0;
         end
-        clear_free[i]  = clear_fault[BASE+i] && !mute[BASE+i];
-        clear_muted[i] = clear_fault[BASE+i] && mute[BASE+i];
       end
     end
   end
@@ -784,7 +773,6 @@ module tb_gd_obs #(
     force_pick = '0;
     release_chain = '0;
     clear_fault = '0;
-    mute = '0;
     cancel = '0;
     paused = '0;
     dl_gate = 1'b1;
@@ -909,27 +897,23 @@ module tb_gd_obs #(
     run_plain(COUNT - 1, 1'b1);
     if (pick_log[$] == chain) fail("faulted chain picked");
 
-    // a clear of a chain that stays muted is ignored, and one that drops the mute is taken
-    mute[chain] = 1'b1;
+    // The guard passes on only the clears it takes, so a faulted chain stays out until one
+    // comes, and the fault drops in the cycle after it.
     wait_pick(other);
     wait_start();
-    clear_fault[chain] = 1'b1;
-    step();
-    clear_fault = '0;
     step(10);
-    if (!faulted[chain]) fail("clear taken while the chain stayed muted");
+    if (!faulted[chain]) fail("fault dropped without a clear");
     wait_idle();
     release_local(other - BASE);
     wait_pick(other);
-    if (other == chain) fail("faulted chain picked after an ignored clear");
+    if (other == chain) fail("faulted chain picked without a clear");
     wait_start();
     clear_fault[chain] = 1'b1;
     step();
     clear_fault = '0;
-    mute = '0;
+    if (faulted[chain]) fail("clear not taken in the cycle after it");
     wait_idle();
     release_local(other - BASE);
-    if (faulted[chain]) fail("clear not taken when the mute dropped");
     wait_pick(first);
     if (first != chain) fail("cleared chain is not the oldest pick");
     wait_start();

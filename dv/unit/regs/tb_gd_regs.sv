@@ -107,6 +107,7 @@ module tb_gd_regs;
   wire  [             31:0] m_solve_min_drive;
   wire  [             31:0] m_solve_coef_bound;
   wire  [              7:0] m_guard_margin;
+  wire  [              7:0] m_guard_floor;
   wire  [             31:0] m_guard_pwr_limit;
   wire  [             15:0] m_guard_sat_limit;
   wire  [             15:0] m_guard_clip_limit;
@@ -196,6 +197,7 @@ module tb_gd_regs;
       .m_solve_min_drive (m_solve_min_drive),
       .m_solve_coef_bound(m_solve_coef_bound),
       .m_guard_margin    (m_guard_margin),
+      .m_guard_floor     (m_guard_floor),
       .m_guard_pwr_limit (m_guard_pwr_limit),
       .m_guard_sat_limit (m_guard_sat_limit),
       .m_guard_clip_limit(m_guard_clip_limit),
@@ -343,7 +345,7 @@ module tb_gd_regs;
       OBS_SETTLE: return 32'h0000ffff;
       OBS_CDELAY: return 32'h000000ff;
       SOLVE_CTRL: return 32'h071f1f03;
-      GUARD_MARGIN: return 32'h000000ff;
+      GUARD_MARGIN: return 32'h0000ffff;
       GUARD_SAT_LIMIT, GUARD_CLIP_LIMIT: return 32'h0000ffff;
       DMA_ADDR: return 32'hfffffff0;
       DMA_LEN: return 32'h00fffff0;
@@ -615,6 +617,7 @@ module tb_gd_regs;
         m_solve_min_drive !== plain[SOLVE_MIN_DRIVE] ||
         m_solve_coef_bound !== plain[SOLVE_COEF_BOUND] ||
         m_guard_margin !== plain[GUARD_MARGIN][7:0] ||
+        m_guard_floor !== plain[GUARD_MARGIN][15:8] ||
         m_guard_pwr_limit !== plain[GUARD_PWR_LIMIT] ||
         m_guard_sat_limit !== plain[GUARD_SAT_LIMIT][15:0] ||
         m_guard_clip_limit !== plain[GUARD_CLIP_LIMIT][15:0]) begin
@@ -770,6 +773,26 @@ module tb_gd_regs;
     read_expect(chain_addr(0, CH_CMD), 32'h0, 0);
     tick(2);
     if (cmd_pulses + dma_pulses != requests) fail("read of a command register started a command");
+  endtask
+
+  // GUARD_MARGIN holds MARGIN in byte 0 and FLOOR in byte 1, each written under its own strobe
+  task automatic check_guard_floor();
+    write_expect(GUARD_MARGIN, 32'hffffffff, 4'hf, 0);
+    plain[GUARD_MARGIN] = 32'h0000ffff;
+    read_expect(GUARD_MARGIN, 32'h0000ffff, 0);
+    check_plain_outputs();
+    write_expect(GUARD_MARGIN, 32'h00001280, 4'h2, 0);
+    plain[GUARD_MARGIN] = 32'h000012ff;
+    read_expect(GUARD_MARGIN, 32'h000012ff, 0);
+    check_plain_outputs();
+    write_expect(GUARD_MARGIN, 32'h00003480, 4'h1, 0);
+    plain[GUARD_MARGIN] = 32'h00001280;
+    read_expect(GUARD_MARGIN, 32'h00001280, 0);
+    check_plain_outputs();
+    write_expect(GUARD_MARGIN, 32'h60, 4'hf, 0);
+    plain[GUARD_MARGIN] = 32'h60;
+    read_expect(GUARD_MARGIN, 32'h60, 0);
+    check_plain_outputs();
   endtask
 
   // random writes with random strobes to every read/write and shadow register
@@ -1144,8 +1167,11 @@ module tb_gd_regs;
     commit_gen = 16'h3333;
     write_expect(chain_addr(0, CH_CMD), 32'h4, 4'hf, 0);
     write_expect(DMA_CMD, 32'h00000003, 4'hf, 0);
-    write_expect(GUARD_MARGIN, 32'h44, 4'hf, 0);
-    plain[GUARD_MARGIN] = 32'h44;
+    write_expect(GUARD_MARGIN, 32'h0344, 4'hf, 0);
+    plain[GUARD_MARGIN] = 32'h0344;
+    read_expect(GUARD_MARGIN, 32'h0344, 0);
+    if (m_guard_margin !== 8'h44 || m_guard_floor !== 8'h03)
+      fail("GUARD_MARGIN not live while a commit is pending");
     strobe_at(cyc + 2);
     while (m_commit_pending) tick();
   endtask
@@ -1672,6 +1698,7 @@ module tb_gd_regs;
     check_active = 1'b1;
     check_reset_values();
     check_access_rules();
+    check_guard_floor();
     check_strobes(300);
     check_commit_timing();
     check_pending_window(0);
