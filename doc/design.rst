@@ -237,11 +237,12 @@ gd_obs, gd_cap and gd_align
   cycle a commit clears ``CH_CTRL`` enable, DPD or adaptation, the guard
   mutes the chain or its active bank becomes invalid, and ``gd_obs`` drops
   the requests itself when it faults the chain.
-* ``s_clear_fault`` is taken one cycle after the command, and for a chain
-  that ``s_mute`` shows muted in the command cycle only if the mute has
-  dropped by then. The guard keeps a chain muted when it ignores the clear
-  (rollback of a mute waiting), and this is the only sign of it outside the
-  guard.
+* ``s_clear_fault`` carries the clears that the guard has taken
+  (``m_fault_clear``), one cycle after the command reaches the guard, and
+  ``gd_obs`` clears ``FAULTED`` and the overrange count of the chain in the
+  next cycle, as it did when it decoded the command itself. The guard alone
+  decides whether a clear counts, so the mute, the sticky bits, ``FAULTED``
+  and the overrange count follow one rule.
 * ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
   which sets ``CH_STATUS.RENEWED``, raises ``IRQ_STATUS.RENEWED`` and, on
   ``m_renew_ovr``, treats a chain on probation as failed.
@@ -291,8 +292,16 @@ gd_guard
   request made up to the clear are then recorded and cleared, and the answer
   to a later request, which can arrive in that cycle at the earliest, still
   sets its bit. The bank checker asserts that answer time
-  (``rollback_answer_time``). A clear written from the cycle of a mute on
-  probation until its rollback takes effect or is refused changes nothing.
+  (``rollback_answer_time``). A clear that reaches the guard in the cycle of
+  the check that requests the rollback of a mute on probation, or later until
+  that rollback takes effect or is refused, changes nothing. Only the clears
+  that the guard takes go on to the scheduler in ``m_fault_clear``.
+* The verdict compares ``64 E`` with ``E_stored * MARGIN`` and with
+  ``FLOOR * MARGIN``, both products registered in the cycle the stored metric
+  is read, and fails only when ``E`` is above both. This is the comparison
+  with ``max(E_stored, FLOOR) * MARGIN`` of the specification, and it keeps
+  the max out of the path into the multiplier. ``MARGIN`` and ``FLOOR`` are
+  taken as they are in that cycle.
 * Every slot check above a limit requests the rollback of a chain on
   probation, also when the chain is muted already, so a set swapped in during
   a mute is judged by the limits. Only the check that raises the mute pulses

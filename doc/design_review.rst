@@ -710,3 +710,36 @@ listed here with its fix, including one that turned out to lie in the test.
        more than 1 dB at the new shift.
      - ``make loop-seeds``, ``make loop64`` (``loop_n64_obs1``,
        ``loop_n64_obs2``), ``scripts/loop_study.py``
+   * - 61
+     - A ``CH_CMD.CLEAR_FAULT`` that reached the guard in the cycle of the
+       slot check requesting the rollback of a chain on probation was
+       handled in two ways. On a chain that was muted already the guard
+       dropped the mute and kept the sticky bits. On a chain that the strobe
+       muted it kept the sticky bits, while ``gd_obs`` cleared ``FAULTED`` and
+       the overrange count. Found by reading the RTL.
+     - medium
+     - The guard ignores such a clear like one that arrives while the
+       rollback waits, and passes every clear it takes to the scheduler
+       (``m_fault_clear``), which no longer decodes the command or watches
+       the mute. This replaces the rule of row 57. The specification
+       (Outcome where requests meet) gives the window in cycles.
+     - ``guard_n4_obs2`` and ``guard_n64`` (every write from ``t - 4`` to
+       ``t + 6``, on a chain muted or not, with the rollback accepted or
+       refused), the assertions ``a_clear_at_mute_request_ignored``,
+       ``a_fault_clear_taken`` and ``a_unmute_taken`` of the guard checker,
+       ``obs_sched``. No top-level test of the window exists yet.
+   * - 62
+     - The verdict compares ``E`` in LSB of ``CH_ERR``, where a converged
+       chain reads 1 or 2. A stored ``E`` of 0 failed every later ``E`` that
+       was not 0 whatever the margin, so a converged chain could be rolled
+       back on the rounding of ``E`` alone.
+     - medium
+     - ``GUARD_MARGIN.FLOOR`` [15:8], reset 0, is the least stored value that
+       the verdict uses, which fails when ``E > max(E_stored, FLOOR) *
+       MARGIN``. With ``FLOOR`` 0 the verdict is as before. The field is
+       written like ``MARGIN`` and takes effect at once, also while a commit
+       is pending.
+     - ``guard_n4_obs2`` and ``guard_n64`` (fixed and random stored values,
+       floors and margins, at the highest passing ``E`` and one above it),
+       ``regs_n4`` and ``regs_n64`` (reset value, byte strobes, a write while
+       a commit is pending). No top-level or loop test sets ``FLOOR`` yet.
