@@ -1,0 +1,486 @@
+package gd_agree_tests_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+  import gd_safety_tests_pkg::*;
+  import gd_sched_tests_pkg::*;
+
+  localparam bit [31:0] IrqBankBits = (32'd1 << IrqSwap) | (32'd1 << IrqRollback);
+  localparam bit [2:0] ResultNone = 3'd0;
+  localparam bit [2:0] ResultSuperseded = 3'd7;
+
+  // IRQ_STATUS.SWAP and ROLLBACK, the irq line behind IRQ_ENABLE, and CH_STATUS.DPD_LIVE
+  class gd_agree_irq_bank extends gd_test;
+    gd_coef_set set = new;
+    int target;
+
+    function new(gd_env env);
+      super.new(env, "agree_irq_bank");
+    endfunction
+
+    task expect_irq_bits(bit [31:0] expected, string where);
+      read_expect(RegIrqStatus, expected, IrqBankBits, {where, ", IRQ_STATUS"});
+    endtask
+
+    task expect_line(bit level, string where);
+      env.wait_cycles(3);
+      if (vif.irq_s !== level)
+        report_error($sformatf("%s: irq %b, expected %b", where, vif.irq_s, level));
+    endtask
+
+    task expect_live(bit [Chains-1:0] live, string where);
+      bit [31:0] status;
+      for (int c = 0; c < Chains; c++) begin
+        read(chain_reg(c, ChStatus), status);
+        if (status[0] !== live[c])
+          report_error(
+              $sformatf(
+              "%s: chain %0d CH_STATUS 0x%08h, DPD_LIVE expected %b", where, c, status, live[c]));
+      end
+    endtask
+
+    task boundary(string where);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all(where);
+    endtask
+
+    task run();
+      bit [Chains-1:0] others;
+      set_budget(3000000);
+      bring_up();
+      observed_traffic();
+      target = $urandom_range(0, Chains - 1);
+      others = ~(Chains'(1) << target);
+      $display("chain %0d rolled back", target);
+
+      // reset
+      expect_irq_bits(0, "after reset");
+      expect_live('0, "after reset");
+      write(RegIrqEnable, IrqBankBits);
+      expect_line(0, "after reset");
+
+      // dpd on, no valid bank yet
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      expect_line(0, "COMMIT raised, not enabled");
+      expect_live('0, "no valid bank");
+
+      // first swap
+      init_chains();
+      expect_irq_bits(0, "shadows ready, no boundary yet");
+      boundary("identity swapped in");
+      expect_irq_bits(32'd1 << IrqSwap, "identity swapped in");
+      expect_line(1, "identity swapped in");
+      expect_live('1, "identity swapped in");
+      write(RegIrqStatus, IrqBankBits);
+      expect_irq_bits(0, "SWAP cleared");
+      expect_line(0, "SWAP cleared");
+
+      // judged, then swapped so that last-good is valid
+      judge_chains(Chains'(1) << target);
+      expect_irq_bits(0, "observation without an update");
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      load_image_dma(target, set, 32'h0020_0000);
+      model_image(target, set);
+      wait_ready(target);
+      boundary("judged set kept as last-good");
+      expect_irq_bits(32'd1 << IrqSwap, "image swapped in");
+      write(RegIrqStatus, IrqBankBits);
+
+      // rollback
+      command(target, CmdRollback);
+      env.wait_cycles(20);
+      check_status(target, "rollback accepted");
+      boundary("rollback applied");
+      expect_irq_bits(32'd1 << IrqRollback, "rollback applied");
+      expect_line(1, "rollback applied");
+      expect_live('1, "rollback applied");
+
+      // the line follows IRQ_ENABLE, the status stays
+      write(RegIrqEnable, 32'd1 << IrqSwap);
+      expect_line(0, "ROLLBACK set, only SWAP enabled");
+      expect_irq_bits(32'd1 << IrqRollback, "ROLLBACK set, only SWAP enabled");
+      write(RegIrqEnable, IrqBankBits);
+      expect_line(1, "ROLLBACK enabled again");
+      write(RegIrqStatus, IrqBankBits);
+      expect_line(0, "ROLLBACK cleared");
+      write(RegIrqEnable, 0);
+
+      // dpd off by commit
+      write(chain_reg(target, ChCtrl), CtrlEnable | CtrlAdaptEn);
+      commit_held();
+      expect_live(others, "target's DPD_EN cleared");
+      expect_irq_bits(0, "commit alone");
+      check_counters_quiet();
+    endtask
+  endclass
+
+  // a ready shadow replaced by a later build counts as superseded, whichever job built it
+  class gd_agree_result_replaced extends gd_test;
+    gd_coef_set set = new;
+    int image_count;
+
+    function new(gd_env env);
+      super.new(env, "agree_result_replaced");
+    endfunction
+
+    task image(int chain);
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      image_count++;
+      load_image_dma(chain, set, 32'h0030_0000 + 32'(image_count) * 32'h400);
+      model_image(chain, set);
+    endtask
+
+    task job(int chain, bit is_image);
+      if (is_image) image(chain);
+      else command(chain, CmdInit);
+    endtask
+
+    task wait_building(int chain, string where);
+      bit [31:0] status;
+      longint start = vif.cycle;
+      do
+        read(chain_reg(chain, ChStatus), status);
+      while (status[7:6] != 2'd1 && vif.cycle - start < 5000);
+      if (status[7:6] != 2'd1) begin
+        report_error($sformatf(
+                     "%s: chain %0d never seen building, CH_STATUS 0x%08h", where, chain, status));
+        return;
+      end
+      if (status[9])
+        report_error(
+            $sformatf(
+            "%s: chain %0d SHADOW_VALID while building, CH_STATUS 0x%08h", where, chain, status));
+    endtask
+
+    task expect_shadow(int chain, bit [2:0] result, string where);
+      bit [31:0] status;
+      read(chain_reg(chain, ChStatus), status);
+      if (status[22:20] != result || status[7:6] != 2'd2 || !status[9])
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, expected a ready valid shadow and RESULT %0d",
+                     where,
+                     chain,
+                     status,
+                     result
+                     ));
+    endtask
+
+    task replace(int chain, bit first_image, bit second_image);
+      string where = $sformatf(
+          "%s replaced by %s", first_image ? "image" : "init", second_image ? "image" : "init"
+      );
+      bit [31:0] status;
+      read(chain_reg(chain, ChStatus), status);
+      if (status[22:20] != ResultNone)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h before the first job", where, chain, status));
+      job(chain, first_image);
+      wait_ready(chain);
+      read(chain_reg(chain, ChStatus), status);
+      if (status[22:20] == ResultSuperseded || status[7:6] != 2'd2 || !status[9])
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h after the first build", where, chain, status));
+      job(chain, second_image);
+      wait_building(chain, where);
+      wait_ready(chain);
+      expect_shadow(chain, ResultSuperseded, where);
+    endtask
+
+    task run();
+      set_budget(2000000);
+      bring_up();
+      observed_traffic();
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      replace(0, 0, 0);
+      replace(1, 0, 1);
+      replace(2, 1, 0);
+      replace(3, 1, 1);
+
+      // the later build is the one swapped in
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("after the swap");
+      check_latency("after the swap");
+      check_counters_quiet();
+    endtask
+  endclass
+
+  // overrange aborts up to OVR_LIMIT through a renewal, the fault's reports, and the chain
+  // left out until CLEAR_FAULT
+  class gd_agree_overrange_fault extends gd_sched_test;
+    localparam int OverrangeLimit = 4;
+
+    function new(gd_env env);
+      super.new(env, "agree_overrange_fault");
+    endfunction
+
+    task run();
+      bit [31:0] status, observations, irq, faults;
+      longint start;
+      int picks_before;
+      set_budget(3000000);
+      bring_up();
+      start_monitors();
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      target = $urandom_range(0, Chains - 1);
+      target_input = input_of(target);
+      $display("chain %0d on input %0d", target, target_input);
+
+      // target alone adapts
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("identity swapped in");
+      write(RegIrqStatus, 32'h1ff);
+
+      // every capture of the target overranged
+      receiver.full_scale[target] = 1;
+      observing(1, 16, OverrangeLimit);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(300);
+        read(chain_reg(target, ChStatus), status);
+      end while (!status[2] && vif.cycle - start < 400000);
+      read(chain_reg(target, ChObs), observations);
+      read(RegIrqStatus, irq);
+      read(RegFaultLo, faults);
+      $display("cycle %0d: CH_STATUS 0x%08h, CH_OBS 0x%08h, IRQ_STATUS 0x%08h, FAULT_LO 0x%08h",
+               vif.cycle, status, observations, irq, faults);
+      if (!status[2] || !status[23] || status[5])
+        report_error($sformatf(
+                     "chain %0d: CH_STATUS 0x%08h, expected FAULTED and RENEWED without a rollback",
+                     target,
+                     status
+                     ));
+      if (observations[31:16] != OverrangeLimit || observations[15:0] != 0)
+        report_error($sformatf(
+                     "chain %0d: CH_OBS 0x%08h at the fault, expected %0d aborts and no observation",
+                     target,
+                     observations,
+                     OverrangeLimit
+                     ));
+      if (!irq[IrqFault] || !irq[IrqRenewed])
+        report_error($sformatf("IRQ_STATUS 0x%08h, expected FAULT and RENEWED", irq));
+      if (faults != (32'd1 << target))
+        report_error($sformatf("FAULT_LO 0x%08h, expected chain %0d alone", faults, target));
+
+      // left out while faulted
+      picks_before = picks.size();
+      env.wait_cycles(30000);
+      if (picks.size() != picks_before)
+        report_error(
+            $sformatf(
+            "%0d picks while the only adapting chain was faulted", picks.size() - picks_before));
+      read(chain_reg(target, ChObs), observations);
+      if (observations[31:16] != OverrangeLimit)
+        report_error($sformatf(
+                     "chain %0d: CH_OBS 0x%08h after the wait while faulted", target, observations
+                     ));
+
+      // clear, then a completed observation
+      receiver.full_scale[target] = 0;
+      command(target, CmdClearFault);
+      env.wait_cycles(20);
+      read(chain_reg(target, ChStatus), status);
+      if (status[2] || status[23])
+        report_error($sformatf("chain %0d: CH_STATUS 0x%08h after CLEAR_FAULT", target, status));
+      read_expect(RegFaultLo, 0, '1, "FAULT_LO after CLEAR_FAULT");
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(500);
+        read(chain_reg(target, ChObs), observations);
+      end while (observations[15:0] == 0 && vif.cycle - start < 300000);
+      if (observations[15:0] == 0)
+        report_error($sformatf(
+                     "chain %0d: no completed observation after CLEAR_FAULT, CH_OBS 0x%08h",
+                     target,
+                     observations
+                     ));
+
+      // counter cleared by a write of any value
+      stop_and_settle();
+      write(chain_reg(target, ChObs), 32'h5a5a_a5a5);
+      read_expect(chain_reg(target, ChObs), 0, '1, "CH_OBS after a write");
+      finish_checks();
+    endtask
+  endclass
+
+  // DMA_LEN taken or ignored by each kind, and the export of a buffer that has held no capture
+  class gd_agree_dma_lengths extends gd_test;
+    localparam int ExportBeats = 5153;
+    localparam int TableBeats = 161;
+    gd_coef_set set = new;
+    int target;
+
+    function new(gd_env env);
+      super.new(env, "agree_dma_lengths");
+    endfunction
+
+    task command_done(bit [31:0] addr, int length, bit [31:0] cmd, int span, string where);
+      bit [31:0] previous, status;
+      longint start;
+      for (int k = 0; k < span; k++) env.axi.mem.delete(longint'(addr >> 4) + k);
+      read(RegDmaStatus, previous);
+      write(RegDmaAddr, addr);
+      write(RegDmaLen, length);
+      write_expect(RegDmaCmd, cmd, 0, {where, ", DMA_CMD"});
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(50);
+        read(RegDmaStatus, status);
+      end while ((status[31:24] == previous[31:24] || status[8]) && vif.cycle - start < 100000);
+      if (status[31:24] != previous[31:24] + 8'd1 || status[8] || status[16])
+        report_error($sformatf(
+                     "%s: DMA_STATUS 0x%08h (0x%08h before), expected one more command done without error",
+                     where,
+                     status,
+                     previous
+                     ));
+    endtask
+
+    // every beat below COUNT written and none from COUNT to SPAN
+    task expect_beats(bit [31:0] addr, int count, int span, string where);
+      int missing = 0, extra = 0;
+      for (int k = 0; k < span; k++) begin
+        bit written = env.axi.mem.exists(longint'(addr >> 4) + k);
+        if (k < count && !written) missing++;
+        if (k >= count && written) extra++;
+      end
+      if (missing != 0 || extra != 0)
+        report_error($sformatf(
+                     "%s: %0d of the first %0d beats missing, %0d beats written beyond them",
+                     where,
+                     missing,
+                     count,
+                     extra
+                     ));
+    endtask
+
+    function bit [127:0] beat(bit [31:0] addr, int index);
+      longint line = longint'(addr >> 4) + index;
+      return env.axi.mem.exists(line) ? env.axi.mem[line] : '1;
+    endfunction
+
+    task run();
+      bit [31:0] addr;
+      bit [31:0] registers[Chains][4];
+      set_budget(1000000);
+      bring_up();
+      observed_traffic();
+      target = $urandom_range(0, Chains - 1);
+
+      // capture buffers that have held no capture
+      for (int input_index = 0; input_index < Obs; input_index++) begin
+        string where = $sformatf("input %0d before any capture", input_index);
+        addr = 32'h0040_0000 + 32'(input_index) * 32'h0002_0000;
+        command_done(addr, 32'h0002_0000, {23'd0, 1'(input_index), 6'd0, 2'd2}, ExportBeats + 64,
+                     where);
+        expect_beats(addr, ExportBeats, ExportBeats + 64, where);
+        if (beat(addr, ExportBeats - 1) != '0)
+          report_error($sformatf(
+                       "%s: trailer 0x%032h, expected zero", where, beat(addr, ExportBeats - 1)));
+      end
+
+      // capture export cut by DMA_LEN
+      addr = 32'h0048_0000;
+      command_done(addr, 48, 32'h2, 64, "capture export of 48 bytes");
+      expect_beats(addr, 3, 64, "capture export of 48 bytes");
+
+      // table export ignores DMA_LEN
+      addr = 32'h0050_0000;
+      command_done(addr, 16, {18'd0, 6'(target), 5'd0, 3'd5}, TableBeats + 64,
+                   "table export with DMA_LEN 16");
+      expect_beats(addr, TableBeats, TableBeats + 64, "table export with DMA_LEN 16");
+      if (beat(addr, TableBeats - 1) != {114'd0, 6'(target), 8'd0})
+        report_error($sformatf(
+                     "table export: beat 160 0x%032h, expected chain %0d and no valid point",
+                     beat(
+                         addr, TableBeats - 1
+                     ),
+                     target
+                     ));
+
+      // image load ignores DMA_LEN
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      addr = 32'h0058_0000;
+      env.axi.write_image(addr, set.coef_i, set.coef_q);
+      command_done(addr, 0, {18'd0, 6'(target), 6'd0, 2'd1}, 0, "image load with DMA_LEN 0");
+      model_image(target, set);
+      wait_ready(target);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("image swapped in");
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      // metrics export ignores DMA_LEN
+      for (int c = 0; c < Chains; c++) begin
+        read(chain_reg(c, ChObs), registers[c][0]);
+        read(chain_reg(c, ChUpdates), registers[c][1]);
+        read(chain_reg(c, ChPower), registers[c][2]);
+        read(chain_reg(c, ChErr), registers[c][3]);
+      end
+      addr = 32'h0060_0000;
+      command_done(addr, 16, 32'h3, Chains + 64, "metrics export with DMA_LEN 16");
+      expect_beats(addr, Chains, Chains + 64, "metrics export with DMA_LEN 16");
+      for (int c = 0; c < Chains; c++)
+        if (beat(addr, c) != {registers[c][0], registers[c][1], registers[c][2], registers[c][3]})
+          report_error($sformatf(
+                       "metrics export: chain %0d beat 0x%032h, registers %08h %08h %08h %08h",
+                       c,
+                       beat(
+                           addr, c
+                       ),
+                       registers[c][0],
+                       registers[c][1],
+                       registers[c][2],
+                       registers[c][3]
+                       ));
+      if (registers[target][1] != 32'h1)
+        report_error($sformatf(
+                     "chain %0d: CH_UPDATES 0x%08h after one swap", target, registers[target][1]));
+      check_counters_quiet();
+    endtask
+  endclass
+
+  function automatic gd_test gd_make_agree_test(string name, gd_env env);
+    case (name)
+      "agree_irq_bank": begin
+        gd_agree_irq_bank test = new(env);
+        return test;
+      end
+      "agree_result_replaced": begin
+        gd_agree_result_replaced test = new(env);
+        return test;
+      end
+      "agree_overrange_fault": begin
+        gd_agree_overrange_fault test = new(env);
+        return test;
+      end
+      "agree_dma_lengths": begin
+        gd_agree_dma_lengths test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
