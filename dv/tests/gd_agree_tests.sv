@@ -461,6 +461,276 @@ package gd_agree_tests_pkg;
     endtask
   endclass
 
+  // first picks of every input: never-observed chains by index, then the oldest observation
+  class gd_agree_pick_order extends gd_sched_test;
+    function new(gd_env env);
+      super.new(env, "agree_pick_order");
+    endfunction
+
+    task run();
+      set_budget(2000000);
+      bring_up();
+      start_monitors();
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      identity_all(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      observing(1);
+
+      for (int input_index = 0; input_index < Obs; input_index++) begin
+        int served[$];
+        int seen  [$];
+        for (int c = 0; c < Chains; c++) if (input_of(c) == input_index) served.push_back(c);
+        target_input = input_index;
+        wait_input_picks(0, 2 * served.size(), 400000);
+        foreach (picks[k]) if (picks[k].input_index == input_index) seen.push_back(picks[k].chain);
+        for (int k = 0; k < 2 * served.size() && k < seen.size(); k++)
+        if (seen[k] != served[k%served.size()])
+          report_error($sformatf(
+                       "input %0d: pick %0d of chain %0d, expected chain %0d (picks %p)",
+                       input_index,
+                       k,
+                       seen[k],
+                       served[k%served.size()],
+                       seen
+                       ));
+        $display("input %0d picks %p", input_index, seen);
+      end
+      finish_up();
+    endtask
+  endclass
+
+  // a capture of the target with a strobe inside it: a plain boundary, a commit boundary and
+  // a swap of the chain's banks
+  class gd_agree_capture_aborts extends gd_sched_test;
+    localparam int GuardMargin = 'h60;
+    bit [31:0] error_before;
+    int completed_before;
+
+    function new(gd_env env);
+      super.new(env, "agree_capture_aborts");
+    endfunction
+
+    task counts(output int completed, output int aborts);
+      bit [31:0] value;
+      read(chain_reg(target, ChObs), value);
+      completed = int'(value[15:0]);
+      aborts = int'(value[31:16]);
+    endtask
+
+    // The scheduler is stopped until the buffer is certainly free, so that the capture of the
+    // next pick starts once settle has elapsed and the strobe falls 1,000 cycles into it.
+    task strobed_capture(bit with_commit, bit with_image, bit expect_abort, string where);
+      int index, completed, aborts, completed_after, aborts_after;
+      longint start;
+      stop_and_settle();
+      env.wait_cycles(4000);
+      read(chain_reg(target, ChErr), error_before);
+      if (with_image) begin
+        image(target);
+        wait_ready(target);
+      end
+      counts(completed, aborts);
+      completed_before = completed;
+      observing(1);
+      next_input_pick(picks.size(), index);
+      if (index < 0) return;
+      if (picks[index].chain != target)
+        report_error($sformatf(
+                     "%s: chain %0d picked, expected %0d", where, picks[index].chain, target));
+      if (with_commit) commit();
+      strobe_at(picks[index].rise + settle + 1000);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        counts(completed_after, aborts_after);
+      end while (completed_after == completed && aborts_after == aborts &&
+                 vif.cycle - start < 100000);
+      if (expect_abort && (aborts_after != aborts + 1 || completed_after != completed))
+        report_error($sformatf(
+                     "%s: CH_OBS went from %0d completed and %0d aborts to %0d and %0d, expected one abort",
+                     where,
+                     completed,
+                     aborts,
+                     completed_after,
+                     aborts_after
+                     ));
+      if (!expect_abort && (aborts_after != aborts || completed_after != completed + 1))
+        report_error($sformatf(
+                     "%s: CH_OBS went from %0d completed and %0d aborts to %0d and %0d, expected one completed",
+                     where,
+                     completed,
+                     aborts,
+                     completed_after,
+                     aborts_after
+                     ));
+      if (with_commit) wait_pending_clear();
+      $display("%s: CH_OBS %0d completed, %0d aborts", where, completed_after, aborts_after);
+    endtask
+
+    task run();
+      bit [31:0] status, observations, error_metric;
+      longint start;
+      set_budget(3000000);
+      bring_up();
+      start_monitors();
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      target = $urandom_range(0, Chains - 1);
+      target_input = input_of(target);
+      $display("chain %0d on input %0d", target, target_input);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("identity swapped in");
+      strobed_capture(0, 0, 0, "plain boundary");
+      strobed_capture(1, 0, 1, "commit boundary");
+      strobed_capture(0, 1, 1, "swap");
+      read(chain_reg(target, ChStatus), status);
+      if (status[31:24] != 8'd2)
+        report_error($sformatf("chain %0d: CH_STATUS 0x%08h, expected two swaps", target, status));
+
+      // the verdict on the capture after the swap, and a failed one's rollback
+      observing(0);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(300);
+        read(chain_reg(target, ChStatus), status);
+      end while (status[4] && !status[5] && vif.cycle - start < 300000);
+      stop_and_settle(Chains'(1) << target);
+      read(chain_reg(target, ChObs), observations);
+      read(chain_reg(target, ChErr), error_metric);
+      $display("chain %0d: CH_STATUS 0x%08h, CH_ERR 0x%08h before the swap and 0x%08h after it",
+               target, status, error_before, error_metric);
+      if (observations[15:0] == completed_before + 1) begin
+        bit failed = 64 * int'(error_metric[31:16]) > int'(error_before[15:0]) * GuardMargin;
+        if (failed && (!status[5] || status[22:20] != 3'd6 || error_metric[15:0] != error_before[15:0]))
+          report_error($sformatf(
+                       "chain %0d: verdict E %0d above %0d times 0x%0h/64 with CH_STATUS 0x%08h and stored E %0d",
+                       target,
+                       error_metric[31:16],
+                       error_before[15:0],
+                       GuardMargin,
+                       status,
+                       error_metric[15:0]
+                       ));
+        if (!failed && (status[5] || error_metric[15:0] != error_metric[31:16]))
+          report_error($sformatf(
+                       "chain %0d: verdict E %0d within %0d times 0x%0h/64 with CH_STATUS 0x%08h and stored E %0d",
+                       target,
+                       error_metric[31:16],
+                       error_before[15:0],
+                       GuardMargin,
+                       status,
+                       error_metric[15:0]
+                       ));
+      end else begin
+        $display("chain %0d: no observation completed after the swap", target);
+      end
+      if (status[5]) begin
+        single_strobe(10);
+        env.wait_cycles(250);
+      end
+      stop_and_settle();
+      finish_checks();
+    endtask
+  endclass
+
+  // overrange aborts with one abort on the downlink gate among them: the gate abort restarts
+  // the overrange count and each third abort in a row is a renewal
+  class gd_agree_overrange_restart extends gd_sched_test;
+    localparam int OverrangeLimit = 4;
+    localparam int GatePick = 2;
+    localparam int FaultAbort = GatePick + 1 + OverrangeLimit;
+
+    function new(gd_env env);
+      super.new(env, "agree_overrange_restart");
+    endfunction
+
+    // the gate falls 50 cycles into the capture of the pick given, ahead of the first
+    // observation sample
+    task gate_drop(int pick_number);
+      int index = 0, seen = 0;
+      forever begin
+        next_input_pick(index, index, 400000);
+        if (index < 0) return;
+        if (seen++ == pick_number) break;
+        index++;
+      end
+      while (vif.cycle + 1 < picks[index].rise + settle + 50) @(negedge vif.clk);
+      env.radio.dl_mode = 2;
+      env.wait_cycles(20);
+      env.radio.dl_mode = 0;
+    endtask
+
+    task run();
+      bit [31:0] status, observations;
+      longint start;
+      set_budget(3000000);
+      bring_up();
+      start_monitors();
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 200;
+      target = $urandom_range(0, Chains - 1);
+      target_input = input_of(target);
+      $display("chain %0d on input %0d", target, target_input);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("identity swapped in");
+
+      receiver.full_scale[target] = 1;
+      fork
+        gate_drop(GatePick);
+      join_none
+      observing(1, 16, OverrangeLimit);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(300);
+        read(chain_reg(target, ChStatus), status);
+      end while (!status[2] && vif.cycle - start < 400000);
+      read(chain_reg(target, ChObs), observations);
+      $display("cycle %0d: CH_STATUS 0x%08h, CH_OBS 0x%08h, %0d picks", vif.cycle, status,
+               observations, picks.size());
+      if (!status[2] || !status[23])
+        report_error($sformatf(
+                     "chain %0d: CH_STATUS 0x%08h, expected FAULTED and RENEWED", target, status));
+      if (observations[31:16] != FaultAbort || observations[15:0] != 0)
+        report_error($sformatf(
+                     "chain %0d: CH_OBS 0x%08h at the fault, expected %0d aborts and no observation",
+                     target,
+                     observations,
+                     FaultAbort
+                     ));
+      receiver.full_scale[target] = 0;
+      command(target, CmdClearFault);
+      env.wait_cycles(20);
+      read(chain_reg(target, ChStatus), status);
+      if (status[2] || status[23])
+        report_error($sformatf("chain %0d: CH_STATUS 0x%08h after CLEAR_FAULT", target, status));
+      finish_up();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_agree_test(string name, gd_env env);
     case (name)
       "agree_irq_bank": begin
@@ -477,6 +747,18 @@ package gd_agree_tests_pkg;
       end
       "agree_dma_lengths": begin
         gd_agree_dma_lengths test = new(env);
+        return test;
+      end
+      "agree_pick_order": begin
+        gd_agree_pick_order test = new(env);
+        return test;
+      end
+      "agree_capture_aborts": begin
+        gd_agree_capture_aborts test = new(env);
+        return test;
+      end
+      "agree_overrange_restart": begin
+        gd_agree_overrange_restart test = new(env);
         return test;
       end
       default: return null;
