@@ -731,6 +731,204 @@ package gd_agree_tests_pkg;
     endtask
   endclass
 
+  // E of one observation against E worked out from the exported capture at the integer lag
+  // of the largest correlation
+  class gd_agree_error_metric extends gd_safety_test;
+    localparam int ExportBeats = 5153;
+    localparam int Window = 3840;
+    localparam int WindowStart = 128;
+    localparam real Tolerance = 1.0 / 256.0;
+    int target;
+    bit [31:0] driven[longint];
+
+    function new(gd_env env);
+      super.new(env, "agree_error_metric");
+    endfunction
+
+    function int word_i(bit [127:0] beat, int k);
+      return sample_i(beat[32*k+:32]);
+    endfunction
+
+    function int word_q(bit [127:0] beat, int k);
+      return sample_q(beat[32*k+:32]);
+    endfunction
+
+    // the observation input of the target's switch, every cycle it is enabled
+    task record_observation();
+      forever begin
+        @(negedge vif.clk);
+        if (vif.m_obs_en_s[input_of(target)] === 1'b1)
+          driven[vif.cycle] = vif.s_obs_data_s[32*input_of(target)+:32];
+      end
+    endtask
+
+    // the exported observation samples against consecutive samples of the input
+    function void check_observation(const ref int oi[4096], const ref int oq[4096]);
+      longint first = -1;
+      int mismatches = 0, dropped = 0, first_mismatch = -1;
+      foreach (driven[t]) begin
+        bit match = 1;
+        for (int n = 0; n < 16 && match; n++)
+        match = driven.exists(t + n) && sample_i(driven[t+n]) == oi[n] &&
+            sample_q(driven[t+n]) == oq[n];
+        if (match) begin
+          first = t;
+          break;
+        end
+      end
+      if (first < 0) begin
+        report_error("exported observation samples 0 to 15 found nowhere on the input");
+        return;
+      end
+      for (int n = 0; n < 4096; n++) begin
+        bit [31:0] word = driven.exists(first + n) ? driven[first+n] : 32'hffff_ffff;
+        if (sample_i(word) != oi[n] || sample_q(word) != oq[n]) begin
+          mismatches++;
+          if (first_mismatch < 0) first_mismatch = n;
+          if (oi[n] == 0 && oq[n] == 0 && word != 0) dropped++;
+        end
+      end
+      $display(
+          "observation samples from cycle %0d: %0d of 4096 differ from the input, %0d of them zero",
+          first, mismatches, dropped);
+      if (mismatches != 0)
+        report_error($sformatf(
+                     "exported observation: %0d of 4096 samples differ from the input from cycle %0d on, the first at sample %0d, %0d exported as zero",
+                     mismatches,
+                     first,
+                     first_mismatch,
+                     dropped
+                     ));
+    endfunction
+
+    task export_capture(bit [31:0] addr);
+      bit [31:0] previous, status;
+      longint start;
+      for (int k = 0; k < ExportBeats; k++) env.axi.mem.delete(longint'(addr >> 4) + k);
+      read(RegDmaStatus, previous);
+      write(RegDmaAddr, addr);
+      write(RegDmaLen, 16 * ExportBeats);
+      write_expect(RegDmaCmd, {23'd0, 1'(input_of(target)), 6'd0, 2'd2}, 0, "capture export");
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        read(RegDmaStatus, status);
+      end while ((status[31:24] == previous[31:24] || status[8]) && vif.cycle - start < 100000);
+      if (status[31:24] != previous[31:24] + 8'd1 || status[16])
+        report_error($sformatf("capture export: DMA_STATUS 0x%08h", status));
+    endtask
+
+    task run();
+      bit [31:0] addr = 32'h0070_0000;
+      bit [31:0] observations, error_metric;
+      bit [127:0] trailer;
+      longint start, base;
+      int xi[4096], xq[4096], yi[4096], yq[4096], oi[4096], oq[4096];
+      int lag;
+      real best, expected, seen;
+      set_budget(2000000);
+      bring_up();
+      start_monitors();
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      target = $urandom_range(0, Chains - 1);
+      $display("chain %0d on input %0d", target, input_of(target));
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all("identity swapped in");
+
+      // one completed observation
+      fork
+        record_observation();
+      join_none
+      observing(1);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(500);
+        read(chain_reg(target, ChObs), observations);
+      end while (observations[15:0] == 0 && vif.cycle - start < 200000);
+      stop_and_settle();
+      read(chain_reg(target, ChObs), observations);
+      read(chain_reg(target, ChErr), error_metric);
+      if (observations != 32'd1) begin
+        report_error(
+            $sformatf(
+            "chain %0d: CH_OBS 0x%08h, expected one completed observation", target, observations));
+        return;
+      end
+
+      // the capture as the buffer holds it
+      export_capture(addr);
+      base = longint'(addr >> 4);
+      trailer = env.axi.mem.exists(base + ExportBeats - 1) ? env.axi.mem[base+ExportBeats-1] : '1;
+      if (trailer[5:0] != 6'(target) || !trailer[24])
+        report_error($sformatf(
+                     "trailer 0x%032h, expected a complete capture of chain %0d", trailer, target));
+      for (int n = 0; n < 4096; n++) begin
+        bit [127:0] beat = env.axi.mem.exists(base + n) ? env.axi.mem[base+n] : '0;
+        bit [127:0] samples = env.axi.mem.exists(
+            base + 4096 + n / 4
+        ) ? env.axi.mem[base+4096+n/4] : '0;
+        xi[n] = word_i(beat, 0);
+        xq[n] = word_q(beat, 0);
+        yi[n] = word_i(beat, 1);
+        yq[n] = word_q(beat, 1);
+        oi[n] = word_i(samples, n % 4);
+        oq[n] = word_q(samples, n % 4);
+      end
+
+      check_observation(oi, oq);
+
+      // lag of the largest |R|^2 of the observation against the actuator output
+      best = -1.0;
+      lag  = 0;
+      for (int shift = -64; shift < 64; shift++) begin
+        longint re = 0, im = 0;
+        real power;
+        for (int n = WindowStart; n < WindowStart + Window; n++) begin
+          re += longint'(oi[n+shift]) * yi[n] + longint'(oq[n+shift]) * yq[n];
+          im += longint'(oq[n+shift]) * yi[n] - longint'(oi[n+shift]) * yq[n];
+        end
+        power = real'(re) * real'(re) + real'(im) * real'(im);
+        if (power > best) begin
+          best = power;
+          lag  = shift;
+        end
+      end
+
+      // E at that lag against the actuator input
+      begin
+        real syy = 0.0, sxx = 0.0, re = 0.0, im = 0.0;
+        for (int n = WindowStart; n < WindowStart + Window; n++) begin
+          syy += real'(oi[n+lag]) * oi[n+lag] + real'(oq[n+lag]) * oq[n+lag];
+          sxx += real'(xi[n]) * xi[n] + real'(xq[n]) * xq[n];
+          re += real'(oi[n+lag]) * xi[n] + real'(oq[n+lag]) * xq[n];
+          im += real'(oq[n+lag]) * xi[n] - real'(oi[n+lag]) * xq[n];
+        end
+        expected = syy > 0.0 && sxx > 0.0 ? 1.0 - (re * re + im * im) / (syy * sxx) : 1.0;
+      end
+      seen = real'(error_metric[31:16]) / 65536.0;
+      $display("chain %0d: lag %0d, E %f from the export, CH_ERR 0x%08h (E %f)", target, lag,
+               expected, error_metric, seen);
+      if (seen > expected + Tolerance)
+        report_error($sformatf(
+                     "chain %0d: CH_ERR 0x%08h reads E %f, the export gives %f at lag %0d",
+                     target,
+                     error_metric,
+                     seen,
+                     expected,
+                     lag
+                     ));
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_agree_test(string name, gd_env env);
     case (name)
       "agree_irq_bank": begin
@@ -759,6 +957,10 @@ package gd_agree_tests_pkg;
       end
       "agree_overrange_restart": begin
         gd_agree_overrange_restart test = new(env);
+        return test;
+      end
+      "agree_error_metric": begin
+        gd_agree_error_metric test = new(env);
         return test;
       end
       default: return null;
