@@ -347,6 +347,138 @@ with the reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone
 with ``-DGD_MODEL_TEST_MAIN``.
 
+Agreement with the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model was compared with the specification rule by rule. The observation
+loop (scheduling, switch, capture, alignment, guard verdict and solver) and
+the DMA lie outside it, as do the interrupt bits other than ``COMMIT``,
+``FAULT`` and ``TEMP_HOLD``, the ``irq`` line and several status fields. The
+rules in the table below are checked at the ports by the ``agree_`` tests in
+``dv/tests/gd_agree_tests.sv``. Each test works out its expected values from
+the specification, and a test whose rule depends on the observation inputs
+also runs in the two-input build (``_obs2``). Every test ran on seeds 1 to 3
+with ``make test``. Rules that the README lists under known issues are not
+repeated here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Section
+     - Model
+     - Test
+     - Result
+   * - ``IRQ_STATUS.SWAP`` is set at a swap and ``ROLLBACK`` at a rollback,
+       and ``irq`` is high while an enabled bit is set
+     - Registers
+     - not modeled
+     - ``agree_irq_bank``
+     - passes
+   * - ``CH_STATUS.DPD_LIVE`` is set while the working ``DPD_EN`` is high and
+       the active bank is valid
+     - Actuator arithmetic, Registers
+     - not modeled
+     - ``agree_irq_bank``
+     - passes
+   * - a build that starts while the shadow is ready counts the replaced
+       result as superseded (``RESULT`` 7), for an init or an image alike,
+       and ``SHADOW_VALID`` is set while the shadow is ready
+     - LUT banks
+     - ``RESULT`` not modeled, ``SHADOW_VALID`` compared only while the
+       shadow is empty
+     - ``agree_result_replaced``
+     - passes
+   * - ``OVR_LIMIT`` overranged aborts in a row fault the chain, also across
+       a renewal, the fault sets ``IRQ_STATUS.FAULT`` and the chain's
+       ``FAULT_LO`` bit, and the chain is not picked until ``CLEAR_FAULT``
+     - Capture, Scheduling
+     - outside the model, and ``FAULT_LO`` and ``IRQ_STATUS.FAULT`` follow
+       mutes only
+     - ``agree_overrange_fault``, ``_obs2``
+     - passes
+   * - an abort of another cause restarts the overrange count, and every
+       third abort in a row is a renewal
+     - Capture, Scheduling
+     - outside the model
+     - ``agree_overrange_restart``, ``_obs2``
+     - passes, fault at the seventh abort
+   * - ``CH_OBS`` counts aborts and completed observations and is cleared
+       by a write of any value
+     - Registers
+     - not modeled, the write is accepted
+     - ``agree_overrange_fault``, ``_obs2``
+     - passes
+   * - a capture aborts when a commit boundary enters the actuator and when
+       the chain's roles change, and not at a boundary that applies nothing
+     - Capture
+     - outside the model
+     - ``agree_capture_aborts``, ``_obs2``
+     - passes
+   * - the verdict on the capture after a swap compares ``E`` with the
+       stored ``E`` times ``GUARD_MARGIN``, and a failure keeps the stored
+       ``E`` and shows ``RESULT`` 6 with the rollback pending
+     - Guard verdict
+     - outside the model
+     - ``agree_capture_aborts``, ``_obs2``
+     - passes, the verdict failed on seeds 1 and 2 and passed on seed 3
+   * - the exported observation samples are consecutive samples of
+       ``s_obs_data``, and ``CH_ERR`` shows ``E`` of the exported capture at
+       the lag of the largest correlation, or less
+     - Capture, Alignment
+     - outside the model
+     - ``agree_error_metric``, ``_obs2``
+     - passes, on chains 0 and 1 (input 0 in the two-input build)
+   * - chains never observed are picked in index order, and then the chain
+       with the oldest observation first
+     - Scheduling
+     - outside the model
+     - ``agree_pick_order``, ``_obs2``
+     - passes
+   * - a capture export stops after ``DMA_LEN`` bytes or after the trailer,
+       the trailer of a buffer that has held no capture is zero, and image
+       loads, metrics exports and table exports ignore ``DMA_LEN``
+     - DMA
+     - outside the model, apart from the refusal of a ``DMA_CMD`` kind
+     - ``agree_dma_lengths``, ``_obs2``
+     - passes
+
+``agree_error_metric`` works out ``E`` in the test from the exported
+capture at the integer lag (-64 to +63) whose correlation with the actuator
+output is largest. The design refines a fractional delay around that lag,
+which the test does not follow, so ``CH_ERR`` may read up to 1/256 above the
+figure and any amount below it. In its runs the
+stand-in receiver ``gd_obs_receiver`` drove zero in every other block of 128
+cycles. Its ring index ``8'(vif.cycle - delay + 1)`` is a signed 8-bit value,
+and the read of a negative index returns zero. ``E`` therefore read 0.49 to
+0.54 where an exact copy would give nearly 0, and the figure from the export
+agreed with ``CH_ERR`` to within 0.0001. The same ring index serves every
+top-level test that copies the output into the observation input.
+
+Two rules are implemented differently in the model. It sets a chain's
+``FAULT_LO`` bit only while the chain is muted and raises
+``IRQ_STATUS.FAULT`` only at a mute, whereas the specification also counts a
+chain faulted on overrange (Capture, Registers). Both registers are compared
+only in tests that ask for the guard checks and only while the loop is
+stopped. No such test has a faulted chain that is not also muted, so the
+difference has not shown up in a run.
+
+Three rules are not tested. ``CH_CMD.INIT`` is refused when the builder's
+command queue is full, but the depth of that queue is not given, so no
+expected answer can be worked out. ``IRQ_RAW`` shows the events of the
+current cycle, but the cycle of each event is not given for every bit. The
+specification reads two ways for a ``CH_CMD.CLEAR_FAULT`` written while a
+mute's rollback waits. Guard says that the clear is ignored, and Outcome where
+requests meet says that the sticky bits are cleared once the request is
+accepted, refused or dropped. The model takes the first reading and keeps
+the sticky bits as well.
+
+The temperature part of the model was compared with every rule of
+Temperature interpolation. No difference was found beyond the reporting
+limits given above and the temperature of an image load, which the model
+takes when the test reports the image rather than when the builder takes its
+last coefficient.
+
 Plant models and target checks
 ------------------------------
 
