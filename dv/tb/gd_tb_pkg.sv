@@ -674,7 +674,9 @@ package gd_tb_pkg;
         for (int input_index = 0; input_index < Obs; input_index++) begin
           int chain = int'(vif.m_obs_sel_s[6*input_index+:6]) % Chains;
           if (mode == 1 && vif.m_obs_en_s[input_index] === 1'b1)
-            data[32*input_index+:32] = scaled(ring[8'(vif.cycle-delay+1)][32*chain+:32]);
+            // the ring index is taken unsigned, because a signed cast read past the ring
+            // and gave zero in every second block of 128 cycles
+            data[32*input_index+:32] = scaled(ring[(vif.cycle-delay+1)&255][32*chain+:32]);
         end
         vif.s_obs_data = data;
       end
