@@ -1154,7 +1154,8 @@ Outcome where requests meet
      - served in the order init, rollback, force, clear fault, save, temp
        clear
    * - ``CH_CMD.CLEAR_FAULT`` while a rollback request of the chain waits for
-       its answer
+       its answer, the request not being one made by a mute on probation
+       (Guard)
      - the sticky bits of ``CH_STATUS`` are cleared once the request is
        accepted, refused or dropped, so its refusal or stale drop is cleared
        with them
