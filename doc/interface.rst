@@ -1610,8 +1610,10 @@ shadow and the active copy, every offset is in -8..+8 and not 0, and the two
 offsets resolve (modulo NUM_CHAINS) to two distinct chains other than the
 chain itself. The reset offsets are +1 and -1.
 
-``CH_CMD.INIT`` queues the identity set for the chain's shadow bank and is
-refused with ``PSLVERR`` when the builder's command queue is full.
+``CH_CMD.INIT`` queues the identity set for the chain's shadow bank. The
+builder's queue of inits holds four, of any chains, and an init leaves it when
+the builder starts it. An ``INIT`` written while four inits wait is refused
+with ``PSLVERR`` and queues nothing.
 
 Result codes (``CH_STATUS.RESULT``): 0 none, 1 updated, 2 low drive, 3 rank,
 4 bound, 5 stale capture, 6 skipped by the guard, 7 superseded.
