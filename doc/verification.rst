@@ -509,6 +509,16 @@ repeated here.
      - outside the model, apart from the refusal of a ``DMA_CMD`` kind
      - ``agree_dma_lengths``, ``_obs2``
      - passes
+   * - the builder's queue holds four inits of any chains, an ``INIT``
+       written while four wait is refused with ``PSLVERR`` and queues
+       nothing, an init leaves the queue when its build starts, the inits
+       are built in order, and two inits of one chain take two places, the
+       second replacing the first with ``RESULT`` 7 and one swap
+     - Registers, LUT banks
+     - not modeled, the model follows the design's answer to ``INIT`` and
+       keeps one build per chain
+     - ``agree_init_queue``, ``_obs2``
+     - passes, with 8 chains
 
 ``agree_error_metric`` works out ``E`` in the test from the exported
 capture at the integer lag (-64 to +63) whose correlation with the actuator
@@ -522,6 +532,17 @@ and the read of a negative index returns zero. ``E`` therefore read 0.49 to
 agreed with ``CH_ERR`` to within 0.0001. The same ring index serves every
 top-level test that copies the output into the observation input.
 
+``agree_init_queue`` keeps the builder busy with an image load and takes a
+chain's ``CH_STATUS.SHADOW`` reading building as the start of its job. The
+specification gives neither the state of ``SHADOW`` while an init waits nor
+the delay between the end of one build and the start of the next, and in the
+runs a waiting init left ``SHADOW`` empty. It also gives no ``RESULT`` for an
+init whose build replaces nothing, so the test only checks that such a chain
+does not read superseded. The two builds of a chain queued twice follow each
+other with the shadow ready for a few cycles only, so the test orders the
+builds by the last time each chain became ready and takes ``RESULT`` 7 as the
+sign of the second build.
+
 Two rules are implemented differently in the model. It sets a chain's
 ``FAULT_LO`` bit only while the chain is muted and raises
 ``IRQ_STATUS.FAULT`` only at a mute, whereas the specification also counts a
@@ -530,9 +551,7 @@ only in tests that ask for the guard checks and only while the loop is
 stopped. No such test has a faulted chain that is not also muted, so the
 difference has not shown up in a run.
 
-Three rules are not tested. ``CH_CMD.INIT`` is refused when the builder's
-command queue is full, but the depth of that queue is not given, so no
-expected answer can be worked out. ``IRQ_RAW`` shows the events of the
+Two rules are not tested. ``IRQ_RAW`` shows the events of the
 current cycle, but the cycle of each event is not given for every bit. The
 specification reads two ways for a ``CH_CMD.CLEAR_FAULT`` written while a
 mute's rollback waits. Guard says that the clear is ignored, and Outcome where

@@ -929,6 +929,243 @@ package gd_agree_tests_pkg;
     endtask
   endclass
 
+  // the builder's queue of four inits: refusal when full, build order, a chain queued twice
+  class gd_agree_init_queue extends gd_test;
+    localparam int QueueDepth = 4;
+    gd_coef_set set = new;
+    int image_count;
+    bit [7:0] bank_gen[Chains];
+    int swaps[Chains];
+    bit active_valid[Chains];
+    bit replaced[Chains];
+    bit [Chains-1:0] ready_chains;
+
+    function new(gd_env env);
+      super.new(env, "agree_init_queue");
+    endfunction
+
+    task status_of(int chain, output bit [31:0] status);
+      read(chain_reg(chain, ChStatus), status);
+    endtask
+
+    task init(int chain, bit refused, string where);
+      write_expect(chain_reg(chain, ChCmd), CmdInit, refused, $sformatf(
+                   "%s, CH_CMD.INIT of chain %0d", where, chain));
+    endtask
+
+    // The command is written without waiting for the transfer, and the call returns once the
+    // builder is seen writing the chain's shadow.
+    task start_image(int chain, string where);
+      bit [31:0] addr = 32'h0030_0000 + 32'(image_count) * 32'h400;
+      bit [31:0] status;
+      longint start;
+      image_count++;
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      env.axi.write_image(addr, set.coef_i, set.coef_q);
+      write(RegDmaAddr, addr);
+      write(RegDmaLen, 320);
+      write_expect(RegDmaCmd, {18'd0, 6'(chain), 6'd0, 2'd1}, 0, {where, ", image load"});
+      model_image(chain, set);
+      start = vif.cycle;
+      do status_of(chain, status); while (status[7:6] == 2'd0 && vif.cycle - start < 50000);
+      if (status[7:6] != 2'd1)
+        report_error($sformatf(
+                     "%s: chain %0d image not seen building, CH_STATUS 0x%08h", where, chain, status
+                     ));
+      else $display("cycle %0d: chain %0d image building", vif.cycle, chain);
+    endtask
+
+    task expect_building(int chain, string where);
+      bit [31:0] status;
+      status_of(chain, status);
+      if (status[7:6] != 2'd1)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, expected its shadow still building",
+                     where,
+                     chain,
+                     status
+                     ));
+    endtask
+
+    // Polled until every chain of the list reads ready. A chain queued twice is ready only for
+    // a few cycles between its two builds, so the order is taken from each chain's last entry
+    // into ready.
+    task watch_builds(int order[$], string where);
+      bit [1:0] last[Chains];
+      longint entered[Chains];
+      int expected[$];
+      int seen[$];
+      bit all_ready;
+      longint start = vif.cycle;
+      foreach (last[c]) begin
+        last[c] = 2'd3;
+        entered[c] = -1;
+      end
+      foreach (order[k]) begin
+        bit later = 0;
+        for (int j = k + 1; j < order.size(); j++) if (order[j] == order[k]) later = 1;
+        if (!later) expected.push_back(order[k]);
+      end
+      do begin
+        all_ready = 1;
+        foreach (expected[k]) begin
+          bit [31:0] status;
+          int c = expected[k];
+          status_of(c, status);
+          if (status[7:6] == 2'd2 && last[c] != 2'd2) begin
+            entered[c] = vif.cycle;
+            $display("cycle %0d: chain %0d ready, CH_STATUS 0x%08h", vif.cycle, c, status);
+          end
+          if (status[7:6] != 2'd2) all_ready = 0;
+          last[c] = status[7:6];
+        end
+      end while (!all_ready && vif.cycle - start < 200000);
+      if (!all_ready) report_error($sformatf("%s: builds not all ready", where));
+      seen = expected;
+      seen.sort() with (entered[item]);
+      if (seen != expected)
+        report_error($sformatf(
+                     "%s: builds last ready in the order %p, expected %p", where, seen, expected));
+      foreach (expected[k]) ready_chains[expected[k]] = 1'b1;
+    endtask
+
+    // model told of every build once its final result is ready in the design
+    task hand_to_model();
+      for (int c = 0; c < Chains; c++) if (ready_chains[c]) wait_ready(c);
+    endtask
+
+    task expect_ready(string where);
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] status;
+        bit ready = ready_chains[c];
+        status_of(c, status);
+        if (status[7:6] != (ready ? 2'd2 : 2'd0) || status[9] != ready)
+          report_error($sformatf(
+                       "%s: chain %0d CH_STATUS 0x%08h, expected SHADOW %0d and SHADOW_VALID %b",
+                       where,
+                       c,
+                       status,
+                       ready ? 2 : 0,
+                       ready
+                       ));
+        if (replaced[c] && status[22:20] != ResultSuperseded)
+          report_error(
+              $sformatf(
+              "%s: chain %0d CH_STATUS 0x%08h, expected RESULT superseded", where, c, status));
+        if (!replaced[c] && status[22:20] == ResultSuperseded)
+          report_error($sformatf(
+                       "%s: chain %0d CH_STATUS 0x%08h, RESULT superseded with no build replaced",
+                       where,
+                       c,
+                       status
+                       ));
+      end
+    endtask
+
+    task boundary(string where);
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++)
+        if (ready_chains[c]) begin
+          swaps[c]++;
+          bank_gen[c]++;
+          active_valid[c] = 1;
+        end
+      ready_chains = '0;
+      replaced = '{default: 0};
+      check_status_all(where);
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] status, updates;
+        status_of(c, status);
+        read(chain_reg(c, ChUpdates), updates);
+        if (status[0] != active_valid[c] || status[8] != active_valid[c] || status[7:6] != 2'd0 ||
+            status[9] || status[31:24] != bank_gen[c])
+          report_error($sformatf(
+                       "%s: chain %0d CH_STATUS 0x%08h, expected DPD_LIVE and ACTIVE_VALID %b, an empty shadow and BANK_GEN %0d",
+                       where,
+                       c,
+                       status,
+                       active_valid[c],
+                       bank_gen[c]
+                       ));
+        if (updates != 32'(swaps[c]))
+          report_error($sformatf(
+                       "%s: chain %0d CH_UPDATES 0x%08h, expected %0d swaps and no rollback",
+                       where,
+                       c,
+                       updates,
+                       swaps[c]
+                       ));
+      end
+    endtask
+
+    task run();
+      bit [31:0] status;
+      int order[$];
+      set_budget(1500000);
+      if (Chains < 8) begin
+        report_error($sformatf("%0d chains, the test needs 8", Chains));
+        return;
+      end
+      bring_up();
+      observed_traffic();
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      for (int c = 0; c < Chains; c++) begin
+        status_of(c, status);
+        if (status[31:24] != 0 || status[8] || status[0])
+          report_error($sformatf("chain %0d: CH_STATUS 0x%08h before any build", c, status));
+      end
+
+      // four inits wait behind an image, the fifth is refused
+      start_image(0, "queue full");
+      for (int c = 1; c <= QueueDepth; c++) init(c, 0, "queue filling");
+      init(5, 1, "four inits waiting");
+      expect_building(0, "after the fifth INIT");
+      status_of(5, status);
+      if (status[7:6] != 2'd0 || status[9])
+        report_error($sformatf("chain 5: CH_STATUS 0x%08h after its refused INIT", status));
+      status_of(QueueDepth, status);
+      $display("cycle %0d: chain %0d waiting, CH_STATUS 0x%08h", vif.cycle, QueueDepth, status);
+
+      // one place again once the builder starts the first init
+      begin
+        longint start = vif.cycle;
+        do status_of(1, status); while (status[7:6] != 2'd1 && vif.cycle - start < 50000);
+        $display("cycle %0d: chain 1 building, CH_STATUS 0x%08h", vif.cycle, status);
+      end
+      init(6, 0, "first init started");
+      init(7, 1, "first init started, queue full again");
+      expect_building(1, "after the INIT refused again");
+      order = {0, 1, 2, 3, 4, 6};
+      watch_builds(order, "queue of inits");
+      expect_ready("inits built");
+      hand_to_model();
+      boundary("inits swapped in");
+
+      // a chain queued twice takes two places
+      start_image(5, "chain queued twice");
+      init(7, 0, "chain queued twice");
+      init(7, 0, "chain queued twice");
+      init(2, 0, "chain queued twice");
+      init(3, 0, "chain queued twice");
+      init(4, 1, "chain queued twice, four inits waiting");
+      expect_building(5, "after the INIT refused behind the chain queued twice");
+      replaced[7] = 1;
+      order = {5, 7, 7, 2, 3};
+      watch_builds(order, "chain queued twice");
+      expect_ready("second build of the chain queued twice ready");
+      hand_to_model();
+      boundary("chain queued twice swapped in once");
+
+      // nothing left in the queue
+      env.wait_cycles(5000);
+      boundary("boundary with no build");
+      check_counters_quiet();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_agree_test(string name, gd_env env);
     case (name)
       "agree_irq_bank": begin
@@ -961,6 +1198,10 @@ package gd_agree_tests_pkg;
       end
       "agree_error_metric": begin
         gd_agree_error_metric test = new(env);
+        return test;
+      end
+      "agree_init_queue": begin
+        gd_agree_init_queue test = new(env);
         return test;
       end
       default: return null;
