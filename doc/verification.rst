@@ -1092,10 +1092,15 @@ cannot be taken for the chain's own.
        input after the strobe of the second commit is the chain
    * - ``sched_force_cancel``, ``sched_force_cancel_obs2``
      - with the scheduler off, ``CH_CMD.FORCE`` on the chain picked last but
-       one of its input, then a commit clearing its ``ENABLE`` and one
-       setting it again, then the scheduler on with ``OBS_CTRL.SHARE`` of 1
-     - the chain is picked no earlier than pick ``N - 1`` of its input (``N``
-       the chains the input serves), by age
+       one of its input, then two commits that keep its ``ENABLE`` set, then
+       the scheduler on with ``OBS_CTRL.SHARE`` of 1. Then in the same run the
+       same force on the same chain, a commit clearing its ``ENABLE`` and one
+       setting it again, and the scheduler on
+     - the held force makes the chain the first pick of its input, where by
+       age it would be pick ``N - 1`` or ``N`` (``N`` the chains the input
+       serves). The cancelled one leaves it at pick ``N - 1`` or later. With
+       the force write left out, as a design that loses every force would
+       behave, the first check fails on seeds 1 and 2
    * - ``sched_clear_fault_rollback``, ``sched_clear_fault_rollback_obs2``
      - a chain off probation faulted on overrange with ``OVR_LIMIT`` of 2,
        then a set swapped in on probation, a mute by the clip limit at a

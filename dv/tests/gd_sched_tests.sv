@@ -311,53 +311,95 @@ package gd_sched_tests_pkg;
     endtask
   endclass
 
-  // FORCE written while the scheduler is off, then the chain disabled and enabled again: the
-  // force is gone, so the chain waits its turn by age
+  // The same FORCE twice on one chain, written while the scheduler is off. Kept through two
+  // commits that leave the chain enabled, it makes the chain the first pick of its input. Cancelled
+  // by a commit that disables the chain, it leaves the chain to wait its turn by age.
   class gd_sched_force_cancel extends gd_sched_test;
+    int served;
+
     function new(gd_env env);
       super.new(env, "sched_force_cancel");
     endfunction
 
-    task run();
-      int served = 0, last_chain = -1, index, order = 0;
-      start_up();
-
-      // The chain picked last may have had its capture cut by the stop, so the target is the
-      // one picked before it, younger than every other chain of the input.
-      observing(1, 1);
-      for (int c = 0; c < Chains; c++) if (input_of(c) == target_input) served++;
-      wait_input_picks(0, 2 * served + 1);
+    // The scheduler is stopped once the pick after a new one of the target has risen. The target's
+    // capture completed, so it is younger than every other chain of its input but the one picked
+    // after it, whose capture the stop may cut.
+    task stop_behind_target();
+      bit [31:0] at_pick, at_stop;
+      int index, next, from = picks.size();
+      forever begin
+        next_input_pick(from, index);
+        if (index < 0) return;
+        from = index + 1;
+        if (picks[index].chain != target) continue;
+        read(chain_reg(target, ChObs), at_pick);
+        next_input_pick(from, next);
+        if (next < 0) return;
+        break;
+      end
       stop_and_settle();
-      for (int k = picks.size() - 1; k >= 0; k--)
-        if (picks[k].input_index == target_input) begin
-          if (last_chain >= 0) begin
-            target = picks[k].chain;
-            break;
-          end
-          last_chain = picks[k].chain;
-        end
-      $display("chain %0d picked last but one on input %0d", target, target_input);
+      read(chain_reg(target, ChObs), at_stop);
+      if (at_stop[15:0] != at_pick[15:0] + 16'd1 || at_stop[31:16] != at_pick[31:16])
+        report_error($sformatf(
+                     "chain %0d: CH_OBS 0x%08h at its pick, 0x%08h at the stop, expected one more completed capture",
+                     target,
+                     at_pick,
+                     at_stop
+                     ));
+      $display("chain %0d picked last but one on input %0d, chain %0d last", target, target_input,
+               picks[next].chain);
+    endtask
 
+    // position of the target among the first picks of its input after a restart, -1 if absent
+    task restart(output int order);
+      int index = 0;
+      picks.delete();
+      observing(1, 1);
+      wait_input_picks(0, served);
+      order = -1;
+      for (int k = 0; k < served; k++) begin
+        next_input_pick(index, index);
+        if (index < 0) return;
+        if (picks[index].chain == target) begin
+          order = k;
+          return;
+        end
+        index++;
+      end
+    endtask
+
+    task run();
+      int order;
+      start_up();
+      for (int c = 0; c < Chains; c++) if (input_of(c) == target_input) served++;
+
+      // held: the enable stays set through the same commits
+      observing(1, 1);
+      stop_behind_target();
+      command(target, CmdForce);
+      set_control(target, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      set_control(target, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      restart(order);
+      if (order != 0)
+        report_error($sformatf(
+                     "held force: chain %0d picked as pick %0d of input %0d after the restart, expected pick 1",
+                     target,
+                     order + 1,
+                     target_input
+                     ));
+      else $display("force held: chain %0d picked as pick 1 of %0d", target, served);
+
+      // cancelled: disabled and enabled again before the restart
+      stop_behind_target();
       command(target, CmdForce);
       set_control(target, CtrlDpdEn | CtrlAdaptEn);
       control_ok[target] = 0;
       set_control(target, CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
       control_ok[target] = 1;
-
-      picks.delete();
-      observing(1, 1);
-      wait_input_picks(0, served);
-      index = 0;
-      repeat (served) begin
-        next_input_pick(index, index);
-        if (index < 0) break;
-        if (picks[index].chain == target) break;
-        order++;
-        index++;
-      end
-      if (order < served - 2)
+      restart(order);
+      if (order >= 0 && order < served - 2)
         report_error($sformatf(
-                     "chain %0d picked as pick %0d of input %0d after the disable, expected pick %0d or later by age",
+                     "cancelled force: chain %0d picked as pick %0d of input %0d after the restart, expected pick %0d or later by age",
                      target,
                      order + 1,
                      target_input,
