@@ -978,6 +978,389 @@ package gd_outcome_tests_pkg;
     endtask
   endclass
 
+  // A strobe over the clip limit at distances from a swap strobe, so that its probation check
+  // falls before, in or after the boundary read of the swap, with a chain either on probation
+  // before the swap or judged, so that the swap itself would start probation.
+  class gd_outcome_strobe_at_swap extends gd_safety_test;
+    typedef enum int {
+      OutcomeBefore,
+      OutcomeStale,
+      OutcomeAfter,
+      OutcomeNone
+    } outcome_e;
+
+    // The boundary read of B falls after the input register and both CFR stages, and no later
+    // than the model's read in cycle B + 95.
+    localparam int FirstRead = 81;
+    localparam int LastRead = Latency - 1;
+    localparam bit [31:0] StatusMask = 32'hff0f_ffea;
+
+    outcome_e outcome_at[2][int];
+
+    function new(gd_env env);
+      super.new(env, "outcome_strobe_at_swap");
+    endfunction
+
+    // distance from the swap strobe of a strobe whose check falls k cycles after B entered
+    static function int distance_of(int k);
+      return BoundaryAdvance + k - 3;
+    endfunction
+
+    static function bit [31:0] expected_status(
+        bit [7:0] bank_gen, bit [1:0] active, bit [1:0] shadow, bit [1:0] last_good,
+        bit last_good_valid, bit judged, bit pending, bit probation, bit refused, bit stale = 0);
+      return {
+        bank_gen,
+        4'd0,
+        stale,
+        refused,
+        last_good,
+        shadow,
+        active,
+        judged,
+        last_good_valid,
+        2'b01,
+        2'd0,
+        pending,
+        1'b0,
+        probation,
+        1'b0,
+        1'b1,
+        1'b0
+      };
+    endfunction
+
+    task expect_bits(int chain, bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      read(chain_reg(chain, ChStatus), status);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h (bits 0x%08h differ)",
+                     where,
+                     chain,
+                     status,
+                     mask,
+                     value,
+                     (status ^ value) & mask
+                     ));
+    endtask
+
+    task expect_updates(int chain, bit [31:0] prior, int swaps, int rollbacks, string where);
+      bit [31:0] updates;
+      read(chain_reg(chain, ChUpdates), updates);
+      if (updates[15:0] != prior[15:0] + 16'(swaps) || updates[31:16] != prior[31:16] + 16'(rollbacks))
+        report_error($sformatf(
+                     "%s: chain %0d CH_UPDATES 0x%08h, 0x%08h before, expected %0d more swaps and %0d more rollbacks",
+                     where,
+                     chain,
+                     updates,
+                     prior,
+                     swaps,
+                     rollbacks
+                     ));
+    endtask
+
+    // the chain sends until the mute, and zero from cycle t + 5 on
+    task expect_muted_output(int chain, longint strobe, string where);
+      bit sent = 0;
+      for (longint k = strobe - 20; k <= strobe + 4; k++)
+        if (env.dac.history.exists(k) && env.dac.history[k][32*chain+:32] != 0) sent = 1;
+      if (!sent) report_error($sformatf("%s: chain %0d silent before the mute", where, chain));
+      for (longint k = strobe + 5; k < strobe + 200; k++)
+        if (env.dac.history.exists(k) && env.dac.history[k][32*chain+:32] != 0) begin
+          report_error($sformatf(
+                       "%s: chain %0d sent 0x%08h in cycle %0d, %0d after the strobe, expected zero",
+                       where,
+                       chain,
+                       env.dac.history[k][32*chain+:32],
+                       k,
+                       k - strobe
+                       ));
+          break;
+        end
+    endtask
+
+    task write_at(bit [15:0] addr, bit [31:0] data, longint done_cycle);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr  = addr;
+      item.data  = data;
+      item.strb  = 4'hf;
+      access_at(item, done_cycle);
+    endtask
+
+    // The swap strobe under the limits, then the clip limit at zero for the second strobe. The
+    // chains with CFR on clip nearly every sample at a clip level of 0x800.
+    task strobe_pair(int distance, output longint second, input int refused_chain = -1);
+      longint first;
+      env.source.kind = gd_tx_source::SrcOfdm;
+      env.wait_cycles(300);
+      first = vif.cycle + 20;
+      strobe_at(first);
+      write_at(RegGuardClipLimit, 0, first + 40);
+      second = first + distance;
+      strobe_at(second);
+
+      // a rollback accepted for the mute makes a software rollback before its boundary a
+      // refused one
+      if (refused_chain >= 0) write_at(chain_reg(refused_chain, ChCmd), CmdRollback, second + 20);
+      write_at(RegGuardClipLimit, 32'hffff, second + 24);
+    endtask
+
+    // chain 0 alone, against the model, where the order of the check and the read is fixed
+    task model_round(bit on_probation, int distance);
+      string what = $sformatf(
+          "%s, strobe %0d cycles after the swap strobe",
+          on_probation ? "on probation" : "judged",
+          distance
+      );
+      bit requested = on_probation || distance >= distance_of(LastRead);
+      bit swapped = !on_probation || distance >= distance_of(LastRead);
+      bit refuse = requested && swapped;
+      bit [31:0] prior, updates, middle, final_value;
+      bit [1:0] active, shadow, last_good;
+      bit [7:0] bank_gen;
+      longint second;
+
+      // X on probation, or the judged set alone, then Y ready behind it
+      if (on_probation) begin
+        image(0);
+        wait_ready(0);
+        single_strobe(10);
+        env.wait_cycles(250);
+        expect_bits(0, 32'h0000_0d08, 32'h0000_0508, {what, ", X on probation"});
+      end else expect_bits(0, 32'h0000_0d08, 32'h0000_0900, {what, ", judged"});
+      image(0);
+      wait_ready(0);
+      check_status_all({what, ", Y ready"});
+      read(chain_reg(0, ChStatus), prior);
+      read(chain_reg(0, ChUpdates), updates);
+      active = active_of(prior);
+      shadow = shadow_of(prior);
+      last_good = last_good_of(prior);
+      bank_gen = bank_gen_of(prior);
+      strobe_pair(distance, second, refuse ? 0 : -1);
+
+      // before the boundary of the second strobe
+      while (vif.cycle < second + 60) @(negedge vif.clk);
+      if (!swapped)
+        middle = expected_status(bank_gen + 8'd1, last_good, shadow, active, 0, 1, 0, 0, 0);
+      else if (on_probation)
+        middle = expected_status(
+            bank_gen + 8'd1, shadow, active, last_good, 1, 0, requested, 0, refuse
+        );
+      else
+        middle = expected_status(
+            bank_gen + 8'd1, shadow, last_good, active, 1, 0, requested, !requested, refuse
+        );
+      expect_bits(0, StatusMask, middle, {what, ", before the boundary of the second strobe"});
+      check_status_all({what, ", before the boundary of the second strobe"});
+
+      // after it
+      while (vif.cycle < second + BoundaryAdvance + Latency + 60) @(negedge vif.clk);
+      final_value = middle;
+      if (requested && swapped)
+        final_value = expected_status(
+            bank_gen + 8'd2, middle[17:16], middle[15:14], middle[13:12], 0, 1, 0, 0, refuse
+        );
+      expect_bits(0, StatusMask, final_value, {what, ", after the boundary of the second strobe"});
+      expect_updates(0, updates, swapped, requested, what);
+      check_status_all({what, ", after the boundary of the second strobe"});
+      expect_muted_output(0, second, what);
+
+      // unmuted, and back on a judged set
+      quiet();
+      check_counters(0, what);
+      clear_mutes();
+      env.wait_cycles(20);
+      expect_bits(0, 32'h000c_0002, 32'h0, {what, ", cleared"});
+      if (!requested) begin
+        command(0, CmdRollback);
+        single_strobe(10);
+        env.wait_cycles(250);
+      end
+      check_status_all({what, ", end of round"});
+    endtask
+
+    // an image through the DMA up to a ready shadow, without the model
+    task unmodeled_image(int chain);
+      bit [31:0] status;
+      longint start;
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      image_count++;
+      load_image_dma(chain, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
+      start = vif.cycle;
+      do
+        read(chain_reg(chain, ChStatus), status);
+      while (status[7:6] != 2'd2 && vif.cycle - start < 100000);
+      if (status[7:6] != 2'd2)
+        report_error($sformatf("chain %0d: image not ready, CH_STATUS 0x%08h", chain, status));
+    endtask
+
+    // Chain 0 on probation and chain 1 judged, both with Y ready, and one strobe pair. The
+    // outcome of each is read off CH_STATUS and CH_UPDATES, and each must be one that the
+    // order of its check and the boundary read allows.
+    task sweep_round(int distance);
+      bit [31:0] prior[2], updates[2], status, counts;
+      bit [1:0] active, shadow, last_good;
+      bit [7:0] bank_gen;
+      longint second;
+      string what;
+      unmodeled_image(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      expect_bits(0, 32'h0000_0dc8, 32'h0000_0508, "sweep, X on probation");
+      expect_bits(1, 32'h0000_0dc8, 32'h0000_0900, "sweep, judged");
+      for (int c = 0; c < 2; c++) unmodeled_image(c);
+      for (int c = 0; c < 2; c++) begin
+        read(chain_reg(c, ChStatus), prior[c]);
+        read(chain_reg(c, ChUpdates), updates[c]);
+      end
+      strobe_pair(distance, second);
+      while (vif.cycle < second + BoundaryAdvance + Latency + 60) @(negedge vif.clk);
+
+      for (int c = 0; c < 2; c++) begin
+        outcome_e outcome = OutcomeNone;
+        bit [31:0] before_value, stale_value, after_value;
+        int swaps, rollbacks;
+        active = active_of(prior[c]);
+        shadow = shadow_of(prior[c]);
+        last_good = last_good_of(prior[c]);
+        bank_gen = bank_gen_of(prior[c]);
+        read(chain_reg(c, ChStatus), status);
+        read(chain_reg(c, ChUpdates), counts);
+        swaps = int'(counts[15:0] - updates[c][15:0]);
+        rollbacks = int'(counts[31:16] - updates[c][31:16]);
+        if (c == 0) begin
+          before_value = expected_status(bank_gen + 8'd1, last_good, shadow, active, 0, 1, 0, 0, 0);
+          stale_value =
+              expected_status(bank_gen + 8'd1, shadow, active, last_good, 1, 0, 0, 1, 0, 1);
+          after_value = expected_status(bank_gen + 8'd2, last_good, active, shadow, 0, 1, 0, 0, 0);
+        end else begin
+          before_value = expected_status(bank_gen + 8'd1, shadow, last_good, active, 1, 0, 0, 1, 0);
+          stale_value = '1;
+          after_value = expected_status(bank_gen + 8'd2, active, last_good, shadow, 0, 1, 0, 0, 0);
+        end
+        if ((status & StatusMask) == before_value && swaps == c && rollbacks == 1 - c)
+          outcome = OutcomeBefore;
+        else if ((status & StatusMask) == stale_value && swaps == 1 && rollbacks == 0)
+          outcome = OutcomeStale;
+        else if ((status & StatusMask) == after_value && swaps == 1 && rollbacks == 1)
+          outcome = OutcomeAfter;
+        what = $sformatf(
+            "chain %0d %s, strobe %0d cycles after the swap strobe (check in B + %0d)",
+            c,
+            c == 0 ? "on probation" : "judged",
+            distance,
+            distance + 3 - BoundaryAdvance
+        );
+        if (outcome == OutcomeNone)
+          report_error($sformatf(
+                       "%s: CH_STATUS 0x%08h, 0x%08h before, CH_UPDATES 0x%08h, 0x%08h before, is no outcome that the order of the check and the swap allows",
+                       what,
+                       status,
+                       prior[c],
+                       counts,
+                       updates[c]
+                       ));
+        $display("%s: %s", what, outcome.name());
+        outcome_at[c][distance] = outcome;
+        expect_muted_output(c, second, what);
+
+        // back on the judged set
+        command(c, CmdClearFault);
+        if (outcome == OutcomeStale || (c == 1 && outcome == OutcomeBefore))
+          command(c, CmdRollback);
+      end
+      quiet();
+      single_strobe(10);
+      env.wait_cycles(250);
+    endtask
+
+    // before, stale, then after in the distance on each chain, both chains changing to after at
+    // one distance, the strobe whose check falls in the cycle of the swap
+    task check_order();
+      int first_after[2] = '{1000, 1000};
+      int last_early [2] = '{-1, -1};
+      int last_before = -1, first_stale = 1000;
+      for (int c = 0; c < 2; c++) begin
+        int distance;
+        if (!outcome_at[c].first(distance)) continue;
+        do begin
+          outcome_e outcome = outcome_at[c][distance];
+          if (outcome == OutcomeAfter && distance < first_after[c]) first_after[c] = distance;
+          if (outcome inside {OutcomeBefore, OutcomeStale} && distance > last_early[c])
+            last_early[c] = distance;
+          if (c == 0 && outcome == OutcomeBefore && distance > last_before) last_before = distance;
+          if (c == 0 && outcome == OutcomeStale && distance < first_stale) first_stale = distance;
+        end while (outcome_at[c].next(
+            distance
+        ));
+      end
+      $display(
+          "request on the new generation from a strobe %0d cycles after the swap strobe, %0d on the judged chain",
+          first_after[0], first_after[1]);
+      for (int c = 0; c < 2; c++)
+        if (first_after[c] == 1000 || last_early[c] < 0 || last_early[c] > first_after[c])
+          report_error($sformatf(
+                       "chain %0d: outcomes not ordered in the distance, last before the swap %0d, first after %0d",
+                       c,
+                       last_early[c],
+                       first_after[c]
+                       ));
+      if (last_before > first_stale)
+        report_error("chain 0: a rollback before the swap at a distance after a stale one");
+      if (first_after[0] != first_after[1])
+        report_error($sformatf(
+                     "a check from a strobe %0d cycles after the swap strobe takes the new generation for the chain on probation, and the judged chain, whose probation that swap starts, is asked for a rollback only from %0d cycles on",
+                     first_after[0],
+                     first_after[1]
+                     ));
+    endtask
+
+    task run();
+      set_budget(4000000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c < 2 ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      write(RegClipLevel, 32'h0800);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      // judged with the CFR off, so that no slot collects clips until the rounds send traffic
+      judge_chains(2'b11);
+      quiet();
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      commit_held();
+      check_status_all("judged, CFR on");
+
+      for (int on_probation = 1; on_probation >= 0; on_probation--) begin
+        model_round(on_probation, distance_of(FirstRead - 10));
+        model_round(on_probation, distance_of(LastRead));
+      end
+      env.source.kind = gd_tx_source::SrcOfdm;
+      env.wait_cycles(2000);
+      check_latency("model rounds");
+      finish_checks();
+
+      // The model makes the boundary read of sample n in cycle n + 95, which the design need
+      // not, so from here on the outcomes are judged against the specification alone.
+      gd_model_guard_checks(0);
+      env.scoreboard.check_outputs = 0;
+      write(chain_reg(1, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      commit_held();
+      for (int k = FirstRead - 1; k <= LastRead; k++) sweep_round(distance_of(k));
+      check_order();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_outcome_test(string name, gd_env env);
     case (name)
       "outcome_remute_rollback": begin
@@ -1022,6 +1405,10 @@ package gd_outcome_tests_pkg;
       end
       "outcome_mute_refused_clear": begin
         gd_outcome_mute_refused test = new(env, 1);
+        return test;
+      end
+      "outcome_strobe_at_swap": begin
+        gd_outcome_strobe_at_swap test = new(env);
         return test;
       end
       default: return null;
