@@ -1127,6 +1127,21 @@ cannot be taken for the chain's own.
      - ``FAULTED``, ``MUTED`` and ``RB_PENDING`` after the clear,
        ``FAULTED``, ``MUTED`` and ``FAULT_LO`` after the rollback, both
        ended by a ``CLEAR_FAULT`` after the rollback
+   * - ``top_clear_fault_mid_capture``, ``top_clear_fault_mid_capture_obs2``
+     - only a random chain and the chain above it adapt. The first is
+       faulted on overrange with ``OVR_LIMIT`` of 2, and
+       ``CH_CMD.CLEAR_FAULT`` completes 2,000 cycles into the capture of the
+       second, whose neighbor B it is, twice
+     - ``FAULTED`` clear 10 cycles after the write, the neighbor's capture
+       completed with no abort and the switch held to its end, and the
+       cleared chain picked after it with a completed capture
+   * - ``top_clear_fault_muted_mid_capture``,
+       ``top_clear_fault_muted_mid_capture_obs2``
+     - the same with the faulted chain also muted by a clip limit of 3
+     - the same with ``MUTED`` clear as well and the output back from the
+       mute's end against the model. The capture completes, because the end
+       of a neighbor's mute is not among the causes of an abort
+       (specification, Capture)
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two

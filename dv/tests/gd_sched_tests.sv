@@ -505,6 +505,201 @@ package gd_sched_tests_pkg;
     endtask
   endclass
 
+  // CLEAR_FAULT on a faulted chain while its neighbor captures, twice, with the chain faulted
+  // alone or faulted and muted. Only the two chains adapt, so the neighbor's capture starts on a
+  // free buffer once settle has elapsed.
+  class gd_clear_fault_mid_capture extends gd_sched_test;
+    localparam int ClearIntoCapture = 2000;
+    localparam int BufferFree = 4000;
+    int capturer;
+    bit muted;
+
+    static function string test_name(bit muted);
+      if (muted) return "clear_fault_muted_mid_capture";
+      return "clear_fault_mid_capture";
+    endfunction
+
+    function new(gd_env env, bit muted);
+      super.new(env, test_name(muted));
+      this.muted = muted;
+    endfunction
+
+    task expect_bits(int chain, bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      longint cycle;
+      status_at(chain, status, cycle);
+      if ((status & mask) != value)
+        report_error($sformatf(
+                     "%s: chain %0d CH_STATUS 0x%08h in cycle %0d, bits 0x%08h expected 0x%08h",
+                     where,
+                     chain,
+                     status,
+                     cycle,
+                     mask,
+                     value
+                     ));
+    endtask
+
+    task wait_fall(longint rise, output longint fall);
+      longint start = vif.cycle;
+      fall = -1;
+      while (fall < 0 && vif.cycle - start < 100000) begin
+        foreach (monitor.ended[k]) if (monitor.ended[k].rise == rise) fall = monitor.ended[k].fall;
+        if (fall < 0) env.wait_cycles(20);
+      end
+      if (fall < 0) report_error($sformatf("switch on since cycle %0d never fell", rise));
+    endtask
+
+    // a pick of the target after the cycle given, on whichever input serves it
+    task wait_target_pick(longint after);
+      longint start = vif.cycle;
+      forever begin
+        foreach (picks[k]) if (picks[k].chain == target && picks[k].rise > after) return;
+        if (vif.cycle - start > 200000) break;
+        env.wait_cycles(20);
+      end
+      report_error($sformatf("chain %0d not picked after its clear in cycle %0d", target, after));
+    endtask
+
+    task wait_out_of_flight(int chain);
+      bit [31:0] status;
+      longint cycle, start = vif.cycle;
+      do status_at(chain, status, cycle); while (status[4] && vif.cycle - start < 200000);
+      if (status[4]) report_error($sformatf("chain %0d still in flight", chain));
+    endtask
+
+    // faulted on overrange with OVR_LIMIT 2, and muted by a clip limit of 3 at one strobe
+    task fault_target(bit mute);
+      bit [31:0] status;
+      longint start;
+      receiver.full_scale[target] = 1;
+      observing(1, 16, 2);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(300);
+        read(chain_reg(target, ChStatus), status);
+      end while (!status[2] && vif.cycle - start < 400000);
+      receiver.full_scale[target] = 0;
+      stop_and_settle();
+      if (mute) begin
+        guard_limits(32'hffff_ffff, 3, 32'hffff);
+        strobe_at(vif.cycle + 20);
+        env.wait_cycles(20);
+        guard_limits();
+      end
+      expect_bits(target, 32'h0000_0006, {29'd0, 1'b1, mute, 1'b0}, "before the clear");
+    endtask
+
+    task round(bit mute);
+      string what = mute ? "faulted and muted" : "faulted";
+      bit [31:0] before_capture, after_capture, target_before, target_after;
+      longint clear_done, fall;
+      int index;
+      gd_apb_item item = new;
+
+      fault_target(mute);
+      read(chain_reg(capturer, ChObs), before_capture);
+      read(chain_reg(target, ChObs), target_before);
+
+      // The buffer is free within 3,900 cycles of the last flight, so the neighbor's capture
+      // starts once settle has elapsed and the clear lands inside it.
+      env.wait_cycles(BufferFree);
+      observing(1, 16, 4);
+      next_input_pick(picks.size(), index);
+      if (index < 0) return;
+      if (picks[index].chain != capturer)
+        report_error($sformatf(
+                     "%s: chain %0d picked while chain %0d is faulted, expected chain %0d",
+                     what,
+                     picks[index].chain,
+                     target,
+                     capturer
+                     ));
+      clear_done = picks[index].rise + settle + ClearIntoCapture;
+      item.write = 1;
+      item.addr  = chain_reg(target, ChCmd);
+      item.data  = CmdClearFault;
+      item.strb  = 4'hf;
+      access_at(item, clear_done);
+      env.wait_cycles(10);
+      expect_bits(target, 32'h0000_0006, 32'h0, {what, ", cleared"});
+
+      // the capture runs on to its end, and the cleared chain is picked after it
+      wait_fall(picks[index].rise, fall);
+      if (fall - picks[index].rise < settle + CaptureLength + capture_delay)
+        report_error($sformatf(
+                     "%s: switch of chain %0d on from cycle %0d to %0d, shorter than a capture",
+                     what,
+                     capturer,
+                     picks[index].rise,
+                     fall
+                     ));
+      if (clear_done <= fall - CaptureLength - capture_delay)
+        report_error(
+            $sformatf(
+            "%s: clear in cycle %0d before the capture ending in cycle %0d", what, clear_done, fall
+            ));
+      wait_out_of_flight(capturer);
+      read(chain_reg(capturer, ChObs), after_capture);
+      if (after_capture[15:0] == before_capture[15:0] ||
+          after_capture[31:16] != before_capture[31:16])
+        report_error($sformatf(
+                     "%s: chain %0d CH_OBS 0x%08h, 0x%08h before, expected a completed capture and no abort",
+                     what,
+                     capturer,
+                     after_capture,
+                     before_capture
+                     ));
+      wait_target_pick(clear_done);
+      wait_out_of_flight(target);
+      stop_and_settle();
+      read(chain_reg(target, ChObs), target_after);
+      if (target_after[15:0] == target_before[15:0])
+        report_error($sformatf(
+                     "%s: chain %0d CH_OBS 0x%08h, 0x%08h before, no capture completed after the clear",
+                     what,
+                     target,
+                     target_after,
+                     target_before
+                     ));
+      $display(
+          "%s: clear of chain %0d in cycle %0d, inside the capture of chain %0d ending in cycle %0d",
+          what, target, clear_done, capturer, fall);
+      check_status_all({what, ", after the clear"});
+    endtask
+
+    task run();
+      set_budget(3000000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      fork
+        watch_picks();
+      join_none
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      target = $urandom_range(0, Chains - 1);
+      capturer = (target + 1) % Chains;
+      target_input = input_of(capturer);
+      $display("chain %0d faulted, chain %0d captures on input %0d", target, capturer,
+               target_input);
+      write(RegClipLevel, 32'h1800);
+      identity_all(CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl),
+              c == target ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn :
+              c == capturer ? CtrlEnable | CtrlDpdEn | CtrlAdaptEn : CtrlEnable | CtrlDpdEn);
+      commit_held();
+      control_ok = '0;
+      control_ok[target] = 1;
+      control_ok[capturer] = 1;
+
+      repeat (2) round(muted);
+      finish_up();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_sched_test(string name, gd_env env);
     case (name)
       "sched_force_in_flight": begin
@@ -525,6 +720,14 @@ package gd_sched_tests_pkg;
       end
       "sched_clear_fault_rollback": begin
         gd_sched_clear_fault_rollback test = new(env);
+        return test;
+      end
+      "clear_fault_mid_capture": begin
+        gd_clear_fault_mid_capture test = new(env, 0);
+        return test;
+      end
+      "clear_fault_muted_mid_capture": begin
+        gd_clear_fault_mid_capture test = new(env, 1);
         return test;
       end
       default: return null;
