@@ -1001,6 +1001,12 @@ package gd_outcome_tests_pkg;
       super.new(env, "outcome_strobe_at_swap");
     endfunction
 
+    // the name comes from a function, because Verilator pads the shorter string of a conditional
+    static function string role_name(bit on_probation);
+      if (on_probation) return "on probation";
+      return "judged";
+    endfunction
+
     // distance from the swap strobe of a strobe whose check falls k cycles after B entered
     static function int distance_of(int k);
       return BoundaryAdvance + k - 3;
@@ -1110,9 +1116,7 @@ package gd_outcome_tests_pkg;
     // chain 0 alone, against the model, where the order of the check and the read is fixed
     task model_round(bit on_probation, int distance);
       string what = $sformatf(
-          "%s, strobe %0d cycles after the swap strobe",
-          on_probation ? "on probation" : "judged",
-          distance
+          "%s, strobe %0d cycles after the swap strobe", role_name(on_probation), distance
       );
       bit requested = on_probation || distance >= distance_of(LastRead);
       bit swapped = !on_probation || distance >= distance_of(LastRead);
@@ -1251,7 +1255,9 @@ package gd_outcome_tests_pkg;
         what = $sformatf(
             "chain %0d %s, strobe %0d cycles after the swap strobe (check in B + %0d)",
             c,
-            c == 0 ? "on probation" : "judged",
+            role_name(
+                c == 0
+            ),
             distance,
             distance + 3 - BoundaryAdvance
         );

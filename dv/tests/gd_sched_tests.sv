@@ -591,12 +591,13 @@ package gd_sched_tests_pkg;
     endtask
 
     task round(bit mute);
-      string what = mute ? "faulted and muted" : "faulted";
+      string what = "faulted";
       bit [31:0] before_capture, after_capture, target_before, target_after;
       longint clear_done, fall;
       int index;
       gd_apb_item item = new;
 
+      if (mute) what = "faulted and muted";
       fault_target(mute);
       read(chain_reg(capturer, ChObs), before_capture);
       read(chain_reg(target, ChObs), target_before);
