@@ -1103,7 +1103,9 @@ observation inputs. The ``_obs2`` builds of the ``sched_force`` tests have 8
 chains, so that each input serves four. Every test compares every output sample and checks every
 APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
 stop comparing the output where the model cannot tell which of two requests
-came first or cannot follow an update. ``temp_adapt`` and ``temp_meet`` stop
+came first or cannot follow an update, and ``outcome_strobe_at_swap`` stops
+comparing it and the fault bits once it sweeps the strobe across the boundary
+read, which the model places in ``B + 95``. ``temp_adapt`` and ``temp_meet`` stop
 comparing it while a strobe may swap an init that is still building, and
 resume after one more boundary that brings the model to the same roles. The datapath tests end by comparing
 ``CH_CLIP``, ``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the
@@ -1415,6 +1417,23 @@ cannot be taken for the chain's own.
        software rollback, and once more 32 cycles after it
      - both clears before the boundary ignored, with ``MUTED`` and
        ``RB_REFUSED`` kept, and the clear after it served
+   * - ``outcome_strobe_at_swap``, ``outcome_strobe_at_swap_obs2``
+     - a set made ready behind a chain on probation or behind a judged
+       chain, with a clip level of 0x800 and the CFR on, a strobe under the
+       limits that swaps it in, and a strobe over a clip limit of zero ``d``
+       cycles later. Chain 0 alone against the model at ``d`` of 100 (check
+       before any boundary read of ``B``) and 124 (check in the model's read
+       in ``B + 95``), with a ``CH_CMD.ROLLBACK`` 20 cycles after the second
+       strobe at 124. Then chain 0 on probation and chain 1 judged at every
+       ``d`` from 109 to 124, against the specification alone
+     - roles, ``BANK_GEN``, ``CH_UPDATES``, ``PROBATION``, ``MUTED``,
+       ``RB_PENDING``, ``RB_REFUSED`` and ``STALE`` for a rollback of the
+       set on probation without the swap, a swap with no request, and a swap
+       whose set is removed by a request on the new generation, with the
+       software rollback refused. In the sweep every outcome one that the
+       order of the check and the swap allows, ordered in ``d``, the output
+       zero from ``t + 5``, and both chains asked for their rollback on the
+       new generation from the same ``d``
    * - ``sched_force_waiting``, ``sched_force_waiting_obs2``
      - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` on a chain that has just
        been observed and waits, eligible, behind older chains
@@ -1433,10 +1452,15 @@ cannot be taken for the chain's own.
        input after the strobe of the second commit is the chain
    * - ``sched_force_cancel``, ``sched_force_cancel_obs2``
      - with the scheduler off, ``CH_CMD.FORCE`` on the chain picked last but
-       one of its input, then a commit clearing its ``ENABLE`` and one
-       setting it again, then the scheduler on with ``OBS_CTRL.SHARE`` of 1
-     - the chain is picked no earlier than pick ``N - 1`` of its input (``N``
-       the chains the input serves), by age
+       one of its input, then two commits that keep its ``ENABLE`` set, then
+       the scheduler on with ``OBS_CTRL.SHARE`` of 1. Then in the same run the
+       same force on the same chain, a commit clearing its ``ENABLE`` and one
+       setting it again, and the scheduler on
+     - the held force makes the chain the first pick of its input, where by
+       age it would be pick ``N - 1`` or ``N`` (``N`` the chains the input
+       serves). The cancelled one leaves it at pick ``N - 1`` or later. With
+       the force write left out, as a design that loses every force would
+       behave, the first check fails on seeds 1 and 2
    * - ``sched_clear_fault_rollback``, ``sched_clear_fault_rollback_obs2``
      - a chain off probation faulted on overrange with ``OVR_LIMIT`` of 2,
        then a set swapped in on probation, a mute by the clip limit at a
@@ -1444,6 +1468,21 @@ cannot be taken for the chain's own.
      - ``FAULTED``, ``MUTED`` and ``RB_PENDING`` after the clear,
        ``FAULTED``, ``MUTED`` and ``FAULT_LO`` after the rollback, both
        ended by a ``CLEAR_FAULT`` after the rollback
+   * - ``top_clear_fault_mid_capture``, ``top_clear_fault_mid_capture_obs2``
+     - only a random chain and the chain above it adapt. The first is
+       faulted on overrange with ``OVR_LIMIT`` of 2, and
+       ``CH_CMD.CLEAR_FAULT`` completes 2,000 cycles into the capture of the
+       second, whose neighbor B it is, twice
+     - ``FAULTED`` clear 10 cycles after the write, the neighbor's capture
+       completed with no abort and the switch held to its end, and the
+       cleared chain picked after it with a completed capture
+   * - ``top_clear_fault_muted_mid_capture``,
+       ``top_clear_fault_muted_mid_capture_obs2``
+     - the same with the faulted chain also muted by a clip limit of 3
+     - the same with ``MUTED`` clear as well and the output back from the
+       mute's end against the model. The capture completes, because the end
+       of a neighbor's mute is not among the causes of an abort
+       (specification, Capture)
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two
