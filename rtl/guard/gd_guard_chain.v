@@ -153,6 +153,7 @@ module gd_guard_chain (
   wire                      over;
   wire                      mute_set;
   wire                      mute_rollback;
+  wire                      swap_probation;
   wire                      ovr_fail;
   wire                      renew_fail;
   wire                      rb_dropped;
@@ -281,7 +282,10 @@ module gd_guard_chain (
 
   // A strobe over a limit requests the rollback of a chain on probation even when the chain
   // is muted already, because a set swapped in during the mute is judged only by the limits.
-  assign mute_rollback = check_valid_reg && over && probation_reg;
+  // A check in the cycle of a swap is taken as after it, so the probation that the swap starts
+  // counts as well as the request's generation.
+  assign swap_probation = s_swap && !new_set && stored_valid_reg;
+  assign mute_rollback = check_valid_reg && over && (probation_reg || swap_probation);
   assign ovr_fail = s_ovr_fault && probation_reg;
   assign renew_fail = s_renew && s_renew_ovr && probation_reg;
   assign rb_dropped = s_stale && rb_out_reg;
