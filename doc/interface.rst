@@ -802,7 +802,10 @@ the capture:
 * ``dl_gate`` falls,
 * an observation sample has an I or Q component at full scale
   (``0x7fff`` or ``0x8000``),
-* the chain or one of its neighbors is disabled or muted,
+* the chain is disabled or muted,
+* a neighbor turns live or stops being live (live means enabled and not
+  muted), compared with its state at the capture start, so a neighbor that
+  is muted for the whole capture aborts nothing,
 * a commit boundary B enters the actuator,
 * the chain's bank roles change.
 

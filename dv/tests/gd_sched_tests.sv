@@ -625,32 +625,56 @@ package gd_sched_tests_pkg;
       env.wait_cycles(10);
       expect_bits(target, 32'h0000_0006, 32'h0, {what, ", cleared"});
 
-      // the capture runs on to its end, and the cleared chain is picked after it
+      // A muted neighbor turns live at the clear, so the capture aborts (Capture). Without the
+      // mute the capture runs on to its end. The cleared chain is picked after it either way.
       wait_fall(picks[index].rise, fall);
-      if (fall - picks[index].rise < settle + CaptureLength + capture_delay)
-        report_error($sformatf(
-                     "%s: switch of chain %0d on from cycle %0d to %0d, shorter than a capture",
-                     what,
-                     capturer,
-                     picks[index].rise,
-                     fall
-                     ));
-      if (clear_done <= fall - CaptureLength - capture_delay)
-        report_error(
-            $sformatf(
-            "%s: clear in cycle %0d before the capture ending in cycle %0d", what, clear_done, fall
-            ));
-      wait_out_of_flight(capturer);
-      read(chain_reg(capturer, ChObs), after_capture);
-      if (after_capture[15:0] == before_capture[15:0] ||
+      if (mute) begin
+        if (fall < clear_done || fall > clear_done + 100)
+          report_error($sformatf(
+                       "%s: switch of chain %0d fell in cycle %0d, expected an abort after the clear in cycle %0d",
+                       what,
+                       capturer,
+                       fall,
+                       clear_done
+                       ));
+        read(chain_reg(capturer, ChObs), after_capture);
+        if (after_capture[15:0] != before_capture[15:0] ||
+            after_capture[31:16] == before_capture[31:16])
+          report_error($sformatf(
+                       "%s: chain %0d CH_OBS 0x%08h, 0x%08h before, expected an abort and no completed capture",
+                       what,
+                       capturer,
+                       after_capture,
+                       before_capture
+                       ));
+      end else begin
+        if (fall - picks[index].rise < settle + CaptureLength + capture_delay)
+          report_error($sformatf(
+                       "%s: switch of chain %0d on from cycle %0d to %0d, shorter than a capture",
+                       what,
+                       capturer,
+                       picks[index].rise,
+                       fall
+                       ));
+        if (clear_done <= fall - CaptureLength - capture_delay)
+          report_error($sformatf(
+                       "%s: clear in cycle %0d before the capture ending in cycle %0d",
+                       what,
+                       clear_done,
+                       fall
+                       ));
+        wait_out_of_flight(capturer);
+        read(chain_reg(capturer, ChObs), after_capture);
+        if (after_capture[15:0] == before_capture[15:0] ||
           after_capture[31:16] != before_capture[31:16])
-        report_error($sformatf(
-                     "%s: chain %0d CH_OBS 0x%08h, 0x%08h before, expected a completed capture and no abort",
-                     what,
-                     capturer,
-                     after_capture,
-                     before_capture
-                     ));
+          report_error($sformatf(
+                       "%s: chain %0d CH_OBS 0x%08h, 0x%08h before, expected a completed capture and no abort",
+                       what,
+                       capturer,
+                       after_capture,
+                       before_capture
+                       ));
+      end
       wait_target_pick(clear_done);
       wait_out_of_flight(target);
       stop_and_settle();
