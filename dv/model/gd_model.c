@@ -97,6 +97,8 @@ typedef struct {
   int build_init;
   int shadow_init;
   int init_queued;
+  int held;
+  int64_t build_order;
   uint32_t gen;
   int32_t coef[3][NUM_COEF][2];
   int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
@@ -203,6 +205,7 @@ typedef struct {
   iq_t input[GD_MODEL_MAX_CHAINS];
   int32_t staged_coef[NUM_COEF][2];
   int expected_out[GD_MODEL_MAX_CHAINS];
+  int64_t build_count;
 } model_t;
 
 static model_t model;
@@ -419,36 +422,98 @@ static int step_in_shadow(const bank_t *bank) {
   return 0;
 }
 
-/* returns 0 when the build is dropped because a rollback of the chain is pending */
+/* builder order */
+
+static int in_builder(const bank_t *bank) { return bank->shadow == SHADOW_BUILDING || bank->held; }
+
+static void enter_builder(bank_t *bank) {
+  if (!in_builder(bank)) bank->build_order = ++model.build_count;
+}
+
+/* The model learns of a build's end only when the test reports it, so a job counts as started
+   once every job ahead of it in the builder's order has been reported built or has left. */
+static int builder_started(int c) {
+  const bank_t *bank = &chains[c].bank;
+  int other;
+  if (!in_builder(bank)) return 0;
+  for (other = 0; other < model.n_chains; other++) {
+    const bank_t *ahead = &chains[other].bank;
+    if (other != c && in_builder(ahead) && ahead->build_order < bank->build_order) return 0;
+  }
+  return 1;
+}
+
+static int builder_others(int c) {
+  int other;
+  for (other = 0; other < model.n_chains; other++)
+    if (other != c && in_builder(&chains[other].bank)) return 1;
+  return 0;
+}
+
+/* a held job whose turn comes while its chain's rollback is pending is dropped as superseded */
+static void builder_next(void) {
+  int c, dropped;
+  do {
+    dropped = 0;
+    for (c = 0; c < model.n_chains; c++) {
+      bank_t *bank = &chains[c].bank;
+      if (bank->held && bank->rb_pending && builder_started(c)) {
+        bank->held = 0;
+        dropped = 1;
+      }
+    }
+  } while (dropped);
+}
+
+/* a held job no longer waits behind a rollback and builds when its turn comes */
+static void release_held(bank_t *bank) {
+  if (!bank->held) return;
+  bank->held = 0;
+  bank->shadow = SHADOW_BUILDING;
+  bank->valid[ROLE_SHD] = 0;
+  if (bank->build_init) bank->init_queued = 1;
+}
+
+/* returns -1 when the job is dropped because a rollback of the chain is pending and the builder
+   would start it at once, 1 when it waits behind that rollback in the builder's order */
 static int request_build(int c, const int32_t coef[NUM_COEF][2]) {
   bank_t *bank = &chains[c].bank;
   if (bank->rb_pending) {
     temp_job_arrived(c);
-    return 0;
+    if (!bank->held && !builder_others(c)) return -1;
+    enter_builder(bank);
+    memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
+    bank->held = 1;
+    bank->build_init = 0;
+    bank->build_temp = TEMP_NONE;
+    bank->build_step = 0;
+    return 1;
   }
   if (step_in_shadow(bank)) temp_step_replaced(c);
   else temp_job_arrived(c);
+  enter_builder(bank);
   memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
   bank->shadow = SHADOW_BUILDING;
   bank->valid[ROLE_SHD] = 0;
   bank->build_init = 0;
   bank->build_temp = TEMP_NONE;
   bank->build_step = 0;
-  return 1;
+  return 0;
 }
 
 static void request_init(int c) {
   int32_t identity[NUM_COEF][2];
   memset(identity, 0, sizeof(identity));
   identity[0][0] = 0x01000000;
-  if (!request_build(c, (const int32_t(*)[2])identity)) return;
+  if (request_build(c, (const int32_t(*)[2])identity) < 0) return;
   chains[c].bank.build_init = 1;
-  chains[c].bank.init_queued = 1;
+  if (!chains[c].bank.held) chains[c].bank.init_queued = 1;
 }
 
 /* returns 1 when the rollback is accepted */
 static int request_rollback(int c, uint32_t gen) {
   bank_t *bank = &chains[c].bank;
+  int queued;
   if (gen != bank->gen) {
     bank->stale = 1;
     return 0;
@@ -457,12 +522,17 @@ static int request_rollback(int c, uint32_t gen) {
     bank->rb_refused = 1;
     return 0;
   }
+
+  /* a job that waits behind other chains' builds is not aborted, and is decided at its start */
+  queued = bank->shadow == SHADOW_BUILDING && !bank->build_step && !builder_started(c);
   if (step_in_shadow(bank)) temp_step_aborted(c);
   else temp_job_arrived(c);
   bank->rb_pending = 1;
   bank->shadow = SHADOW_EMPTY;
   bank->valid[ROLE_SHD] = 0;
   bank->init_queued = 0;
+  bank->held = queued;
+  builder_next();
   return 1;
 }
 
@@ -489,6 +559,7 @@ static void bank_boundary(int c, int env_changed) {
     bank->probation = 0;
     bank->gen = (bank->gen + 1) & 0xff;
     chains[c].mute_rb_wait = 0;
+    release_held(bank);
   }
   if (bank->rb_pending) {
     int removed = bank->role[ROLE_ACT];
@@ -505,6 +576,7 @@ static void bank_boundary(int c, int env_changed) {
     bank->gen = (bank->gen + 1) & 0xff;
     if (bank->rollbacks < 0xffff) bank->rollbacks++;
     chains[c].mute_rb_wait = 0;
+    release_held(bank);
   } else if (bank->shadow == SHADOW_READY) {
     if (bank->step_set[bank->role[ROLE_SHD]]) temp_step_swapped(c);
     if (bank->valid[ROLE_ACT] && bank->judged) {
@@ -1162,8 +1234,10 @@ static void strobe(void) {
 static void boundaries_at(int64_t n) {
   int i, c;
   while (model.n_bounds > 0 && model.bound[0].b <= n) {
-    if (model.bound[0].b == n)
+    if (model.bound[0].b == n) {
       for (c = 0; c < model.n_chains; c++) bank_boundary(c, model.bound[0].env_changed[c]);
+      builder_next();
+    }
     for (i = 1; i < model.n_bounds; i++) model.bound[i - 1] = model.bound[i];
     model.n_bounds--;
   }
@@ -1287,22 +1361,21 @@ int gd_model_build_ready(int chain) {
   bank->shadow = SHADOW_READY;
   bank->valid[ROLE_SHD] = 1;
   bank->shadow_init = bank->build_init;
+  builder_next();
   return 0;
 }
-
-/* an init whose build the design started after a rollback took effect, as CH_STATUS shows it */
-void gd_model_init_request(int chain) { request_init(chain); }
 
 void gd_model_coef(int index, int coef_i, int coef_q) {
   model.staged_coef[index][0] = coef_i;
   model.staged_coef[index][1] = coef_q;
 }
 
-/* returns -1 when the image is dropped behind a pending rollback */
+/* returns -1 when the image is dropped behind a pending rollback, 1 when it waits behind one */
 int gd_model_image(int chain) {
-  if (!request_build(chain, (const int32_t(*)[2])model.staged_coef)) return -1;
+  int queued = request_build(chain, (const int32_t(*)[2])model.staged_coef);
+  if (queued < 0) return -1;
   chains[chain].bank.build_temp = temp_now(chain);
-  return 0;
+  return queued;
 }
 
 void gd_model_staged_coef(int index, int *coef_i, int *coef_q) {
@@ -1366,6 +1439,7 @@ int gd_model_resolve_rollback(int chain, int outcome) {
       ch->bank = ch->snapshot;
       if (!request_rollback(chain, ch->bank.gen)) result = -1;
       bank_boundary(chain, 0);
+      builder_next();
       break;
     case GD_MODEL_RB_STALE: ch->bank.stale = 1; break;
     case GD_MODEL_RB_AFTER:
@@ -1402,7 +1476,10 @@ void gd_model_obs_switch(int select, int enable) {
 
 /* a boundary of the chain applied now, for a swap or rollback of the loop that the test saw
    after the fact */
-void gd_model_boundary_now(int chain) { bank_boundary(chain, 0); }
+void gd_model_boundary_now(int chain) {
+  bank_boundary(chain, 0);
+  builder_next();
+}
 
 /* the staged coefficients are those of the chain's active set, as an export has shown them */
 void gd_model_settle_active(int chain) {
@@ -1559,11 +1636,12 @@ int core_blocked(int chain) { return chains[chain].muted || chains[chain].faulte
 
 int core_shadow_busy(int chain) {
   const bank_t *bank = &chains[chain].bank;
-  return bank->shadow != SHADOW_EMPTY || bank->rb_pending;
+  return bank->shadow != SHADOW_EMPTY || bank->rb_pending || bank->held;
 }
 
 void core_step_build(int chain, const int32_t coef[TEMP_COEFS][2], int temp) {
   bank_t *bank = &chains[chain].bank;
+  enter_builder(bank);
   memcpy(bank->build_coef, coef, sizeof(bank->build_coef));
   bank->shadow = SHADOW_BUILDING;
   bank->valid[ROLE_SHD] = 0;

@@ -43,7 +43,6 @@ int gd_model_cycle_count(void);
 
 /* events the model cannot see at the ports */
 int gd_model_build_ready(int chain);
-void gd_model_init_request(int chain);
 void gd_model_coef(int index, int coef_i, int coef_q);
 int gd_model_image(int chain);
 void gd_model_set_judged(int chain);

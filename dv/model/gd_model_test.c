@@ -627,6 +627,57 @@ static void test_build_behind_rollback(void) {
   check(gd_model_build_ready(0) == 0, "built after the rollback", 0, 0);
 }
 
+/* the same requests queued behind a build of chain 1, decided when their turn comes */
+static void test_build_queued_behind_rollback(void) {
+  int coef[40];
+  int k, status, mask;
+
+  /* the turn comes after the boundary: built */
+  probation_setup();
+  write_reg(0x1048, 0x1);
+  write_reg(0x1008, 0x2);
+  write_reg(0x1008, 0x1);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0xe0) == 0x20 && (mask & 0xc0) == 0xc0, "init waits, shadow empty", status, 0x20);
+  step(1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x920) == 0x900 && (mask & 0xc0) == 0, "rolled back, init building", status, 0x900);
+  check(gd_model_build_ready(1) == 0, "chain 1 built", 0, 0);
+  check(gd_model_build_ready(0) == 0, "init built after the boundary", 0, 0);
+  step(1);
+  run(200);
+  check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10003, "two swaps, a rollback, a swap",
+        gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10003);
+
+  /* the turn comes while the rollback is pending: dropped */
+  probation_setup();
+  write_reg(0x1048, 0x1);
+  write_reg(0x1008, 0x2);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x00800000;
+  for (k = 0; k < 40; k++) gd_model_coef(k, coef[k], 0);
+  check(gd_model_image(0) == 1, "image waits", gd_model_image(0), 1);
+  check(gd_model_build_ready(1) == 0, "chain 1 built first", 0, 0);
+  step(1);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x9e0) == 0x900 && (mask & 0xc0) == 0xc0, "rolled back, image dropped", status,
+        0x900);
+  check(gd_model_build_ready(0) == -1, "no build of the dropped image", 0, -1);
+
+  /* INIT and ROLLBACK in one write behind chain 1: the init is not aborted and builds later */
+  probation_setup();
+  write_reg(0x1048, 0x1);
+  write_reg(0x1008, 0x3);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0xe0) == 0x20, "init queued, rollback pending", status & 0xe0, 0x20);
+  step(1);
+  run(200);
+  check(gd_model_build_ready(1) == 0, "chain 1 built", 0, 0);
+  check(gd_model_build_ready(0) == 0, "queued init built after the boundary", 0, 0);
+}
+
 /* a rollback handed over from the observation loop ends probation and takes effect at the
    next boundary; renewal and fault flags stay until CLEAR_FAULT */
 static void test_loop_rollback(void) {
@@ -903,6 +954,7 @@ int gd_model_self_test(void) {
   test_mute_refused();
   test_mute_at_swap();
   test_build_behind_rollback();
+  test_build_queued_behind_rollback();
   test_temp_interpolation();
   test_temp_steps();
   test_update_temperature();

@@ -4,8 +4,6 @@ package gd_outcome_tests_pkg;
   import gd_safety_tests_pkg::*;
   import gd_corner_tests_pkg::*;
 
-  import "DPI-C" function void gd_model_init_request(input int chain);
-
   localparam bit [2:0] ResultLowDrive = 3'd2;
   localparam bit [2:0] ResultStale = 3'd5;
   localparam bit [2:0] ResultSuperseded = 3'd7;
@@ -752,7 +750,6 @@ package gd_outcome_tests_pkg;
       while (status[7:6] == 2'd0 && vif.cycle - start < 20000);
       if (status[7:6] == 2'd0)
         report_error($sformatf("builder busy: init never built, CH_STATUS 0x%08h", status));
-      else gd_model_init_request(0);
       for (int c = 0; c < Chains; c++) wait_ready(c);
       for (int c = 0; c < Chains; c++)
         check_status(c, "builder busy, init built after the rollback");
