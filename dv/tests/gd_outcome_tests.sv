@@ -841,6 +841,115 @@ package gd_outcome_tests_pkg;
     endtask
   endclass
 
+  // An init or an image load for a chain whose rollback is pending, queued behind inits of
+  // every other chain, so its build would start only after the boundary that applies the
+  // rollback. It must be built and swapped in like any other.
+  class gd_outcome_build_queued extends gd_outcome_build_rollback;
+    localparam int ReadyWithin = 12000;
+    localparam int StageWithin = 200;
+
+    static function string test_name(bit image_request);
+      if (image_request) return "outcome_image_queued";
+      return "outcome_build_queued";
+    endfunction
+
+    function new(gd_env env, bit image_request);
+      super.new(env, image_request);
+      name = test_name(image_request);
+    endfunction
+
+    // The DMA command ends only when the builder takes the image's coefficients, so the
+    // command is left running across the boundary and the model is told of the image once
+    // its beats are staged.
+    task image_queued(output bit [31:0] earlier);
+      if (!set.randomize() with {saturating == 0;})
+        report_error("randomize of a coefficient set failed");
+      env.axi.write_image(32'h0060_0000, set.coef_i, set.coef_q);
+      read(RegDmaStatus, earlier);
+      write(RegDmaAddr, 32'h0060_0000);
+      write(RegDmaLen, 320);
+      write_expect(RegDmaCmd, {18'd0, 6'd0, 6'd0, 2'd1}, 0, "image load");
+      env.wait_cycles(StageWithin);
+      for (int k = 0; k < 40; k++) gd_model_coef(k, set.coef_i[k], set.coef_q[k]);
+      if (gd_model_image(0) != 1)
+        report_error("queued image: the model did not hold it behind the rollback");
+    endtask
+
+    task image_done(bit [31:0] earlier);
+      bit [31:0] later;
+      longint start = vif.cycle;
+      do
+        read(RegDmaStatus, later);
+      while ((later[31:24] == earlier[31:24] || later[8]) && vif.cycle - start < ReadyWithin);
+      if (later[16] || later[31:24] != earlier[31:24] + 8'd1)
+        report_error($sformatf(
+                     "queued image: DMA_STATUS 0x%08h (0x%08h before), expected one more command done without error",
+                     later,
+                     earlier
+                     ));
+    endtask
+
+    task run();
+      bit [31:0] status, prior, dma_before;
+      longint start;
+      set_budget(1500000);
+      bring_up();
+      env.obs.mode = 1;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcOfdm;
+      for (int c = 0; c < Chains; c++)
+        write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      commit_held();
+      last_good_all();
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+
+      // builder busy with the other chains, then the rollback and the request
+      for (int c = 1; c < Chains; c++) command(c, CmdInit);
+      write_expect(chain_reg(0, ChCmd), CmdRollback, 0, "rollback");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0000_00e0, 32'h0000_0020, "rollback pending");
+      read(chain_reg(0, ChStatus), prior);
+      if (image_request) image_queued(dma_before);
+      else write_expect(chain_reg(0, ChCmd), CmdInit, 0, "init behind the rollback");
+      env.wait_cycles(20);
+      expect_bits(0, 32'h0070_00e0, {9'd0, prior[22:20], 20'h0_0020}, "request queued");
+
+      // the rollback takes effect while the builder still serves the other chains
+      single_strobe(10);
+      env.wait_cycles(250);
+      read(chain_reg(Chains - 1, ChStatus), status);
+      if (status[7:6] == 2'd2)
+        report_error($sformatf(
+                     "chain %0d ready before the rollback took effect, CH_STATUS 0x%08h, so the request was not queued",
+                     Chains - 1,
+                     status
+                     ));
+      for (int c = 0; c < Chains; c++) check_status(c, "rolled back, request queued");
+      expect_bits(0, 32'h0000_0b20, 32'h0000_0900, "rolled back, judged");
+
+      // the request builds after the other chains and swaps in
+      for (int c = 1; c < Chains; c++) wait_ready(c);
+      if (image_request) image_done(dma_before);
+      start = vif.cycle;
+      do
+        read(chain_reg(0, ChStatus), status);
+      while (status[7:6] != 2'd2 && vif.cycle - start < ReadyWithin);
+      if (status[7:6] != 2'd2)
+        report_error($sformatf(
+                     "request queued behind the rollback never built, CH_STATUS 0x%08h", status));
+      else if (gd_model_build_ready(0) != 0) report_error("chain 0: the model holds no build");
+      if (status[22:20] == ResultSuperseded)
+        report_error($sformatf("CH_STATUS 0x%08h, RESULT superseded after the build", status));
+      for (int c = 0; c < Chains; c++) check_status(c, "built after the rollback");
+      single_strobe(10);
+      env.wait_cycles(250);
+      for (int c = 0; c < Chains; c++) check_status(c, "swapped in after the rollback");
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
   // A mute on probation whose rollback is refused because a software rollback waits. Probation
   // ends with the request, so a second strobe over the limit requests no rollback, before the
   // boundary or after it. With clear_early, two CLEAR_FAULT writes between the refusal and the
@@ -1011,6 +1120,14 @@ package gd_outcome_tests_pkg;
       end
       "outcome_image_rollback": begin
         gd_outcome_build_rollback test = new(env, 1);
+        return test;
+      end
+      "outcome_build_queued": begin
+        gd_outcome_build_queued test = new(env, 0);
+        return test;
+      end
+      "outcome_image_queued": begin
+        gd_outcome_build_queued test = new(env, 1);
         return test;
       end
       "outcome_mute_refused": begin
