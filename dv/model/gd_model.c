@@ -47,6 +47,7 @@
 #define SLOT_COUNT_MAX 0x1ffffu
 #define UNMUTE_DELAY 2
 #define GUARD_CHECK_DELAY 3
+#define RB_ANSWER_DELAY 3
 
 typedef struct {
   int32_t i;
@@ -135,6 +136,7 @@ typedef struct {
   int mute_rb_wait;
   int rb_check_due;
   int64_t rb_check_cycle;
+  int64_t rb_answer_cycle;
   int64_t sw_rb_cycle;
   uint64_t slot_power;
   uint32_t slot_clip;
@@ -850,6 +852,7 @@ static void guard_rollback_checks(void) {
        rollback */
     bank->probation = 0;
     ch->probation_change = model.t;
+    ch->rb_answer_cycle = model.t + RB_ANSWER_DELAY;
 
     /* a software rollback accepted in this cycle and the mute make one request */
     if (ch->sw_rb_cycle == model.t && bank->rb_pending) {
@@ -862,10 +865,15 @@ static void guard_rollback_checks(void) {
   }
 }
 
+/* A CLEAR_FAULT from two cycles after a strobe that requests a rollback on probation counts
+   as written after the request, and is ignored until the banks answer it or the rollback takes
+   effect. The model answers at the check, so a refusal still holds the clear off until the
+   banks' answer three cycles later. */
 static void clear_fault(int c) {
   chain_t *ch = &chains[c];
   if (ch->mute_rb_wait) return;
   if (ch->rb_check_due && ch->bank.probation && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
+  if (model.t < ch->rb_answer_cycle) return;
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
   ch->renewed = 0;
@@ -947,7 +955,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x030: *field_mask = 0x071f1f03u; return &model.solve_ctrl;
     case 0x034: *field_mask = 0xffffffffu; return &model.solve_min_drive;
     case 0x038: *field_mask = 0xffffffffu; return &model.solve_coef_bound;
-    case 0x040: *field_mask = 0x000000ffu; return &model.guard_margin;
+    case 0x040: *field_mask = 0x0000ffffu; return &model.guard_margin;
     case 0x044: *field_mask = 0xffffffffu; return &model.guard_pwr_limit;
     case 0x048: *field_mask = 0x0000ffffu; return &model.guard_sat_limit;
     case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
@@ -1415,6 +1423,16 @@ int gd_model_guard_count(int chain, int which) {
 }
 
 int gd_model_muted(int chain) { return chains[chain].muted; }
+
+/* verdict on probation: E against the larger of the stored E and GUARD_MARGIN.FLOOR, times
+   MARGIN in Q2.6 */
+int gd_model_verdict_fails(int e_stored, int e) {
+  uint64_t margin = model.guard_margin & 0xffu;
+  uint64_t least = (model.guard_margin >> 8) & 0xffu;
+  uint64_t reference = (uint64_t)(e_stored & 0xffff);
+  if (reference < least) reference = least;
+  return (uint64_t)(e & 0xffff) * 64u > reference * margin;
+}
 
 void gd_model_defer_rollback(int chain, int on) {
   chains[chain].defer_rollback = on;

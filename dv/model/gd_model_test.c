@@ -602,6 +602,81 @@ static void test_mute_at_swap(void) {
         gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
 }
 
+/* CLEAR_FAULT at every offset from -4 to +6 of a strobe over the limit on probation: served up
+   to one cycle after the strobe, ignored from two cycles after it */
+static void clear_trial(int premuted, int offset) {
+  int coef[40];
+  int c, status, mask, strobe_cycle, unmuted_between = 0;
+  start();
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, 0x7);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  write_reg(0x1008, 0x1);
+  gd_model_build_ready(0);
+  step(1);
+  run(200);
+  gd_model_set_judged(0);
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x01000000;
+  load_image(0, coef);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  if (premuted) write_reg(0x04c, 0);
+  run(300);
+  step(1);
+  run(200);
+  gd_model_renewed(0);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0xa) == (premuted ? 0xa : 0x8), "on probation before the trial", status & 0xa,
+        premuted ? 0xa : 0x8);
+
+  write_reg(0x04c, 0);
+  run(300);
+  strobe_cycle = gd_model_cycle_count() + 10;
+  scheduled_strobe = strobe_cycle;
+  while (gd_model_cycle_count() < strobe_cycle + 20) {
+    if (gd_model_cycle_count() == strobe_cycle + 4 && !gd_model_muted(0)) unmuted_between = 1;
+    if (gd_model_cycle_count() == strobe_cycle + offset) step_full(0, 0, 1, 1, 0x1008, 0x8, 0xf);
+    else step(0);
+  }
+  scheduled_strobe = -1;
+  status = gd_model_ch_status(0, &mask);
+  if (offset <= 1) {
+    check((status & 0x80002a) == 0x22, "clear served before the check", status & 0x80002a, 0x22);
+    check(unmuted_between, "unmuted before the strobe's own mute", unmuted_between, 1);
+  } else {
+    check((status & 0x80002a) == 0x800022, "clear ignored after the request", status & 0x80002a,
+          0x800022);
+    check(unmuted_between == !premuted, "mute kept", unmuted_between, !premuted);
+  }
+  write_reg(0x04c, 0xffff);
+  run(200);
+  status = gd_model_ch_status(0, &mask);
+  check(((unsigned)status >> 24) == 3 && (status & 0xd22) == 0x902, "rolled back, still muted",
+        status, 0x03000902);
+}
+
+static void test_clear_at_strobe(void) {
+  int premuted, offset;
+  for (premuted = 0; premuted < 2; premuted++)
+    for (offset = -4; offset <= 6; offset++) clear_trial(premuted, offset);
+}
+
+/* GUARD_MARGIN.FLOOR raises the stored E that the verdict compares with */
+static void test_guard_floor(void) {
+  start();
+  check(gd_model_verdict_fails(0, 1), "stored 0 fails E 1 with FLOOR 0", 0, 1);
+  write_reg(0x040, 0x160);
+  check(!gd_model_verdict_fails(0, 1), "FLOOR 1 passes E 1", 1, 0);
+  check(gd_model_verdict_fails(0, 2), "FLOOR 1 fails E 2 at 1.5", 0, 1);
+  write_reg(0x040, 0x280);
+  check(!gd_model_verdict_fails(0, 4) && !gd_model_verdict_fails(2, 4), "FLOOR 2 passes E 4", 1, 0);
+  check(gd_model_verdict_fails(2, 5), "FLOOR 2 fails E 5", 0, 1);
+  check(!gd_model_verdict_fails(3, 6) && gd_model_verdict_fails(3, 7), "stored above FLOOR", 0, 0);
+  write_reg(0x040, 0xffff);
+  check(!gd_model_verdict_fails(0, 0x1fd) && gd_model_verdict_fails(0, 0x3fc),
+        "largest FLOOR and MARGIN", 0, 0);
+}
+
 /* an init or image requested while a rollback of the chain is pending is dropped */
 static void test_build_behind_rollback(void) {
   int coef[40];
@@ -953,6 +1028,8 @@ int gd_model_self_test(void) {
   test_loop_rollback();
   test_mute_refused();
   test_mute_at_swap();
+  test_clear_at_strobe();
+  test_guard_floor();
   test_build_behind_rollback();
   test_build_queued_behind_rollback();
   test_temp_interpolation();
