@@ -7,6 +7,7 @@ dv/tests/gd_stress_tests.sv
 dv/tests/gd_outcome_tests.sv
 dv/tests/gd_temp_tests.sv
 dv/tests/gd_sched_tests.sv
+dv/tests/gd_guard_tests.sv
 dv/tb/gd_tb_dut.sv
 dv/tb/tb_top.sv
 dv/model/gd_model.c

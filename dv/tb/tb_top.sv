@@ -9,6 +9,7 @@ module tb_top;
   import gd_outcome_tests_pkg::*;
   import gd_temp_tests_pkg::*;
   import gd_sched_tests_pkg::*;
+  import gd_guard_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -30,6 +31,7 @@ module tb_top;
     if (test == null) test = gd_make_outcome_test(name, env);
     if (test == null) test = gd_make_temp_test(name, env);
     if (test == null) test = gd_make_sched_test(name, env);
+    if (test == null) test = gd_make_guard_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();

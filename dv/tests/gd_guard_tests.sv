@@ -1,0 +1,359 @@
+package gd_guard_tests_pkg;
+  import gd_tb_pkg::*;
+  import gd_top_tests_pkg::*;
+  import gd_safety_tests_pkg::*;
+
+  import "DPI-C" function int gd_model_verdict_fails(
+    input int e_stored,
+    input int e
+  );
+
+  // status of chain 0 against the model and against the bits given
+  class gd_guard_test extends gd_safety_test;
+    function new(gd_env env, string name);
+      super.new(env, name);
+    endfunction
+
+    task expect_bits(bit [31:0] mask, bit [31:0] value, string where);
+      bit [31:0] status;
+      int model_mask;
+      int expected;
+      read(chain_reg(0, ChStatus), status);
+      expected = gd_model_ch_status(0, model_mask);
+      if (((status ^ expected) & model_mask) != 0)
+        report_error($sformatf(
+                     "%s: chain 0 CH_STATUS 0x%08h, model 0x%08h under 0x%08h",
+                     where,
+                     status,
+                     expected,
+                     model_mask
+                     ));
+      if ((status & mask) != value)
+        report_error(
+            $sformatf(
+            "%s: chain 0 CH_STATUS 0x%08h, bits 0x%08h expected 0x%08h", where, status, mask, value
+            ));
+    endtask
+  endclass
+
+  // A CH_CMD.CLEAR_FAULT completing in cycle w = t - 4 .. t + 6 around a strobe in cycle t whose
+  // clip count is over the limit of chain 0 on probation, once with the chain muted already and
+  // once muted by that strobe. The chain also carries RB_REFUSED and FAULTED. A write up to
+  // t + 1 is served before the check and the strobe mutes the chain again, a later one is
+  // ignored until the rollback takes effect.
+  class gd_clear_fault_at_strobe extends gd_guard_test;
+    localparam int FirstOffset = -4;
+    localparam int LastOffset = 6;
+    localparam int LastServed = 1;
+    int served_seen;
+    int ignored_seen;
+
+    function new(gd_env env);
+      super.new(env, "clear_fault_at_strobe");
+    endfunction
+
+    task clear_at(longint done_cycle);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr  = chain_reg(0, ChCmd);
+      item.data  = CmdClearFault;
+      item.strb  = 4'hf;
+      access_at(item, done_cycle);
+    endtask
+
+    function bit sent_between(longint first, longint last);
+      for (longint k = first; k <= last; k++)
+      if (env.dac.history.exists(k) && env.dac.history[k][31:0] != 0) return 1;
+      return 0;
+    endfunction
+
+    task expect_output(bit expected, longint first, longint last, string where);
+      if (sent_between(first, last) != expected)
+        report_error($sformatf(
+                     "%s: chain 0 output %s in cycles %0d to %0d",
+                     where,
+                     expected ? "zero" : "sent",
+                     first,
+                     last
+                     ));
+    endtask
+
+    // an overranged capture with OVR_LIMIT 1 faults chain 0 off probation
+    task fault_chain(string where);
+      bit [31:0] status;
+      longint start;
+      receiver.full_scale[0] = 1;
+      observing(1, 16, 1);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        read(chain_reg(0, ChStatus), status);
+      end while (!status[2] && vif.cycle - start < 100000);
+      stop_and_settle();
+      receiver.full_scale[0] = 0;
+      expect_bits(32'h0004_002e, 32'h0004_0004, {where, ", faulted"});
+    endtask
+
+    task trial(bit premuted, int offset);
+      string where = $sformatf(
+          "%s, w = t %s %0d",
+          premuted ? "muted already" : "muted by the strobe",
+          offset < 0 ? "-" : "+",
+          offset < 0 ? -offset : offset
+      );
+      bit served = offset <= LastServed;
+      longint strobe;
+
+      // a refused rollback leaves RB_REFUSED set, then a swap of a judged bank on probation
+      write_expect(chain_reg(0, ChCmd), CmdRollback, 0, "rollback without last-good");
+      env.wait_cycles(20);
+      expect_bits(32'h0004_0020, 32'h0004_0000, {where, ", refused rollback"});
+      fault_chain(where);
+      image(0);
+      wait_ready(0);
+      guard_limits(32'hffff_ffff, premuted ? 0 : 32'hffff, 32'hffff);
+      strobe_at(vif.cycle + 20);
+      env.wait_cycles(250);
+      check_status_all({where, ", swapped in"});
+      expect_bits(32'h0004_0d2e, premuted ? 32'h0004_050e : 32'h0004_050c, {where, ", on probation"
+                  });
+
+      // the strobe over the limit with the clear around it
+      guard_limits(32'hffff_ffff, 0, 32'hffff);
+      env.wait_cycles(200);
+      strobe = vif.cycle + 40;
+      fork
+        strobe_at(strobe);
+        clear_at(strobe + offset);
+      join
+      while (vif.cycle < strobe + 30) @(negedge vif.clk);
+      expect_bits(32'h0004_002e, served ? 32'h0000_0022 : 32'h0004_0026, where);
+      if (premuted && served) begin
+        expect_output(0, strobe + offset - 4, strobe + offset + 2, {where, ", before the clear"});
+        expect_output(1, strobe + offset + 3, strobe + 4, {where, ", between the clear and the mute"
+                      });
+      end
+      if (!premuted) expect_output(1, strobe - 8, strobe + 4, {where, ", before the mute"});
+      expect_output(0, premuted && !served ? strobe - 8 : strobe + 5, strobe + 20, {where, ", muted"
+                    });
+      if (served) served_seen++;
+      else ignored_seen++;
+
+      // the rollback takes effect at the strobe's own boundary, still muted
+      while (vif.cycle < strobe + BoundaryAdvance + Latency + 40) @(negedge vif.clk);
+      check_status_all({where, ", rolled back"});
+      expect_bits(32'h0000_0d2a, 32'h0000_0902, {where, ", rolled back, muted"});
+
+      // limits back, then a clear after the rollback is served
+      guard_limits();
+      strobe_at(vif.cycle + 50);
+      env.wait_cycles(200);
+      clear_mutes();
+      env.wait_cycles(40);
+      expect_bits(32'h0004_002e, 32'h0, {where, ", cleared after the rollback"});
+    endtask
+
+    task run();
+      set_budget(2000000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
+      for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      write(RegClipLevel, 32'h0800);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+      judge_chains(1);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(1000);
+
+      for (int premuted = 0; premuted < 2; premuted++)
+        for (int offset = FirstOffset; offset <= LastOffset; offset++) trial(premuted, offset);
+      $display("%0d clears served, %0d ignored", served_seen, ignored_seen);
+
+      env.source.kind = gd_tx_source::SrcPeaky;
+      env.wait_cycles(2000);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // GUARD_MARGIN.FLOOR: the register field, then a stored E of 0 and a later E of 1 LSB on
+  // probation, failing with FLOOR 0 and passing with FLOOR 1. The noise that gives E 1 LSB is
+  // found on observations off probation, which store every E.
+  class gd_guard_floor extends gd_guard_test;
+    localparam int Noises[11] = '{0, 4, 6, 8, 10, 12, 14, 16, 20, 24, 28};
+    int noise = -1;
+
+    function new(gd_env env);
+      super.new(env, "guard_floor");
+    endfunction
+
+    task register_field();
+      read_expect(RegGuardMargin, 32'h0000_0060, 32'h0000_ffff, "GUARD_MARGIN reset");
+      write(RegGuardMargin, 32'h0000_a5c3);
+      read_expect(RegGuardMargin, 32'h0000_a5c3, 32'h0000_ffff, "GUARD_MARGIN both fields");
+      write(RegGuardMargin, 32'h0000_0700, 4'b0010);
+      read_expect(RegGuardMargin, 32'h0000_07c3, 32'h0000_ffff, "GUARD_MARGIN.FLOOR byte");
+      write(RegGuardMargin, 32'h0000_0011, 4'b0001);
+      read_expect(RegGuardMargin, 32'h0000_0711, 32'h0000_ffff, "GUARD_MARGIN.MARGIN byte");
+      write(RegGuardMargin, 32'h0000_0060);
+      read_expect(RegGuardMargin, 32'h0000_0060, 32'h0000_ffff, "GUARD_MARGIN restored");
+    endtask
+
+    // Observations of chain 0 with the noise given (negative for none) until one completes, or
+    // with on_probation until its verdict shows, then the loop's outcome handed to the model.
+    // CH_ERR is read at once for a verdict, because a chain that passes is picked again and
+    // its next observation stores a new E.
+    task observe(int level, bit on_probation, output bit [31:0] error_metric);
+      bit [31:0] counts, status;
+      longint start;
+      write(chain_reg(0, ChObs), 0);
+      receiver.noise = level < 0 ? 0 : level;
+      receiver.noisy[0] = level >= 0;
+      observing(1);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        read(chain_reg(0, ChObs), counts);
+        read(chain_reg(0, ChStatus), status);
+      end while ((on_probation ? !(status[11] || status[5]) : counts[15:0] == 0) &&
+                 vif.cycle - start < 300000);
+      if (on_probation) read(chain_reg(0, ChErr), error_metric);
+      if (counts[15:0] == 0)
+        report_error($sformatf("no completed observation of chain 0, CH_OBS 0x%08h", counts));
+
+      // a chain picked again keeps the noise to the end of its capture
+      stop_and_settle(on_probation && status[5]);
+      receiver.noisy[0] = 0;
+      if (!on_probation) read(chain_reg(0, ChErr), error_metric);
+      $display("cycle %0d: noise %0d, CH_ERR stored %0d last %0d, CH_STATUS 0x%08h", vif.cycle,
+               level, error_metric[15:0], error_metric[31:16], status);
+    endtask
+
+    task calibrate();
+      bit [31:0] error_metric;
+
+      // the clean copy first, which must read E 0
+      observe(-1, 0, error_metric);
+      if (error_metric[31:16] != 0) begin
+        report_error($sformatf(
+                     "an observation that copies the chain's output reads E %0d, so no stored E of 0 can be set up",
+                     error_metric[31:16]
+                     ));
+        return;
+      end
+      foreach (Noises[k]) begin
+        observe(Noises[k], 0, error_metric);
+        if (error_metric[31:16] > 1 && Noises[k] > 0) break;
+        if (error_metric[31:16] == 1) begin
+          observe(Noises[k], 0, error_metric);
+          if (error_metric[31:16] == 1) begin
+            noise = Noises[k];
+            break;
+          end
+        end
+      end
+      if (noise < 0) report_error("no receiver noise gave an E of 1 LSB twice");
+      else $display("receiver noise %0d gives an E of 1 LSB", noise);
+    endtask
+
+    // a stored E of 0, then a swap on probation and an observation at E 1 LSB
+    task verdict(bit [7:0] floor_value);
+      bit [31:0] error_metric, updates;
+      bit fails;
+      string where = $sformatf("FLOOR %0d", floor_value);
+      observe(-1, 0, error_metric);
+      if (error_metric[15:0] != 0)
+        report_error($sformatf(
+                     "%s: stored E %0d without noise, expected 0", where, error_metric[15:0]));
+      image(0);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all({where, ", swapped in"});
+      expect_bits(32'h0000_0d28, 32'h0000_0508, {where, ", on probation"});
+      read(chain_reg(0, ChUpdates), updates);
+
+      write(RegGuardMargin, {16'd0, floor_value, 8'h60});
+      observe(noise, 1, error_metric);
+      if (error_metric[31:16] != 1 || error_metric[15:0] > 1)
+        report_error($sformatf(
+                     "%s: CH_ERR 0x%08h, the verdict did not see a stored 0 and an E of 1",
+                     where,
+                     error_metric
+                     ));
+      fails = gd_model_verdict_fails(0, int'(error_metric[31:16])) != 0;
+      if (fails != (floor_value == 0))
+        report_error($sformatf(
+                     "%s: the model's verdict %0d on E %0d", where, fails, error_metric[31:16]));
+      if (fails) begin
+        expect_bits(32'h0000_0828, 32'h0000_0020, {where, ", failed, rollback pending"});
+        if (error_metric[15:0] != 0)
+          report_error($sformatf(
+                       "%s: stored E %0d after a failed verdict", where, error_metric[15:0]));
+      end else begin
+        expect_bits(32'h0000_0828, 32'h0000_0800, {where, ", passed, judged"});
+        if (error_metric[15:0] != error_metric[31:16])
+          report_error($sformatf(
+                       "%s: stored E %0d after a passed verdict on E %0d",
+                       where,
+                       error_metric[15:0],
+                       error_metric[31:16]
+                       ));
+      end
+
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status_all({where, ", at the boundary"});
+      read_expect(chain_reg(0, ChUpdates), updates + (fails ? 32'h0001_0000 : 32'h0), '1, {
+                  where, ", CH_UPDATES"});
+      write(RegGuardMargin, 32'h0000_0060);
+    endtask
+
+    task run();
+      set_budget(3000000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+      register_field();
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
+      for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
+      commit_held();
+      init_chains();
+      single_strobe(10);
+      env.wait_cycles(250);
+
+      calibrate();
+      if (noise >= 0) begin
+        verdict(0);
+        verdict(1);
+      end
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  function automatic gd_test gd_make_guard_test(string name, gd_env env);
+    case (name)
+      "clear_fault_at_strobe": begin
+        gd_clear_fault_at_strobe test = new(env);
+        return test;
+      end
+      "guard_floor": begin
+        gd_guard_floor test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
