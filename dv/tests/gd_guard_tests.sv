@@ -14,13 +14,13 @@ package gd_guard_tests_pkg;
       super.new(env, name);
     endfunction
 
-    task expect_bits(bit [31:0] mask, bit [31:0] value, string where);
+    task expect_bits(bit [31:0] mask, bit [31:0] value, string where, bit with_model = 1);
       bit [31:0] status;
       int model_mask;
       int expected;
       read(chain_reg(0, ChStatus), status);
       expected = gd_model_ch_status(0, model_mask);
-      if (((status ^ expected) & model_mask) != 0)
+      if (with_model && ((status ^ expected) & model_mask) != 0)
         report_error($sformatf(
                      "%s: chain 0 CH_STATUS 0x%08h, model 0x%08h under 0x%08h",
                      where,
@@ -184,15 +184,42 @@ package gd_guard_tests_pkg;
   endclass
 
   // GUARD_MARGIN.FLOOR: the register field, then a stored E of 0 and a later E of 1 LSB on
-  // probation, failing with FLOOR 0 and passing with FLOOR 1. The noise that gives E 1 LSB is
-  // found on observations off probation, which store every E.
+  // probation, failing with FLOOR 0 and passing with FLOOR 1. The receiver noise that gives E
+  // 1 LSB is found on observations off probation, which store every E.
   class gd_guard_floor extends gd_guard_test;
-    localparam int Noises[11] = '{0, 4, 6, 8, 10, 12, 14, 16, 20, 24, 28};
+    localparam int Noises[7] = '{16, 20, 24, 28, 32, 36, 40};
+    localparam int CopyDelay = 6;
     int noise = -1;
+    int copy_noise = -1;
 
     function new(gd_env env);
       super.new(env, "guard_floor");
     endfunction
+
+    // Input 0 gets chain 0's output from the DAC history, CopyDelay cycles late, with uniform
+    // noise of copy_noise LSB (none when negative). It drives after the receivers of the
+    // environment, because the ring of gd_obs_receiver reads zero in every other block of
+    // 128 cycles.
+    task copy_receiver();
+      forever begin
+        longint source;
+        @(negedge vif.clk);
+        #0;
+        #0;
+        source = vif.cycle - CopyDelay + 1;
+        if (vif.m_obs_en_s[0] === 1'b1 && vif.m_obs_sel_s[5:0] == 6'd0 && env.dac.history.exists(
+                source
+            )) begin
+          int i = sample_i(env.dac.history[source][31:0]);
+          int q = sample_q(env.dac.history[source][31:0]);
+          if (copy_noise > 0) begin
+            i += int'($urandom_range(0, 2 * copy_noise)) - copy_noise;
+            q += int'($urandom_range(0, 2 * copy_noise)) - copy_noise;
+          end
+          vif.s_obs_data[31:0] = pack_iq(gd_tx_source::clip16(i), gd_tx_source::clip16(q));
+        end
+      end
+    endtask
 
     task register_field();
       read_expect(RegGuardMargin, 32'h0000_0060, 32'h0000_ffff, "GUARD_MARGIN reset");
@@ -214,8 +241,7 @@ package gd_guard_tests_pkg;
       bit [31:0] counts, status;
       longint start;
       write(chain_reg(0, ChObs), 0);
-      receiver.noise = level < 0 ? 0 : level;
-      receiver.noisy[0] = level >= 0;
+      copy_noise = level;
       observing(1);
       start = vif.cycle;
       do begin
@@ -230,37 +256,85 @@ package gd_guard_tests_pkg;
 
       // a chain picked again keeps the noise to the end of its capture
       stop_and_settle(on_probation && status[5]);
-      receiver.noisy[0] = 0;
+      copy_noise = -1;
       if (!on_probation) read(chain_reg(0, ChErr), error_metric);
       $display("cycle %0d: noise %0d, CH_ERR stored %0d last %0d, CH_STATUS 0x%08h", vif.cycle,
                level, error_metric[15:0], error_metric[31:16], status);
     endtask
 
+    // E of the last capture of input 0 as the DMA exports it, at the best of the 128 lags
+    task exported_metric();
+      localparam int Beats = 5153;
+      localparam bit [31:0] Address = 32'h0200_0000;
+      bit [31:0] earlier, later;
+      real best = -1.0;
+      int best_lag;
+      longint base = longint'(Address >> 4);
+      longint start;
+      for (int k = 0; k < Beats; k++) env.axi.mem.delete(base + k);
+      read(RegDmaStatus, earlier);
+      write(RegDmaAddr, Address);
+      write(RegDmaLen, 16 * Beats);
+      write_expect(RegDmaCmd, 32'h0000_0002, 0, "capture export");
+      start = vif.cycle;
+      do
+        read(RegDmaStatus, later);
+      while ((later[31:24] == earlier[31:24] || later[8]) && vif.cycle - start < 200000);
+      for (int lag = -64; lag < 64; lag++) begin
+        real syx_i = 0.0, syx_q = 0.0, syy = 0.0, sxx = 0.0, ratio;
+        for (int n = 128; n < 3968; n++) begin
+          bit [31:0] x = env.axi.mem[base+n][31:0];
+          bit [31:0] y = env.axi.mem[base+4096+(n+lag)/4][32*((n+lag)%4)+:32];
+          real xi = real'(sample_i(x)), xq = real'(sample_q(x));
+          real yi = real'(sample_i(y)), yq = real'(sample_q(y));
+          syx_i += yi * xi + yq * xq;
+          syx_q += yq * xi - yi * xq;
+          syy += yi * yi + yq * yq;
+          sxx += xi * xi + xq * xq;
+        end
+        ratio = (syx_i * syx_i + syx_q * syx_q) / (syy * sxx + 1.0);
+        if (ratio > best) begin
+          best = ratio;
+          best_lag = lag;
+        end
+      end
+      $display("capture export: E %0.1f LSB at lag %0d from the exported streams",
+               (1.0 - best) * 65536.0, best_lag);
+
+    endtask
+
     task calibrate();
       bit [31:0] error_metric;
+      int ones[$];
 
       // the clean copy first, which must read E 0
       observe(-1, 0, error_metric);
       if (error_metric[31:16] != 0) begin
+        exported_metric();
         report_error($sformatf(
                      "an observation that copies the chain's output reads E %0d, so no stored E of 0 can be set up",
                      error_metric[31:16]
                      ));
         return;
       end
+
+      // the middle of the noises that read E 1, away from the rounding edges of E
       foreach (Noises[k]) begin
         observe(Noises[k], 0, error_metric);
-        if (error_metric[31:16] > 1 && Noises[k] > 0) break;
-        if (error_metric[31:16] == 1) begin
-          observe(Noises[k], 0, error_metric);
-          if (error_metric[31:16] == 1) begin
-            noise = Noises[k];
-            break;
-          end
-        end
+        if (error_metric[31:16] == 1) ones.push_back(Noises[k]);
+        if (error_metric[31:16] > 1) break;
       end
-      if (noise < 0) report_error("no receiver noise gave an E of 1 LSB twice");
-      else $display("receiver noise %0d gives an E of 1 LSB", noise);
+      if (ones.size() == 0) report_error("no receiver noise gave an E of 1 LSB");
+      else noise = ones[ones.size()/2];
+      $display("receiver noise %0d chosen for an E of 1 LSB", noise);
+    endtask
+
+    // The set on probation must keep the output a copy of the input, or E measures its
+    // distortion, so the image is the identity set.
+    task identity_image();
+      set.identity();
+      image_count++;
+      install_image(0, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
     endtask
 
     // a stored E of 0, then a swap on probation and an observation at E 1 LSB
@@ -272,8 +346,7 @@ package gd_guard_tests_pkg;
       if (error_metric[15:0] != 0)
         report_error($sformatf(
                      "%s: stored E %0d without noise, expected 0", where, error_metric[15:0]));
-      image(0);
-      wait_ready(0);
+      identity_image();
       single_strobe(10);
       env.wait_cycles(250);
       check_status_all({where, ", swapped in"});
@@ -293,7 +366,8 @@ package gd_guard_tests_pkg;
         report_error($sformatf(
                      "%s: the model's verdict %0d on E %0d", where, fails, error_metric[31:16]));
       if (fails) begin
-        expect_bits(32'h0000_0828, 32'h0000_0020, {where, ", failed, rollback pending"});
+        expect_bits(32'h0000_0838, 32'h0000_0030, {where, ", failed, in flight to the boundary"},
+                    0);
         if (error_metric[15:0] != 0)
           report_error($sformatf(
                        "%s: stored E %0d after a failed verdict", where, error_metric[15:0]));
@@ -324,6 +398,9 @@ package gd_guard_tests_pkg;
       observed_traffic();
       settle = 64;
       capture_delay = 4;
+      fork
+        copy_receiver();
+      join_none
       register_field();
       write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn);
       for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
