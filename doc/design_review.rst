@@ -727,7 +727,7 @@ listed here with its fix, including one that turned out to lie in the test.
        ``t + 6``, on a chain muted or not, with the rollback accepted or
        refused), the assertions ``a_clear_at_mute_request_ignored``,
        ``a_fault_clear_taken`` and ``a_unmute_taken`` of the guard checker,
-       ``obs_sched``. No top-level test of the window exists yet.
+       ``obs_sched``, ``clear_fault_at_strobe`` and its two-input build.
    * - 62
      - The verdict compares ``E`` in LSB of ``CH_ERR``, where a converged
        chain reads 1 or 2. A stored ``E`` of 0 failed every later ``E`` that
@@ -742,4 +742,36 @@ listed here with its fix, including one that turned out to lie in the test.
      - ``guard_n4_obs2`` and ``guard_n64`` (fixed and random stored values,
        floors and margins, at the highest passing ``E`` and one above it),
        ``regs_n4`` and ``regs_n64`` (reset value, byte strobes, a write while
-       a commit is pending). No top-level or loop test sets ``FLOOR`` yet.
+       a commit is pending), ``guard_floor`` and its two-input build. No loop
+       test sets ``FLOOR``.
+   * - 63
+     - A judged chain whose new set was read in at the boundary in the same
+       cycle as a slot check over a limit was muted but got no rollback
+       request, while a chain already on probation had its request named
+       with the new generation. The new set stayed on air on probation until
+       a later strobe over a limit. Found by a top-level test written from
+       the specification.
+     - medium
+     - A check in the cycle of a swap is taken as after the swap for the
+       probation as well as for the generation, so the probation that the
+       swap starts requests the rollback and ends with the request.
+     - ``outcome_strobe_at_swap`` and its two-input build
+   * - 64
+     - The specification listed a neighbor that is disabled or muted during
+       a capture as a cause of abort. Read literally, a neighbor muted
+       through the whole capture aborted every capture of its neighbors,
+       against row 18, and the clear of a muted neighbor's fault in
+       mid-capture was not covered. Found by a top-level test.
+     - low
+     - The specification (Capture) states the rule of row 18: a capture
+       aborts when a neighbor turns live or stops being live against its
+       state at the capture start.
+     - ``top_clear_fault_muted_mid_capture`` and its two-input build,
+       ``top_clear_fault_mid_capture``
+   * - 65
+     - The specification gave no depth for the builder's queue of inits, so
+       the refusal of ``CH_CMD.INIT`` could not be tested from it.
+     - low
+     - The queue holds four inits of any chains until the builder starts
+       them, and a fifth is refused with ``PSLVERR``.
+     - ``agree_init_queue`` and its two-input build
