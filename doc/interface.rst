@@ -520,6 +520,32 @@ generation (``CH_STATUS.BANK_GEN``), and a swap or rollback empties the
 shadow. A rollback restores a bank
 that passed an observation, so it comes back judged.
 
+For a strobe in cycle ``t`` the boundary read of sample B is made in cycle
+``t + 121`` (B + 89). The banks take the read address and the new roles at the
+edge that ends this cycle, so the read of B already uses the new active bank.
+A field is said to change in cycle c when c is the first cycle in which it
+shows the new value.
+
+.. list-table:: Boundary timing for a strobe in cycle t
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``t + 32``
+     - B is on ``s_tx_data``
+   * - ``t + 121``
+     - boundary read of B, in which the swap or rollback is decided
+   * - ``t + 122``
+     - the roles, the valid and judged bits, ``SHADOW``, ``RB_PENDING`` and
+       ``BANK_GEN`` of ``CH_STATUS`` change
+   * - ``t + 123``
+     - ``CH_UPDATES`` counts the swap or rollback
+   * - ``t + 124``
+     - ``IRQ_STATUS.SWAP`` or ``IRQ_STATUS.ROLLBACK`` is set
+   * - ``t + 128``
+     - B leaves ``m_tx_data``, the first output sample computed from the new
+       active bank
+
 A rollback request whose generation is not the chain's generation is dropped
 as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
 no rollback is pending, and refused and counted in ``CH_STATUS.RB_REFUSED``
@@ -1253,8 +1279,10 @@ Outcome where requests meet
        boundary that applies that rollback. A later strobe over a limit mutes
        the chain again if it is not muted, and requests no rollback unless a
        swap has put the chain on probation again
-   * - strobe over a limit of a chain on probation whose check falls in the
-       cycle of a swap of the chain (``BANK_GEN`` changes in cycle ``t + 3``)
+   * - strobe in cycle ``t`` over a limit of a chain on probation whose
+       check falls in the cycle of a swap of the chain, that is, a swap at
+       the boundary of a strobe in cycle ``t - 119``, whose ``BANK_GEN``
+       changes in cycle ``t + 3``
      - the rollback is requested with the new generation, so an accepted
        rollback removes the set just swapped in. Probation ends with the
        request, also when that swap would start it
