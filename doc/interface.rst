@@ -548,13 +548,40 @@ shows the new value.
 
 A rollback request whose generation is not the chain's generation is dropped
 as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
-no rollback is pending, and refused and counted in ``CH_STATUS.RB_REFUSED``
-when not.
-Acceptance cancels a ready shadow and aborts a build in progress for that
+no rollback is pending, and refused with ``CH_STATUS.RB_REFUSED`` set when
+not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
 it. A swap and a rollback never happen at one boundary for one chain, because
 the rollback cancels the swap. A second rollback is refused until a swap has
 made last-good valid again.
+
+A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
+``r + 1`` and is answered in that cycle. It is compared with the generation,
+roles and valid bits that hold after a boundary read or an invalidation in
+the same cycle. The guard raises the request of a strobe over a limit in
+cycle ``t + 4`` for a strobe in cycle ``t``, and that of a
+``CH_CMD.ROLLBACK`` write in cycle ``w + 2``, ``w`` being the cycle in which
+the write completes.
+
+.. list-table:: Answer to a request raised in cycle r
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``r + 1``
+     - the banks accept, refuse or drop the request as stale, and an
+       accepted rollback cancels a ready shadow or aborts a build
+   * - ``r + 2``
+     - ``RB_PENDING`` is set after an acceptance, ``SHADOW`` shows empty
+       after a cancel or abort, and ``JUDGED`` is set after a judge
+   * - ``r + 3``
+     - ``RB_REFUSED`` is set after a refusal and ``STALE`` after a stale drop
+
+An accepted rollback is applied at the first boundary read in cycle
+``r + 2`` or later. A request raised in cycle ``t + 119`` or earlier is
+therefore applied at the boundary of a strobe in cycle ``t``, and a request
+raised in cycle ``t + 120`` reaches the banks in the cycle of that boundary
+read and is answered after it.
 
 The builder writes only the shadow bank. A write to the active bank, or to the
 shadow while it is ready, is never made. A build that starts while the shadow
@@ -1173,8 +1200,8 @@ Outcome where requests meet
      - one rollback is requested
    * - judge or rollback request whose generation is no longer the chain's
      - dropped, ``CH_STATUS.STALE`` set, roles and judged bit unchanged
-   * - judge or rollback request reaching the banks in the cycle of the
-       boundary read that swaps, rolls back or invalidates
+   * - judge or rollback request reaching the banks in the cycle of a
+       boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
        generation is dropped
    * - ``CH_CMD.INIT`` while the chain's shadow is building
