@@ -589,6 +589,16 @@ is ready replaces the waiting result, and the replaced update counts as
 superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
 would start in the cycle of the chain's boundary read waits one cycle.
 
+``CH_STATUS.SHADOW`` shows the shadow bank alone. An init or image load that
+waits in the builder's queue leaves it as it was, that is, empty, ready with
+an earlier result, or building a job of the chain that started before it.
+It shows building from the cycle after the banks take the start of the init's
+or image's own build. An init or image load whose build completes, and the
+swap that brings it in, leave ``CH_STATUS.RESULT`` unchanged, so after an
+init that replaces nothing ``RESULT`` still shows the last result of the
+chain (0 after reset). ``RESULT`` shows 7 for an init or image load only when
+its build is dropped at its start, aborted, or replaced by a later build.
+
 Every update job carries the bank generation of the capture it was solved
 from, and every step job the generation of the cycle it was handed to the
 builder. When the builder starts such a job and the chain's generation is no
