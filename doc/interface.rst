@@ -899,6 +899,17 @@ From these come the complex gain ``G = Syx / Sxx`` and the error metric
 The solver receives ``x``, ``xA``, ``xB`` and ``e = x - y~ / G`` over the same
 window.
 
+``CH_ERR`` holds ``2^16 - round(2^16 * rho)``, limited to 0 .. 0xffff, with
+``rho = |Syx|^2 / (Syy * Sxx)`` and ``round(v) = floor(v + 0.5)``, so a value
+of ``2^16 * E`` exactly halfway between two codes reads as the lower one. It
+reads 0xffff when ``Sxx``, ``Syy`` or ``Syx`` is zero. The sums are exact, but
+``rho`` is computed from their truncated 24-bit mantissas and a floored
+reciprocal, so the value that is rounded lies between 0.060 LSB below and
+0.092 LSB above ``2^16 * E``. ``CH_ERR`` is therefore the rounded formula,
+except that it can read one LSB higher when the fraction of ``2^16 * E`` is
+above 0.408 and at most 0.5, and one LSB lower when it is above 0.5 and at
+most 0.560.
+
 Guard verdict
 ~~~~~~~~~~~~~
 
