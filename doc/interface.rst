@@ -551,9 +551,7 @@ as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
 no rollback is pending, and refused with ``CH_STATUS.RB_REFUSED`` set when
 not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
-it. A swap and a rollback never happen at one boundary for one chain, because
-the rollback cancels the swap. A second rollback is refused until a swap has
-made last-good valid again.
+it. A second rollback is refused until a swap has made last-good valid again.
 
 A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
 ``r + 1`` and is answered in that cycle. It is compared with the generation,
@@ -870,7 +868,7 @@ the capture:
   muted), compared with its state at the capture start, so a neighbor that
   is muted for the whole capture aborts nothing,
 * a commit boundary B enters the actuator,
-* the chain's bank roles change.
+* a swap or rollback of the chain takes effect.
 
 An aborted capture leaves in the buffer the samples it has written, over those
 of the capture before it, and the export trailer of the buffer then has
@@ -1206,11 +1204,12 @@ Outcome where requests meet
      - refused with ``PSLVERR``, the pending commit is unchanged
    * - shadow or pulse-table write while pending
      - refused with ``PSLVERR``, the register is unchanged
-   * - swap and rollback due at one boundary for one chain
-     - the rollback is applied and the ready shadow is dropped
+   * - shadow ready when a rollback of the chain is accepted
+     - the ready shadow is dropped at the acceptance, so the boundary applies
+       the rollback and no swap
    * - rollback accepted while the builder writes that chain's shadow
-     - the build stops in that cycle, the shadow is empty, the update is
-       counted as superseded
+     - the build stops in that cycle and the shadow is empty. An init, image
+       load or update shows ``CH_STATUS.RESULT`` 7 (superseded)
    * - image load and adaptive update for one chain
      - the builder serves both in arrival order and the later build replaces
        the earlier if both finish before the same boundary
@@ -1219,14 +1218,14 @@ Outcome where requests meet
        after the export ends
    * - software rollback and guard rollback for one chain in one cycle
      - one rollback is requested
-   * - judge or rollback request whose generation is no longer the chain's
-     - dropped, ``CH_STATUS.STALE`` set, roles and judged bit unchanged
    * - judge or rollback request reaching the banks in the cycle of a
        boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
        generation is dropped
    * - ``CH_CMD.INIT`` while the chain's shadow is building
-     - the init is queued and replaces the result when it runs
+     - the init is queued. Its build replaces the result, which counts as
+       superseded, only if that result is still ready when the init starts.
+       A result swapped in before then is not replaced
    * - two chain commands in one ``CH_CMD`` write
      - served in the order init, rollback, force, clear fault, save, temp
        clear
@@ -1235,7 +1234,9 @@ Outcome where requests meet
        (Guard)
      - the sticky bits of ``CH_STATUS`` are cleared once the request is
        accepted, refused or dropped, so its refusal or stale drop is cleared
-       with them
+       with them. For a write that completes in cycle ``w`` they are clear
+       from cycle ``w + 6``, and the mute is dropped in cycle ``w + 2`` as
+       usual
    * - rollback of a chain while a step of it waits in the builder
      - the step is dropped at its start (result 3 or 4); no hold
    * - rollback accepted while a step of the chain builds or is ready
@@ -1296,15 +1297,13 @@ Outcome where requests meet
    * - ``CH_CMD.INIT`` whose build would start while a rollback of the chain
        is pending
      - the init is dropped without a build and ``CH_STATUS.RESULT`` shows
-       superseded. The chain keeps its stored metric, and the boundary
-       applies the rollback alone
+       superseded. The chain keeps its stored metric
    * - image load whose build would start while a rollback of the chain is
        pending
      - the image is dropped without a build and ``CH_STATUS.RESULT`` shows
        superseded. The builder still takes its 40 coefficients, so the DMA
        command ends without an error (``IRQ_STATUS.DMA_DONE``, counted in
-       ``DMA_STATUS``), and no coefficient set changes. The boundary applies
-       the rollback alone
+       ``DMA_STATUS``), and no coefficient set changes
    * - adaptive update whose build would start while a rollback of the chain
        is pending
      - the update is dropped without a build, ``CH_STATUS.RESULT`` shows
@@ -1315,18 +1314,10 @@ Outcome where requests meet
        adaptive update
      - ``CH_STATUS.RESULT`` shows superseded from cycle ``w + 64`` at the
        latest, ``w`` being the cycle in which the write completes
-   * - strobe with a count above its limit while the chain is muted already
-       and on probation (a set was swapped in during the mute)
-     - its rollback is requested as at the strobe that muted it, probation
-       ends with the request, and a ready shadow is dropped if the rollback
-       is accepted
    * - rollback requested by a mute on probation and refused
-     - ``CH_STATUS.RB_REFUSED`` is set and probation stays ended. The chain
-       stays muted until a ``CH_CMD.CLEAR_FAULT`` written after the refusal,
-       or, if the refusal was because another rollback is pending, after the
-       boundary that applies that rollback. A later strobe over a limit mutes
-       the chain again if it is not muted, and requests no rollback unless a
-       swap has put the chain on probation again
+     - ``CH_STATUS.RB_REFUSED`` is set, probation stays ended, and the chain
+       stays muted until a ``CH_CMD.CLEAR_FAULT`` that the guard serves
+       (Guard)
    * - strobe in cycle ``t`` over a limit of a chain on probation whose
        check falls in the cycle of a swap of the chain, that is, a swap at
        the boundary of a strobe in cycle ``t - 119``, whose ``BANK_GEN``
@@ -1344,8 +1335,7 @@ Outcome where requests meet
        ``t + 4``. A write with ``w >= t + 2`` counts as written after the
        request. The guard and the scheduler both ignore it, and the mute,
        ``FAULTED``, the sticky bits and the overrange count stay as they
-       were. Writes are ignored in this way until the rollback takes effect
-       or is refused. The banks answer the request in cycle ``t + 6``. After
+       were. The banks answer the request in cycle ``t + 6``. After
        a refusal or a stale drop, with no other rollback of the chain
        pending, a write with ``w >= t + 6`` is served as usual
    * - capture that is stale and below ``SOLVE_MIN_DRIVE``
@@ -1396,14 +1386,17 @@ neighbors take them again from the sample whose own output leaves in cycle
 again.
 
 If the chain is on probation at a strobe whose counts are above a limit, its
-rollback is requested, also when the chain is muted already. The request ends
+rollback is requested, also when the chain is muted already, as it is when a
+set was swapped in during the mute. The request ends
 probation at once, so ``CH_STATUS.PROBATION`` is clear from cycle ``t + 4``
 on, whether the rollback is then accepted, refused or dropped as stale. A
 later strobe over a limit requests no further rollback unless a swap has put
-the chain on probation again. A ``CH_CMD.CLEAR_FAULT`` written before the
-rollback has taken effect or been refused is ignored (Outcome where
-requests meet gives the cycles). It leaves the mute, ``CH_STATUS.FAULTED``,
-the sticky bits and the chain's overrange count as they were.
+the chain on probation again. A ``CH_CMD.CLEAR_FAULT`` written after the
+request is ignored until a rollback of the chain has taken effect, the
+request has been refused or dropped as stale with no other rollback of the
+chain pending, or the chain's banks have been invalidated (Outcome where requests meet gives
+the cycles). An ignored write leaves the mute, ``CH_STATUS.FAULTED``, the
+sticky bits and the chain's overrange count as they were.
 ``CH_CMD.ROLLBACK`` requests a rollback through the same path.
 
 Registers
@@ -1703,9 +1696,6 @@ dropped (INIT, image load, no longer eligible, or a commit of ``ADAPT_EN``
 or ``TEMP_EN``), 5 aborted by a rollback. ``CH_STATUS.RESULT`` shows only
 results of the loop, and a step's swap counts in ``CH_UPDATES`` like any
 swap.
-
-Commands in one ``CH_CMD`` write are served in the order INIT, ROLLBACK,
-FORCE, CLEAR_FAULT, SAVE, TEMP_CLEAR.
 
 DMA
 ---
