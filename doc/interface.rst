@@ -539,7 +539,8 @@ shows the new value.
      - the roles, the valid and judged bits, ``SHADOW``, ``RB_PENDING`` and
        ``BANK_GEN`` of ``CH_STATUS`` change
    * - ``t + 123``
-     - ``CH_UPDATES`` counts the swap or rollback
+     - ``CH_UPDATES`` counts the swap or rollback, and ``PROBATION`` is set
+       by a swap of a chain with a stored metric or cleared by a rollback
    * - ``t + 124``
      - ``IRQ_STATUS.SWAP`` or ``IRQ_STATUS.ROLLBACK`` is set
    * - ``t + 128``
@@ -594,8 +595,8 @@ It shows building from the cycle after the banks take the start of the init's
 or image's own build. An init or image load whose build completes, and the
 swap that brings it in, leave ``CH_STATUS.RESULT`` unchanged, so after an
 init that replaces nothing ``RESULT`` still shows the last result of the
-chain (0 after reset). ``RESULT`` shows 7 for an init or image load only when
-its build is dropped at its start, aborted, or replaced by a later build.
+chain (0 after reset). ``RESULT`` shows 7 for an init or image load when its
+build is dropped at its start, aborted, or replaced by a later build.
 
 Every update job carries the bank generation of the capture it was solved
 from, and every step job the generation of the cycle it was handed to the
