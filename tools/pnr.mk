@@ -18,14 +18,15 @@ EQUIV_SECONDS ?= 1800
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
 PNR_PARAMS_obs2_gd_solve_arb = NUM_OBS=2 INDEX_W=1
 
-# gd_top is laid out in one part over the abstracts of every unit, with the glue of
-# gd_top_*, gd_cfr_pulse, gd_solve and gd_solve_lanes flattened into it. One lane layout is
-# placed 128 times. One-input build only, because the two switches of the two-input build are
-# gd_obs with parameters of their own.
-PNR_GLUE_UNITS ?= gd_top
-PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guard gd_dma \
-	gd_lutb gd_temp gd_solve_arb gd_solve_basis gd_solve_store gd_solve_prep gd_solve_chol \
+# Glue parts in order: gd_solve over the solver blocks, with the glue of gd_solve_lanes
+# flattened into it and one lane layout placed 128 times, then gd_top over the other units and
+# the abstract of gd_solve. One-input build only, because the two switches of the two-input
+# build are gd_obs with parameters of their own.
+PNR_GLUE_UNITS ?= gd_solve gd_top
+PNR_BLOCKS_gd_solve = gd_solve_arb gd_solve_basis gd_solve_store gd_solve_prep gd_solve_chol \
 	gd_solve_update gd_solve_coef gd_solve_lane
+PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guard gd_dma \
+	gd_lutb gd_temp gd_solve
 
 # $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
