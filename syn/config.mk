@@ -102,3 +102,16 @@ endif
 ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update),)
 export CORE_UTILIZATION = 20
 endif
+
+# gd_solve: the solver blocks and the 128 lanes are placed by syn/gd_solve_macros.tcl, which
+# syn/gd_solve_floorplan.py writes together with the die below. The operand and broadcast nets
+# over the lanes need M7 and M8, so its grid adds M8 stripes, which become the supply pins of its
+# abstract, and the part above it reaches them from M9 (syn/gd_blocks_pdn.tcl).
+ifneq ($(filter $(GD_UNIT),gd_solve),)
+export DIE_AREA            = 0 0 1219.888 1168.230
+export CORE_AREA           = 2 2 1217.888 1166.230
+export CORE_UTILIZATION    =
+export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
+export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl
+export MAX_ROUTING_LAYER   = M8
+endif

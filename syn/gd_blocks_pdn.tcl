@@ -20,9 +20,40 @@ add_pdn_connect -grid {core} -layers {M6 M7}
 # The blocks route no higher than M6, so the M7 stripes pass over them and drop onto the M6
 # supply pins of their own grids.
 set block_masters {}
+set part_masters {}
 foreach block [find_macros] {
-  dict set block_masters [[$block getMaster] getName] 1
+  set master [$block getMaster]
+  set supply_layers {}
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] ni {POWER GROUND}} continue
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        lappend supply_layers [[$box getTechLayer] getName]
+      }
+    }
+  }
+  if {"M8" in $supply_layers} {
+    dict set part_masters [$master getName] 1
+  } else {
+    dict set block_masters [$master getName] 1
+  }
 }
-define_pdn_grid -macro -cells [dict keys $block_masters] -halo {2.0 2.0 2.0 2.0} \
-  -voltage_domains {CORE} -name {blocks}
-add_pdn_connect -grid {blocks} -layers {M6 M7}
+if {[dict size $block_masters] > 0} {
+  define_pdn_grid -macro -cells [dict keys $block_masters] -halo {2.0 2.0 2.0 2.0} \
+    -voltage_domains {CORE} -name {blocks}
+  add_pdn_connect -grid {blocks} -layers {M6 M7}
+}
+
+# gd_solve, a part laid out over blocks of its own, routes up to M8 and has its M8 stripes as
+# supply pins, so M8 and M9 stripes are added over the whole core and M9 drops onto them.
+if {[dict size $part_masters] > 0} {
+  add_pdn_stripe -grid {core} -layer {M8} -width {0.288} -spacing {0.096} -pitch {10.8} \
+    -offset {1.0}
+  add_pdn_stripe -grid {core} -layer {M9} -width {0.288} -spacing {0.096} -pitch {10.8} \
+    -offset {1.0}
+  add_pdn_connect -grid {core} -layers {M7 M8}
+  add_pdn_connect -grid {core} -layers {M8 M9}
+  define_pdn_grid -macro -cells [dict keys $part_masters] -halo {2.0 2.0 2.0 2.0} \
+    -voltage_domains {CORE} -name {parts}
+  add_pdn_connect -grid {parts} -layers {M8 M9}
+}
