@@ -29,8 +29,9 @@ TRUNK = 140.0
 SIDE_MARGIN = 20.0
 BOTTOM_MARGIN = 25.0
 TOP_MARGIN = 20.0
-STRIP_GAP = 140.0
+STRIP_GAP = 240.0
 BLOCK_GAP = 40.0
+PREP_GAP = 150.0
 CORE_MARGIN = 2.0
 
 
@@ -86,26 +87,27 @@ def lanes(origin_x, origin_y):
 
 def blocks(origin_x, origin_y, strip):
     # The factorization takes the outputs of prep on its west edge and drives its solution
-    # from its north edge, so prep sits to its west and the update in the band above it.
+    # from its north edge, so prep sits to its west with a wide gap for the fan-out along
+    # that edge, and the update in the band above it, beside the coefficient store.
     chol = SIZES["u_chol"]
     x = origin_x
-    places = [("u_coef", x, origin_y + (strip - SIZES["u_coef"]) / 2)]
-    x += SIZES["u_coef"] + BLOCK_GAP
-    places.append(("u_store", x, origin_y + strip - SIZES["u_store"]))
+    places = [("u_store", x, origin_y + strip - SIZES["u_store"])]
     x += SIZES["u_store"] + BLOCK_GAP
     places.append(("u_prep", x, origin_y + (strip - SIZES["u_prep"]) / 2))
-    x += SIZES["u_prep"] + BLOCK_GAP
+    x += SIZES["u_prep"] + PREP_GAP
     places.append(("u_chol", x, origin_y))
     update_x = x + (chol - SIZES["u_update"]) / 2
     update_y = origin_y + strip + (STRIP_GAP - SIZES["u_update"]) / 2
     places.append(("u_update", update_x, update_y))
+    coef_x = update_x - BLOCK_GAP - SIZES["u_coef"]
+    places.append(("u_coef", coef_x, origin_y + strip + (STRIP_GAP - SIZES["u_coef"]) / 2))
     return [(name, px, py, "R0") for name, px, py in places]
 
 
-def trunk_blocks(width, trunk_y):
-    # the basis in the middle of the trunk, which carries its columns to every group
+def trunk_blocks(trunk_y):
+    # the basis at the west end of the trunk, next to the ports of the aligned streams
     basis = SIZES["u_basis"]
-    x = (width - basis) / 2
+    x = SIDE_MARGIN
     y = trunk_y + (TRUNK - basis) / 2
     places = [("u_basis", x, y, "R0")]
     places.append(("u_arb", x + basis + BLOCK_GAP, trunk_y + TRUNK / 2, "R0"))
@@ -124,7 +126,7 @@ def main():
     width = round(2 * SIDE_MARGIN + array_width, 3)
     height = round(array_y + array_height + TOP_MARGIN, 3)
     places = blocks(SIDE_MARGIN, BOTTOM_MARGIN, strip)
-    places += trunk_blocks(width, array_y + trunk_bottom())
+    places += trunk_blocks(array_y + trunk_bottom())
     places += lane_places
 
     with open(args.out, "w", encoding="ascii") as out:
