@@ -3,7 +3,7 @@
 
 import argparse
 
-# block sizes in um, from the abstracts of the block layouts
+# block sizes in um, from the abstracts of the block layouts, the smaller ones rounded
 LANE = 54.243
 SIZES = {
     "u_chol": 401.286,
@@ -29,7 +29,7 @@ TRUNK = 140.0
 SIDE_MARGIN = 20.0
 BOTTOM_MARGIN = 25.0
 TOP_MARGIN = 20.0
-STRIP_GAP = 240.0
+BAND = 240.0
 BLOCK_GAP = 40.0
 PREP_GAP = 150.0
 CORE_MARGIN = 2.0
@@ -71,8 +71,8 @@ def lanes(origin_x, origin_y):
         for index in range(GROUP_LEN):
             lane = group * GROUP_LEN + index
 
-            # up the left column, down the right one, so the tail of each group ends at the
-            # bottom above the store; both columns turn their east edge to the center gap
+            # up the left column and down the right one, so the tail of each group ends at
+            # the bottom of the array; both columns turn their east edge to the center gap
             if index < ROWS:
                 row = index
                 x = left
@@ -97,10 +97,10 @@ def blocks(origin_x, origin_y, strip):
     x += SIZES["u_prep"] + PREP_GAP
     places.append(("u_chol", x, origin_y))
     update_x = x + (chol - SIZES["u_update"]) / 2
-    update_y = origin_y + strip + (STRIP_GAP - SIZES["u_update"]) / 2
+    update_y = origin_y + strip + (BAND - SIZES["u_update"]) / 2
     places.append(("u_update", update_x, update_y))
     coef_x = update_x - BLOCK_GAP - SIZES["u_coef"]
-    places.append(("u_coef", coef_x, origin_y + strip + (STRIP_GAP - SIZES["u_coef"]) / 2))
+    places.append(("u_coef", coef_x, origin_y + strip + (BAND - SIZES["u_coef"]) / 2))
     return [(name, px, py, "R0") for name, px, py in places]
 
 
@@ -120,7 +120,7 @@ def main():
     args = parser.parse_args()
 
     strip = SIZES["u_chol"]
-    array_y = BOTTOM_MARGIN + strip + STRIP_GAP
+    array_y = BOTTOM_MARGIN + strip + BAND
     lane_places, array_width = lanes(SIDE_MARGIN, array_y)
     _, array_height = row_offsets()
     width = round(2 * SIDE_MARGIN + array_width, 3)
