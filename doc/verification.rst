@@ -328,8 +328,10 @@ once the scheduler is stopped and every chain is out of flight, with the strobe
 held. A rollback requested by the loop (a failed verdict, or an overrange fault
 or renewal on probation) is handed over with ``gd_model_guard_rollback``, which
 also ends probation, and the renewal and fault bits with ``gd_model_renewed``
-and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. While the
-loop runs, the model does not compare them. To keep these reports exact, the
+and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. A
+reported overrange fault also sets the chain's bit in ``FAULT_LO`` or
+``FAULT_HI`` and raises ``IRQ_STATUS.FAULT``. While the loop runs, the model
+does not compare them. To keep these reports exact, the
 tests hold the slot strobe while a build runs and issue rollbacks well away
 from any boundary. The model makes the actuator read of sample ``n`` in cycle
 ``n + 95``, and the specification places the boundary read of a swap a few
@@ -408,7 +410,8 @@ neighbor term, a mute on probation, a stale rollback, a rollback handed
 over from the observation loop, ``c(T)`` worked by hand between points, on
 points, beyond the valid points and at both ends of the 13-bit grid, dropped
 readings, a saturating delta step, a bound failure with its hold,
-``SAVE`` with its refusals, a mute on probation whose rollback is refused, an
+``SAVE`` with its refusals, a mute on probation whose rollback is refused,
+``FAULT_LO`` and ``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, an
 init and an image behind a pending rollback, and the temperature of an update
 with the reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone
@@ -460,8 +463,9 @@ repeated here.
        a renewal, the fault sets ``IRQ_STATUS.FAULT`` and the chain's
        ``FAULT_LO`` bit, and the chain is not picked until ``CLEAR_FAULT``
      - Capture, Scheduling
-     - outside the model, and ``FAULT_LO`` and ``IRQ_STATUS.FAULT`` follow
-       mutes only
+     - the fault reported to the model, then ``FAULT_LO``,
+       ``IRQ_STATUS.FAULT`` and ``CH_STATUS`` compared with it while the
+       chain is faulted and not muted, and after ``CLEAR_FAULT``
      - ``agree_overrange_fault``, ``_obs2``
      - passes
    * - an abort of another cause restarts the overrange count, and every
@@ -543,13 +547,9 @@ other with the shadow ready for a few cycles only, so the test orders the
 builds by the last time each chain became ready and takes ``RESULT`` 7 as the
 sign of the second build.
 
-Two rules are implemented differently in the model. It sets a chain's
-``FAULT_LO`` bit only while the chain is muted and raises
-``IRQ_STATUS.FAULT`` only at a mute, whereas the specification also counts a
-chain faulted on overrange (Capture, Registers). Both registers are compared
-only in tests that ask for the guard checks and only while the loop is
-stopped. No such test has a faulted chain that is not also muted, so the
-difference has not shown up in a run.
+The model raises ``IRQ_STATUS.FAULT`` for an overrange fault when the test
+reports the fault, not in the cycle of the fault, so a test that clears that
+bit while the loop runs must report the fault first.
 
 Two rules are not tested. ``IRQ_RAW`` shows the events of the
 current cycle, but the cycle of each event is not given for every bit. The

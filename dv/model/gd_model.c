@@ -877,6 +877,7 @@ static void clear_fault(int c) {
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
   ch->renewed = 0;
+  if (ch->faulted) model.fault_change = model.t + UNMUTE_DELAY + 1;
   ch->faulted = 0;
   if (ch->muted) {
     ch->unmute_due = 1;
@@ -1155,7 +1156,7 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         int first = addr == 0x080 ? 0 : 32, c;
         if (!(model.guard_checks & GD_MODEL_GUARD_FAULTS) || model.obs_running || fault_changed) return;
         for (c = first; c < first + 32; c++) {
-          if (c < model.n_chains && chains[c].muted) *rdata |= 1u << (c - first);
+          if (c < model.n_chains && (chains[c].muted || chains[c].faulted)) *rdata |= 1u << (c - first);
         }
         *rmask = 0xffffffffu;
         return;
@@ -1408,7 +1409,13 @@ int gd_model_guard_rollback(int chain) {
 
 void gd_model_renewed(int chain) { chains[chain].renewed = 1; }
 
-void gd_model_faulted(int chain) { chains[chain].faulted = 1; }
+/* an overrange fault reported after the fact also raises IRQ_STATUS.FAULT */
+void gd_model_faulted(int chain) {
+  if (chains[chain].faulted) return;
+  chains[chain].faulted = 1;
+  model.irq_fault = 1;
+  model.fault_change = model.t + 1;
+}
 
 void gd_model_guard_checks(int flags) { model.guard_checks = flags; }
 

@@ -49,6 +49,13 @@ static void write_reg(int addr, int data) {
   step(0);
 }
 
+static int read_reg(int addr, int *mask) {
+  int c, expected_err, rdata, t = gd_model_cycle_count();
+  for (c = 0; c < CHAINS; c++) gd_model_set_input(c, inputs[c]);
+  gd_model_cycle(0, 0, input_valid, 1, t - 1, 0, addr, 0, 0xf, 0, &expected_err, &rdata, mask);
+  return rdata;
+}
+
 static void clear_inputs(void) { memset(inputs, 0, sizeof(inputs)); }
 
 static void run(int cycles) {
@@ -775,10 +782,19 @@ static void test_loop_rollback(void) {
   status = gd_model_ch_status(0, &mask);
   check((status & 0x28) == 0x20, "pending, probation ended", status & 0x28, 0x20);
   check(gd_model_guard_rollback(0) == 0, "second loop rollback refused", 1, 0);
+  write_reg(0x070, 0x1ff);
+  gd_model_guard_checks(GD_MODEL_GUARD_FAULTS);
   gd_model_renewed(0);
   gd_model_faulted(0);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x840004) == 0x840004, "renewed, faulted and refused", status & 0x840004, 0x840004);
+  run(3);
+  status = read_reg(0x080, &mask);
+  check((status & mask) == 1 && mask == -1, "FAULT_LO of a faulted chain that is not muted",
+        status & mask, 1);
+  status = read_reg(0x070, &mask);
+  check((status & mask & 1) == 1 && (mask & 1), "IRQ_STATUS.FAULT at an overrange fault",
+        status & mask, 1);
   step(1);
   run(200);
   status = gd_model_ch_status(0, &mask);
@@ -786,6 +802,12 @@ static void test_loop_rollback(void) {
   write_reg(0x1008, 0x8);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x840004) == 0, "flags cleared by CLEAR_FAULT", status & 0x840004, 0);
+  read_reg(0x080, &mask);
+  check(mask == 0, "FAULT_LO not compared right after CLEAR_FAULT", mask, 0);
+  run(3);
+  status = read_reg(0x080, &mask);
+  check(status == 0 && mask == -1, "FAULT_LO clear after CLEAR_FAULT", status, 0);
+  gd_model_guard_checks(0);
 }
 
 static void reading(int chain, int value) {
