@@ -292,6 +292,15 @@ package gd_agree_tests_pkg;
                      "chain %0d: CH_OBS 0x%08h after the wait while faulted", target, observations
                      ));
 
+      // the fault handed to the model with the loop stopped, so that the scoreboard compares
+      // FAULT_LO and IRQ_STATUS.FAULT of a chain that is faulted and not muted
+      stop_and_settle();
+      gd_model_guard_checks(GuardFaults);
+      env.wait_cycles(20);
+      read(RegFaultLo, faults);
+      read(RegIrqStatus, irq);
+      check_status_all("faulted, loop stopped");
+
       // clear, then a completed observation
       receiver.full_scale[target] = 0;
       command(target, CmdClearFault);
@@ -300,6 +309,10 @@ package gd_agree_tests_pkg;
       if (status[2] || status[23])
         report_error($sformatf("chain %0d: CH_STATUS 0x%08h after CLEAR_FAULT", target, status));
       read_expect(RegFaultLo, 0, '1, "FAULT_LO after CLEAR_FAULT");
+      read(RegIrqStatus, irq);
+      check_status_all("fault cleared");
+      gd_model_guard_checks(0);
+      observing(1, 16, OverrangeLimit);
       start = vif.cycle;
       do begin
         env.wait_cycles(500);
