@@ -331,14 +331,25 @@ also ends probation, and the renewal and fault bits with ``gd_model_renewed``
 and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. A
 reported overrange fault also sets the chain's bit in ``FAULT_LO`` or
 ``FAULT_HI`` and raises ``IRQ_STATUS.FAULT``. While the loop runs, the model
-does not compare them. To keep these reports exact, the
-tests hold the slot strobe while a build runs and issue rollbacks well away
-from any boundary. The model makes the actuator read of sample ``n`` in cycle
-``n + 95``, and the specification places the boundary read of a swap a few
-cycles earlier without fixing the cycle at the ports. ``top_rollback_boundary``
-therefore holds its software rollbacks back in the model, reads the outcome
-from ``CH_STATUS`` once the boundary has passed with the input at zero, checks
-that it is one that the generation rule allows, and settles the model on it.
+does not compare them. To keep these reports exact, the tests hold the slot
+strobe while a build runs and issue rollbacks well away from any boundary.
+
+The model follows the boundary timing of the specification (LUT banks). For a
+strobe in cycle ``t`` it makes the boundary read of B in cycle ``t + 121``.
+The roles, valid and judged bits, ``SHADOW``, ``RB_PENDING`` and ``BANK_GEN``
+show the swap or rollback from cycle ``t + 122`` and ``CH_UPDATES`` counts it
+from ``t + 123``, while the actuator still reads the samples before B from the
+old active bank. ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. A
+rollback request raised in cycle ``r`` is answered in ``r + 1``, behind a
+boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
+``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
+does not compare them in cycle ``r + 2``. A ``CH_CMD.ROLLBACK`` write that
+completes in cycle ``w`` carries the generation of cycle ``w`` and is raised in
+``w + 2``. A ``CLEAR_FAULT`` written while such a request waits is served after
+its answer. ``top_rollback_boundary`` still holds its software rollbacks back
+in the model, reads the outcome from ``CH_STATUS`` once the boundary has
+passed with the input at zero, checks that it is one that the generation rule
+allows, and settles the model on it.
 The solver's coefficients are not modeled, so the tests withhold its updates
 (``SOLVE_MIN_DRIVE`` at 0xffffffff) or stop comparing the output once an update
 can be swapped in. A test that lets an update through reports it with
@@ -365,12 +376,16 @@ eight samples later, from the sample whose own output would leave in cycle
 completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
 returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
 eight samples later. The probation check of a strobe over a limit is made in
-cycle ``t + 3``, after a boundary read in that cycle, so a swap read there is
-on probation for the check and an accepted rollback removes the set it
-brought in. A software rollback accepted in the same cycle and the mute make
-one request. A ``CLEAR_FAULT`` that would act in the cycle of the mute or
-later is ignored, sticky bits included, until the mute's rollback has taken
-effect. When that rollback was refused because another rollback was pending,
+cycle ``t + 3``. A swap that shows in that cycle is on probation for the
+check, and an accepted rollback removes the set it brought in. The request is
+raised in ``t + 4`` with the generation of the check and answered in
+``t + 5``, so the boundary read of a swap in ``t + 3`` to ``t + 5`` makes it
+stale, and a boundary read in ``t + 6`` or later applies the accepted rollback
+instead of the swap. A software rollback raised in the same cycle and the mute
+make one request, which carries the generation of the check. A ``CLEAR_FAULT`` that would act in the cycle of
+the mute or later is ignored, sticky bits included, until the banks have
+answered the mute's request and, if it was accepted, until the rollback has
+taken effect. When that rollback was refused because another rollback was pending,
 the clear is ignored until the boundary that applies the pending one, and
 after a refusal for lack of a valid last-good bank it is served. Probation
 starts at a swap of a chain with a stored metric and ends at a rollback, at
@@ -410,10 +425,12 @@ neighbor term, a mute on probation, a stale rollback, a rollback handed
 over from the observation loop, ``c(T)`` worked by hand between points, on
 points, beyond the valid points and at both ends of the 13-bit grid, dropped
 readings, a saturating delta step, a bound failure with its hold,
-``SAVE`` with its refusals, a mute on probation whose rollback is refused,
-``FAULT_LO`` and ``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, an
-init and an image behind a pending rollback, and the temperature of an update
-with the reading moved after its capture, inside it and while it may start.
+``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
+strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
+ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, an init and an
+image behind a pending rollback, and the temperature of an update with the
+reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone
 with ``-DGD_MODEL_TEST_MAIN``.
 

@@ -11,6 +11,8 @@
 #define MAX_EPOCHS 32
 #define MAX_CLAIMS 32
 #define MAX_BOUNDS 32
+#define MAX_REQUESTS 4
+#define MAX_VIEWS 8
 #define NUM_ALLOC 8
 #define PULSE_TAPS 33
 #define NUM_BRANCH 16
@@ -41,13 +43,16 @@
 #define ERR_UNKNOWN (-1)
 
 #define ACTUATOR_DELAY 95
+#define BOUNDARY_DELAY 90
 #define STATUS_SETTLE 16
 #define MUTE_DELAY 4
 #define FEED_LEAD 8
 #define SLOT_COUNT_MAX 0x1ffffu
 #define UNMUTE_DELAY 2
 #define GUARD_CHECK_DELAY 3
-#define RB_ANSWER_DELAY 3
+#define GUARD_RAISE_DELAY 4
+#define COMMAND_RAISE_DELAY 2
+#define REQUEST_DELAY 2
 
 typedef struct {
   int32_t i;
@@ -112,6 +117,21 @@ typedef struct {
   uint32_t rollbacks;
 } bank_t;
 
+/* a rollback request on its way to the banks */
+typedef struct {
+  int64_t cycle;
+  uint32_t gen;
+  int gen_open;
+  int guard;
+} request_t;
+
+/* the active bank that the actuator reads from sample from on */
+typedef struct {
+  int64_t from;
+  int phys;
+  int valid;
+} view_t;
+
 typedef struct {
   iq_t x[HIST];
   iq_t y[2][HIST];
@@ -136,8 +156,16 @@ typedef struct {
   int mute_rb_wait;
   int rb_check_due;
   int64_t rb_check_cycle;
-  int64_t rb_answer_cycle;
-  int64_t sw_rb_cycle;
+  request_t request[MAX_REQUESTS];
+  int n_requests;
+  int64_t sticky_cycle;
+  int clear_due;
+  int64_t counted_from;
+  int swap_uncounted;
+  int rollback_uncounted;
+  view_t view;
+  view_t next_view[MAX_VIEWS];
+  int n_views;
   uint64_t slot_power;
   uint32_t slot_clip;
   uint32_t slot_sat;
@@ -601,6 +629,49 @@ static void bank_boundary(int c, int env_changed) {
   }
 }
 
+/* the actuator keeps reading the old active bank up to sample B - 1 */
+static void view_now(int c) {
+  chain_t *ch = &chains[c];
+  ch->view.from = INT64_MIN;
+  ch->view.phys = ch->bank.role[ROLE_ACT];
+  ch->view.valid = ch->bank.valid[ROLE_ACT];
+  ch->n_views = 0;
+}
+
+static const view_t *view_at(int c, int64_t n) {
+  chain_t *ch = &chains[c];
+  int i;
+  while (ch->n_views > 0 && ch->next_view[0].from <= n) {
+    ch->view = ch->next_view[0];
+    for (i = 1; i < ch->n_views; i++) ch->next_view[i - 1] = ch->next_view[i];
+    ch->n_views--;
+  }
+  return &ch->view;
+}
+
+/* The boundary read of B is made in B + 89. The bank state shows it from B + 90 and CH_UPDATES
+   from B + 91, while the samples up to B - 1 still leave through the old active bank. */
+static void timed_boundary(int c, int env_changed, int64_t b) {
+  chain_t *ch = &chains[c];
+  bank_t *bank = &ch->bank;
+  uint32_t swaps = bank->swaps, rollbacks = bank->rollbacks;
+  int probation = bank->probation;
+  view_t *next;
+  bank_boundary(c, env_changed);
+  ch->swap_uncounted = bank->swaps != swaps;
+  ch->rollback_uncounted = bank->rollbacks != rollbacks;
+  ch->counted_from = model.t + 1;
+  if (bank->probation != probation) ch->probation_change = model.t;
+  if (ch->n_views == MAX_VIEWS) {
+    fprintf(stderr, "gd_model: too many boundaries ahead of the actuator\n");
+    return;
+  }
+  next = &ch->next_view[ch->n_views++];
+  next->from = b;
+  next->phys = bank->role[ROLE_ACT];
+  next->valid = bank->valid[ROLE_ACT];
+}
+
 /* cfr */
 
 static iq_t stage_input(int c, int stage, int64_t n) {
@@ -748,18 +819,19 @@ static void actuator(int c, int64_t n) {
   chain_t *ch = &chains[c];
   bank_t *bank = &ch->bank;
   const settings_t *s = settings_at(n);
+  const view_t *view = view_at(c, n);
   iq_t x = ch->z[n & HMASK];
   iq_t y;
 
   ch->sat_hit[n & HMASK] = 0;
-  if (!(s->ch_ctrl[c] & CTRL_DPD_EN) || !bank->valid[ROLE_ACT]) {
+  if (!(s->ch_ctrl[c] & CTRL_DPD_EN) || !view->valid) {
     y = x;
   } else {
     uint32_t env = s->ch_env[c];
     int shift = (int)(env & 7u);
     int neighbor_a = neighbor_of(c, env, 8);
     int neighbor_b = neighbor_of(c, env, 16);
-    int phys = bank->role[ROLE_ACT];
+    int phys = view->phys;
     int64_t sum_i = 0, sum_q = 0, rounded_i, rounded_q;
     int b;
     for (b = 0; b < NUM_BRANCH; b++) {
@@ -837,13 +909,41 @@ static void guard_strobe(void) {
   model.power_change = model.t + 1;
 }
 
+/* A request reaches the banks one cycle after it is raised and is answered there, behind a
+   boundary read of that cycle, so its effect shows two cycles after it is raised. */
+static request_t *add_request(int c, int64_t cycle) {
+  chain_t *ch = &chains[c];
+  request_t *request;
+  int i;
+  for (i = 0; i < ch->n_requests; i++)
+    if (ch->request[i].cycle == cycle) return &ch->request[i];
+  if (ch->n_requests == MAX_REQUESTS) {
+    fprintf(stderr, "gd_model: too many rollback requests in flight\n");
+    return NULL;
+  }
+  request = &ch->request[ch->n_requests++];
+  memset(request, 0, sizeof(*request));
+  request->cycle = cycle;
+  return request;
+}
+
+static int guard_request_open(int c) {
+  const chain_t *ch = &chains[c];
+  int i;
+  for (i = 0; i < ch->n_requests; i++)
+    if (ch->request[i].guard) return 1;
+  return 0;
+}
+
 /* The probation check of an over-limit strobe is made three cycles after it, behind the
-   boundary read of that cycle, so a swap there puts its own set up for the rollback. */
+   boundary read of the cycle before, so a swap that shows in the check cycle puts its own set
+   up for the rollback. */
 static void guard_rollback_checks(void) {
   int c;
   for (c = 0; c < model.n_chains; c++) {
     chain_t *ch = &chains[c];
     bank_t *bank = &ch->bank;
+    request_t *request;
     if (!ch->rb_check_due || model.t < ch->rb_check_cycle) continue;
     ch->rb_check_due = 0;
     if (!bank->probation) continue;
@@ -852,28 +952,62 @@ static void guard_rollback_checks(void) {
        rollback */
     bank->probation = 0;
     ch->probation_change = model.t;
-    ch->rb_answer_cycle = model.t + RB_ANSWER_DELAY;
 
-    /* a software rollback accepted in this cycle and the mute make one request */
-    if (ch->sw_rb_cycle == model.t && bank->rb_pending) {
-      ch->mute_rb_wait = 1;
-      continue;
+    /* a software rollback raised in the same cycle makes one request with this one */
+    request = add_request(c, model.t + GUARD_RAISE_DELAY - GUARD_CHECK_DELAY + REQUEST_DELAY);
+    if (request == NULL) continue;
+    request->gen = bank->gen;
+    request->gen_open = 0;
+    request->guard = 1;
+  }
+}
+
+/* a software rollback carries the generation of the cycle in which its write completes */
+static void close_request_gens(void) {
+  int c, i;
+  for (c = 0; c < model.n_chains; c++)
+    for (i = 0; i < chains[c].n_requests; i++)
+      if (chains[c].request[i].gen_open) {
+        chains[c].request[i].gen = chains[c].bank.gen;
+        chains[c].request[i].gen_open = 0;
+      }
+}
+
+static void clear_fault(int c);
+
+static void answer_requests(void) {
+  int c, i;
+  for (c = 0; c < model.n_chains; c++) {
+    chain_t *ch = &chains[c];
+    bank_t *bank = &ch->bank;
+    while (ch->n_requests > 0 && ch->request[0].cycle <= model.t) {
+      request_t request = ch->request[0];
+      int accepted;
+      for (i = 1; i < ch->n_requests; i++) ch->request[i - 1] = ch->request[i];
+      ch->n_requests--;
+      accepted = request_rollback(c, request.gen);
+      ch->sticky_cycle = model.t;
+
+      /* a refusal behind another pending rollback keeps the mute up to that rollback's
+         boundary */
+      if (request.guard && (accepted || bank->rb_pending)) ch->mute_rb_wait = 1;
     }
 
-    /* a refusal behind another pending rollback keeps the mute up to that rollback's boundary */
-    if (request_rollback(c, bank->gen) || bank->rb_pending) ch->mute_rb_wait = 1;
+    /* a clear written while a software rollback waits for its answer is served after it */
+    if (ch->clear_due && (ch->n_requests == 0 || guard_request_open(c))) {
+      ch->clear_due = 0;
+      clear_fault(c);
+    }
   }
 }
 
 /* A CLEAR_FAULT from two cycles after a strobe that requests a rollback on probation counts
-   as written after the request, and is ignored until the banks answer it or the rollback takes
-   effect. The model answers at the check, so a refusal still holds the clear off until the
-   banks' answer three cycles later. */
+   as written after the request, and is ignored until the banks answer it or the rollback
+   takes effect. */
 static void clear_fault(int c) {
   chain_t *ch = &chains[c];
-  if (ch->mute_rb_wait) return;
+  if (ch->mute_rb_wait || guard_request_open(c)) return;
   if (ch->rb_check_due && ch->bank.probation && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
-  if (model.t < ch->rb_answer_cycle) return;
   ch->bank.rb_refused = 0;
   ch->bank.stale = 0;
   ch->renewed = 0;
@@ -921,7 +1055,8 @@ static void model_reset(void) {
   model.guard_clip_limit = 0xffff;
   for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
     bank_reset(&chains[c].bank);
-    chains[c].sw_rb_cycle = -1;
+    chains[c].sticky_cycle = -1;
+    view_now(c);
   }
   temp_reset();
 }
@@ -1085,8 +1220,11 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
         if (refused) return;
         if (value & 1u) request_init(c);
         if ((value & 2u) && ch->defer_rollback) ch->deferred = 1;
-        else if ((value & 2u) && request_rollback(c, ch->bank.gen)) ch->sw_rb_cycle = model.t;
-        if (value & 8u) clear_fault(c);
+        else if (value & 2u) {
+          request_t *request = add_request(c, model.t + COMMAND_RAISE_DELAY + REQUEST_DELAY);
+          if (request != NULL && !request->guard) request->gen_open = 1;
+        }
+        if (value & 8u) ch->clear_due = 1;
         if (value & 0x10u) temp_save(c, (int)((value >> 8) & 7u));
         if (value & 0x20u) temp_clear_hold(c);
         return;
@@ -1094,7 +1232,12 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
       case 0x14: ch->cnt_clip = 0; return;
       case 0x18: ch->cnt_sat = 0; return;
       case 0x1c: ch->cnt_ovf = 0; return;
-      case 0x24: ch->bank.swaps = 0; ch->bank.rollbacks = 0; return;
+      case 0x24:
+        ch->bank.swaps = 0;
+        ch->bank.rollbacks = 0;
+        ch->swap_uncounted = 0;
+        ch->rollback_uncounted = 0;
+        return;
       case 0x28: return;
       default: *err_expected = 1; return;
     }
@@ -1244,7 +1387,8 @@ static void boundaries_at(int64_t n) {
   int i, c;
   while (model.n_bounds > 0 && model.bound[0].b <= n) {
     if (model.bound[0].b == n) {
-      for (c = 0; c < model.n_chains; c++) bank_boundary(c, model.bound[0].env_changed[c]);
+      for (c = 0; c < model.n_chains; c++)
+        timed_boundary(c, model.bound[0].env_changed[c], model.bound[0].b);
       builder_next();
     }
     for (i = 1; i < model.n_bounds; i++) model.bound[i - 1] = model.bound[i];
@@ -1346,8 +1490,10 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     clipper(c, t - 68);
   }
 
-  boundaries_at(t - ACTUATOR_DELAY);
+  boundaries_at(t - BOUNDARY_DELAY);
+  close_request_gens();
   guard_rollback_checks();
+  answer_requests();
   for (c = 0; c < model.n_chains; c++) actuator(c, t - ACTUATOR_DELAY);
 
   model.t++;
@@ -1464,6 +1610,7 @@ int gd_model_resolve_rollback(int chain, int outcome) {
       ch->bank = ch->snapshot;
       if (!request_rollback(chain, ch->bank.gen)) result = -1;
       bank_boundary(chain, 0);
+      view_now(chain);
       builder_next();
       break;
     case GD_MODEL_RB_STALE: ch->bank.stale = 1; break;
@@ -1503,6 +1650,7 @@ void gd_model_obs_switch(int select, int enable) {
    after the fact */
 void gd_model_boundary_now(int chain) {
   bank_boundary(chain, 0);
+  view_now(chain);
   builder_next();
 }
 
@@ -1571,7 +1719,7 @@ int gd_model_ch_status(int chain, int *mask) {
   known |= 0x3f000u;
   value |= (uint32_t)bank->rb_refused << 18;
   value |= (uint32_t)bank->stale << 19;
-  known |= 0xc0000u;
+  if (model.t - 1 != chains[chain].sticky_cycle) known |= 0xc0000u;
   value |= (uint32_t)chains[chain].renewed << 23;
   if (!model.obs_running) known |= 0x800000u;
   value |= bank->gen << 24;
@@ -1586,7 +1734,14 @@ int gd_model_counter(int chain, int which) {
     case GD_MODEL_CNT_CLIP: return (int)ch->cnt_clip;
     case GD_MODEL_CNT_SAT: return (int)ch->cnt_sat;
     case GD_MODEL_CNT_OVF: return (int)ch->cnt_ovf;
-    case GD_MODEL_CNT_UPDATES: return (int)((ch->bank.rollbacks << 16) | ch->bank.swaps);
+    case GD_MODEL_CNT_UPDATES: {
+      uint32_t swaps = ch->bank.swaps, rollbacks = ch->bank.rollbacks;
+      if (model.t - 1 < ch->counted_from) {
+        swaps -= (uint32_t)ch->swap_uncounted;
+        rollbacks -= (uint32_t)ch->rollback_uncounted;
+      }
+      return (int)((rollbacks << 16) | swaps);
+    }
     default: return 0;
   }
 }

@@ -62,6 +62,12 @@ static void run(int cycles) {
   while (cycles-- > 0) step(0);
 }
 
+/* a CH_CMD write and the four cycles up to the banks' answer and the sticky bits */
+static void command_answered(int chain, int value) {
+  write_reg(0x1008 + 0x40 * chain, value);
+  run(4);
+}
+
 static void start(void) {
   gd_model_init(CHAINS, 1);
   clear_inputs();
@@ -339,7 +345,7 @@ static void test_bank_roles(void) {
   check((status & 0x700) == 0x100, "first swap valid bits", status & 0x700, 0x100);
   check(((unsigned)status >> 24) == 1, "generation 1", (unsigned)status >> 24, 1);
 
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   status = status_of(0);
   check((status & (1 << 18)) != 0, "rollback refused without last-good", status, 1 << 18);
   write_reg(0x1008, 0x8);
@@ -355,6 +361,11 @@ static void test_bank_roles(void) {
 
   write_reg(0x1008, 0x1);
   write_reg(0x1008, 0x2);
+  run(2);
+  status = status_of(0);
+  check((status & 0x20) == 0, "rollback not answered three cycles after its write", status & 0x20,
+        0);
+  step(0);
   status = status_of(0);
   check((status & 0xe0) == 0x20, "rollback pending, shadow empty", status & 0xe0, 0x20);
   step(1);
@@ -365,7 +376,7 @@ static void test_bank_roles(void) {
   check(((unsigned)status >> 24) == 3, "generation 3", (unsigned)status >> 24, 3);
   check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "updates", gd_model_counter(0, 3), 0x10002);
 
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   status = status_of(0);
   check((status & (1 << 18)) != 0, "second rollback refused", status, 1 << 18);
 }
@@ -473,7 +484,10 @@ static void test_guard_probation(void) {
   for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
   run(300);
   step(1);
-  run(4);
+  run(5);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x22) == 0x2, "muted, rollback not yet answered", status & 0x22, 0x2);
+  step(0);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x22) == 0x22, "muted with the rollback pending", status & 0x22, 0x22);
   write_reg(0x04c, 0xffff);
@@ -525,7 +539,7 @@ static void probation_setup(void) {
 static void test_mute_refused(void) {
   int c, status, mask;
   probation_setup();
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x28) == 0x28, "software rollback pending on probation", status & 0x28, 0x28);
 
@@ -538,10 +552,16 @@ static void test_mute_refused(void) {
   check((status & 0x40028) == 0x28, "no request before the check cycle", status & 0x40028, 0x28);
   step(0);
   status = gd_model_ch_status(0, &mask);
+  check((status & 0x40028) == 0x20, "probation ended at the check", status & 0x40028, 0x20);
+  run(3);
+  status = gd_model_ch_status(0, &mask);
+  check((mask & 0x40000) == 0, "RB_REFUSED not compared in the answer cycle", mask & 0x40000, 0);
+  step(0);
+  status = gd_model_ch_status(0, &mask);
   check((status & 0x40028) == 0x40020, "mute's rollback refused, probation ended",
         status & 0x40028, 0x40020);
   check((mask & 0x8) == 0, "probation settling after the request", mask & 0x8, 0);
-  run(5);
+  run(1);
   check(gd_model_muted(0), "muted", 0, 1);
   write_reg(0x1008, 0x8);
   step(0);
@@ -591,12 +611,17 @@ static void test_mute_at_swap(void) {
   swap_strobe = gd_model_cycle_count();
   step(1);
   write_reg(0x04c, 0);
-  while (gd_model_cycle_count() < swap_strobe + GD_MODEL_BND_ADVANCE + GD_MODEL_LATENCY - 4)
-    step(0);
+
+  /* the swap shows from swap_strobe + 122, and a strobe in cycle t is checked in t + 3 */
+  while (gd_model_cycle_count() < swap_strobe + 119) step(0);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x8) == 0 && ((unsigned)status >> 24) == 1, "not on probation before the swap",
         status, 0x01000000);
   step(1);
+  run(3);
+  status = gd_model_ch_status(0, &mask);
+  check((status & 0x28) == 0 && ((unsigned)status >> 24) == 2,
+        "swapped in the check cycle, probation ended, no answer yet", status, 0x02000000);
   run(3);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x40428) == 0x420 && ((unsigned)status >> 24) == 2,
@@ -607,6 +632,42 @@ static void test_mute_at_swap(void) {
         status, 0x03000900);
   check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "two swaps and a rollback",
         gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
+}
+
+/* a chain on probation with a new set ready, and a strobe over the limit d cycles after the
+   strobe that swaps it in: up to 115 the rollback is answered before the boundary read and
+   replaces the swap, from 116 to 118 the swap changes the generation before the answer */
+static void swap_trial(int distance) {
+  int coef[40];
+  int c, k, status, mask, swap_strobe;
+  probation_setup();
+  memset(coef, 0, sizeof(coef));
+  coef[0] = 0x00c00000;
+  load_image(0, coef);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  swap_strobe = gd_model_cycle_count();
+  step(1);
+  write_reg(0x04c, 0);
+  while (gd_model_cycle_count() < swap_strobe + distance) step(0);
+  step(1);
+  for (k = 0; k < 200; k++) step(0);
+  status = gd_model_ch_status(0, &mask);
+  if (distance <= 115) {
+    check(((unsigned)status >> 24) == 3 && (status & 0xc0d28) == 0x900,
+          "rollback answered ahead of the swap", status, 0x03000900);
+    check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 0x10002, "rollback instead of the swap",
+          gd_model_counter(0, GD_MODEL_CNT_UPDATES), 0x10002);
+  } else {
+    check(((unsigned)status >> 24) == 3 && (status & 0xc0028) == 0x80008,
+          "stale request, swapped set on probation", status, 0x03080008);
+    check(gd_model_counter(0, GD_MODEL_CNT_UPDATES) == 3, "swap without a rollback",
+          gd_model_counter(0, GD_MODEL_CNT_UPDATES), 3);
+  }
+}
+
+static void test_swap_trials(void) {
+  int distance;
+  for (distance = 114; distance <= 118; distance++) swap_trial(distance);
 }
 
 /* CLEAR_FAULT at every offset from -4 to +6 of a strobe over the limit on probation: served up
@@ -689,7 +750,7 @@ static void test_build_behind_rollback(void) {
   int coef[40];
   int status, mask;
   probation_setup();
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   write_reg(0x1008, 0x1);
   status = gd_model_ch_status(0, &mask);
   check((status & 0x8e0) == 0x20 && (mask & 0x8) != 0, "init dropped, shadow empty", status, 0x20);
@@ -717,7 +778,7 @@ static void test_build_queued_behind_rollback(void) {
   /* the turn comes after the boundary: built */
   probation_setup();
   write_reg(0x1048, 0x1);
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   write_reg(0x1008, 0x1);
   status = gd_model_ch_status(0, &mask);
   check((status & 0xe0) == 0x20 && (mask & 0xc0) == 0xc0, "init waits, shadow empty", status, 0x20);
@@ -735,7 +796,7 @@ static void test_build_queued_behind_rollback(void) {
   /* the turn comes while the rollback is pending: dropped */
   probation_setup();
   write_reg(0x1048, 0x1);
-  write_reg(0x1008, 0x2);
+  command_answered(0, 0x2);
   memset(coef, 0, sizeof(coef));
   coef[0] = 0x00800000;
   for (k = 0; k < 40; k++) gd_model_coef(k, coef[k], 0);
@@ -751,7 +812,7 @@ static void test_build_queued_behind_rollback(void) {
   /* INIT and ROLLBACK in one write behind chain 1: the init is not aborted and builds later */
   probation_setup();
   write_reg(0x1048, 0x1);
-  write_reg(0x1008, 0x3);
+  command_answered(0, 0x3);
   status = gd_model_ch_status(0, &mask);
   check((status & 0xe0) == 0x20, "init queued, rollback pending", status & 0xe0, 0x20);
   step(1);
@@ -1050,6 +1111,7 @@ int gd_model_self_test(void) {
   test_loop_rollback();
   test_mute_refused();
   test_mute_at_swap();
+  test_swap_trials();
   test_clear_at_strobe();
   test_guard_floor();
   test_build_behind_rollback();
