@@ -1120,9 +1120,7 @@ observation inputs. The ``_obs2`` builds of the ``sched_force`` tests have 8
 chains, so that each input serves four. Every test compares every output sample and checks every
 APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
 stop comparing the output where the model cannot tell which of two requests
-came first or cannot follow an update, and ``outcome_strobe_at_swap`` stops
-comparing it and the fault bits once it sweeps the strobe across the boundary
-read, which the model places in ``B + 95``. ``temp_adapt`` and ``temp_meet`` stop
+came first or cannot follow an update. ``temp_adapt`` and ``temp_meet`` stop
 comparing it while a strobe may swap an init that is still building, and
 resume after one more boundary that brings the model to the same roles. The datapath tests end by comparing
 ``CH_CLIP``, ``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the
@@ -1438,19 +1436,19 @@ cannot be taken for the chain's own.
      - a set made ready behind a chain on probation or behind a judged
        chain, with a clip level of 0x800 and the CFR on, a strobe under the
        limits that swaps it in, and a strobe over a clip limit of zero ``d``
-       cycles later. Chain 0 alone against the model at ``d`` of 100 (check
-       before any boundary read of ``B``) and 124 (check in the model's read
-       in ``B + 95``), with a ``CH_CMD.ROLLBACK`` 20 cycles after the second
-       strobe at 124. Then chain 0 on probation and chain 1 judged at every
-       ``d`` from 109 to 124, against the specification alone
+       cycles later. Chain 0 alone at ``d`` of 100 and 124, with a
+       ``CH_CMD.ROLLBACK`` 20 cycles after the second strobe at 124. Then
+       chain 0 on probation and chain 1 judged at every ``d`` from 109 to
+       124. The model is compared throughout, outputs and fault bits
+       included
      - roles, ``BANK_GEN``, ``CH_UPDATES``, ``PROBATION``, ``MUTED``,
        ``RB_PENDING``, ``RB_REFUSED`` and ``STALE`` for a rollback of the
        set on probation without the swap, a swap with no request, and a swap
        whose set is removed by a request on the new generation, with the
-       software rollback refused. In the sweep every outcome one that the
-       order of the check and the swap allows, ordered in ``d``, the output
-       zero from ``t + 5``, and both chains asked for their rollback on the
-       new generation from the same ``d``
+       software rollback refused. In the sweep the rollback replaces the
+       swap up to ``d`` of 115, the request of chain 0 is stale from 116 to
+       118, both chains are asked for their rollback on the new generation
+       from 119, and the output is zero from ``t + 5``
    * - ``sched_force_waiting``, ``sched_force_waiting_obs2``
      - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` on a chain that has just
        been observed and waits, eligible, behind older chains

@@ -1095,10 +1095,13 @@ package gd_outcome_tests_pkg;
       OutcomeNone
     } outcome_e;
 
-    // The boundary read of B falls after the input register and both CFR stages, and no later
-    // than the model's read in cycle B + 95.
+    // The sweep starts after the input register and both CFR stages and ends with the actuator
+    // read of B. The bank state shows the boundary from B + 90, and the request of a check in
+    // B + 87 to B + 89 reaches the banks after that and is dropped as stale.
     localparam int FirstRead = 81;
     localparam int LastRead = Latency - 1;
+    localparam int BoundaryShows = 90;
+    localparam int FirstStale = 87;
     localparam bit [31:0] StatusMask = 32'hff0f_ffea;
 
     outcome_e outcome_at[2][int];
@@ -1224,8 +1227,8 @@ package gd_outcome_tests_pkg;
       string what = $sformatf(
           "%s, strobe %0d cycles after the swap strobe", role_name(on_probation), distance
       );
-      bit requested = on_probation || distance >= distance_of(LastRead);
-      bit swapped = !on_probation || distance >= distance_of(LastRead);
+      bit requested = on_probation || distance >= distance_of(BoundaryShows);
+      bit swapped = !on_probation || distance >= distance_of(BoundaryShows);
       bit refuse = requested && swapped;
       bit [31:0] prior, updates, middle, final_value;
       bit [1:0] active, shadow, last_good;
@@ -1292,37 +1295,33 @@ package gd_outcome_tests_pkg;
       check_status_all({what, ", end of round"});
     endtask
 
-    // an image through the DMA up to a ready shadow, without the model
-    task unmodeled_image(int chain);
-      bit [31:0] status;
-      longint start;
-      if (!set.randomize() with {saturating == 0;})
-        report_error("randomize of a coefficient set failed");
-      image_count++;
-      load_image_dma(chain, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
-      start = vif.cycle;
-      do
-        read(chain_reg(chain, ChStatus), status);
-      while (status[7:6] != 2'd2 && vif.cycle - start < 100000);
-      if (status[7:6] != 2'd2)
-        report_error($sformatf("chain %0d: image not ready, CH_STATUS 0x%08h", chain, status));
-    endtask
+    // the outcome that the boundary timing gives for a check in B + k
+    static function outcome_e expected_outcome(int chain, int k);
+      if (k >= BoundaryShows) return OutcomeAfter;
+      if (chain == 0 && k >= FirstStale) return OutcomeStale;
+      return OutcomeBefore;
+    endfunction
 
     // Chain 0 on probation and chain 1 judged, both with Y ready, and one strobe pair. The
-    // outcome of each is read off CH_STATUS and CH_UPDATES, and each must be one that the
-    // order of its check and the boundary read allows.
+    // outcome of each is read off CH_STATUS and CH_UPDATES, must be the one that the boundary
+    // timing gives, and is compared with the model as well.
     task sweep_round(int distance);
       bit [31:0] prior[2], updates[2], status, counts;
       bit [1:0] active, shadow, last_good;
       bit [7:0] bank_gen;
       longint second;
       string what;
-      unmodeled_image(0);
+      image(0);
+      wait_ready(0);
       single_strobe(10);
       env.wait_cycles(250);
       expect_bits(0, 32'h0000_0dc8, 32'h0000_0508, "sweep, X on probation");
       expect_bits(1, 32'h0000_0dc8, 32'h0000_0900, "sweep, judged");
-      for (int c = 0; c < 2; c++) unmodeled_image(c);
+      for (int c = 0; c < 2; c++) begin
+        image(c);
+        wait_ready(c);
+      end
+      check_status_all($sformatf("sweep at %0d, Y ready", distance));
       for (int c = 0; c < 2; c++) begin
         read(chain_reg(c, ChStatus), prior[c]);
         read(chain_reg(c, ChUpdates), updates[c]);
@@ -1377,8 +1376,18 @@ package gd_outcome_tests_pkg;
                        updates[c]
                        ));
         $display("%s: %s", what, outcome.name());
+        if (outcome != OutcomeNone && outcome != expected_outcome(c, distance + 3 - BoundaryAdvance))
+          report_error($sformatf(
+                       "%s: %s, expected %s",
+                       what,
+                       outcome.name(),
+                       expected_outcome(
+                           c, distance + 3 - BoundaryAdvance
+                       ).name()
+                       ));
         outcome_at[c][distance] = outcome;
         expect_muted_output(c, second, what);
+        check_status(c, what);
 
         // back on the judged set
         command(c, CmdClearFault);
@@ -1386,8 +1395,10 @@ package gd_outcome_tests_pkg;
           command(c, CmdRollback);
       end
       quiet();
+      for (int c = 0; c < 2; c++) check_counters(c, $sformatf("sweep at %0d", distance));
       single_strobe(10);
       env.wait_cycles(250);
+      check_status_all($sformatf("sweep at %0d, back on the judged set", distance));
     endtask
 
     // before, stale, then after in the distance on each chain, both chains changing to after at
@@ -1462,14 +1473,14 @@ package gd_outcome_tests_pkg;
       check_latency("model rounds");
       finish_checks();
 
-      // The model makes the boundary read of sample n in cycle n + 95, which the design need
-      // not, so from here on the outcomes are judged against the specification alone.
-      gd_model_guard_checks(0);
-      env.scoreboard.check_outputs = 0;
       write(chain_reg(1, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
       commit_held();
       for (int k = FirstRead - 1; k <= LastRead; k++) sweep_round(distance_of(k));
       check_order();
+      env.source.kind = gd_tx_source::SrcOfdm;
+      env.wait_cycles(2000);
+      check_latency("sweep");
+      finish_checks();
     endtask
   endclass
 
