@@ -1331,6 +1331,7 @@ package gd_outcome_tests_pkg;
 
       for (int c = 0; c < 2; c++) begin
         outcome_e outcome = OutcomeNone;
+        outcome_e expected;
         bit [31:0] before_value, stale_value, after_value;
         int swaps, rollbacks;
         active = active_of(prior[c]);
@@ -1376,15 +1377,9 @@ package gd_outcome_tests_pkg;
                        updates[c]
                        ));
         $display("%s: %s", what, outcome.name());
-        if (outcome != OutcomeNone && outcome != expected_outcome(c, distance + 3 - BoundaryAdvance))
-          report_error($sformatf(
-                       "%s: %s, expected %s",
-                       what,
-                       outcome.name(),
-                       expected_outcome(
-                           c, distance + 3 - BoundaryAdvance
-                       ).name()
-                       ));
+        expected = expected_outcome(c, distance + 3 - BoundaryAdvance);
+        if (outcome != OutcomeNone && outcome != expected)
+          report_error($sformatf("%s: %s, expected %s", what, outcome.name(), expected.name()));
         outcome_at[c][distance] = outcome;
         expect_muted_output(c, second, what);
         check_status(c, what);
