@@ -428,8 +428,9 @@ readings, a saturating delta step, a bound failure with its hold,
 ``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
 strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
 ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
-``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, an init and an
-image behind a pending rollback, and the temperature of an update with the
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, a ``CLEAR_FAULT``
+written while a software rollback waits for its answer, an init and an image
+behind a pending rollback, and the temperature of an update with the
 reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone
 with ``-DGD_MODEL_TEST_MAIN``.
