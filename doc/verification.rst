@@ -339,14 +339,16 @@ strobe in cycle ``t`` it makes the boundary read of B in cycle ``t + 121``.
 The roles, valid and judged bits, ``SHADOW``, ``RB_PENDING`` and ``BANK_GEN``
 show the swap or rollback from cycle ``t + 122`` and ``CH_UPDATES`` counts it
 from ``t + 123``, while the actuator still reads the samples before B from the
-old active bank. ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. A
+old active bank. ``PROBATION`` follows in ``t + 123``, and the model changes
+it with the roles and does not compare it for 16 cycles after a change. ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. A
 rollback request raised in cycle ``r`` is answered in ``r + 1``, behind a
 boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
 ``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
 does not compare them in cycle ``r + 2``. A ``CH_CMD.ROLLBACK`` write that
 completes in cycle ``w`` carries the generation of cycle ``w`` and is raised in
-``w + 2``. A ``CLEAR_FAULT`` written while such a request waits is served after
-its answer. ``top_rollback_boundary`` still holds its software rollbacks back
+``w + 2``. A ``CLEAR_FAULT`` written in cycle ``w`` while such a request waits
+drops the mute as usual and clears the sticky bits from ``w + 6``, after the
+answer. ``top_rollback_boundary`` still holds its software rollbacks back
 in the model, reads the outcome from ``CH_STATUS`` once the boundary has
 passed with the input at zero, checks that it is one that the generation rule
 allows, and settles the model on it.
@@ -428,8 +430,9 @@ readings, a saturating delta step, a bound failure with its hold,
 ``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
 strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
 ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
-``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, a ``CLEAR_FAULT``
-written while a software rollback waits for its answer, an init and an image
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, the sticky bits
+after a ``CLEAR_FAULT`` written while a software rollback waits for its
+answer, an init and an image
 behind a pending rollback, and the temperature of an update with the
 reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone

@@ -53,6 +53,7 @@
 #define GUARD_RAISE_DELAY 4
 #define COMMAND_RAISE_DELAY 2
 #define REQUEST_DELAY 2
+#define STICKY_CLEAR_DELAY 6
 
 typedef struct {
   int32_t i;
@@ -160,6 +161,7 @@ typedef struct {
   int n_requests;
   int64_t sticky_cycle;
   int clear_due;
+  int64_t sticky_clear_cycle;
   int64_t counted_from;
   int swap_uncounted;
   int rollback_uncounted;
@@ -973,7 +975,7 @@ static void close_request_gens(void) {
       }
 }
 
-static void clear_fault(int c);
+static void clear_fault(int c, int sticky_later);
 
 static void answer_requests(void) {
   int c, i;
@@ -993,10 +995,16 @@ static void answer_requests(void) {
       if (request.guard && (accepted || bank->rb_pending)) ch->mute_rb_wait = 1;
     }
 
-    /* a clear written while a software rollback waits for its answer is served after it */
-    if (ch->clear_due && (ch->n_requests == 0 || guard_request_open(c))) {
+    /* a clear written while a software rollback waits for its answer leaves the sticky bits
+       until six cycles after the write, by when the answer has set them */
+    if (ch->clear_due) {
       ch->clear_due = 0;
-      clear_fault(c);
+      clear_fault(c, ch->n_requests > 0);
+    }
+    if (ch->sticky_clear_cycle == model.t) {
+      bank->rb_refused = 0;
+      bank->stale = 0;
+      ch->renewed = 0;
     }
   }
 }
@@ -1004,13 +1012,17 @@ static void answer_requests(void) {
 /* A CLEAR_FAULT from two cycles after a strobe that requests a rollback on probation counts
    as written after the request, and is ignored until the banks answer it or the rollback
    takes effect. */
-static void clear_fault(int c) {
+static void clear_fault(int c, int sticky_later) {
   chain_t *ch = &chains[c];
   if (ch->mute_rb_wait || guard_request_open(c)) return;
   if (ch->rb_check_due && ch->bank.probation && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
-  ch->bank.rb_refused = 0;
-  ch->bank.stale = 0;
-  ch->renewed = 0;
+  if (sticky_later) {
+    ch->sticky_clear_cycle = model.t + STICKY_CLEAR_DELAY;
+  } else {
+    ch->bank.rb_refused = 0;
+    ch->bank.stale = 0;
+    ch->renewed = 0;
+  }
   if (ch->faulted) model.fault_change = model.t + UNMUTE_DELAY + 1;
   ch->faulted = 0;
   if (ch->muted) {
@@ -1056,6 +1068,7 @@ static void model_reset(void) {
   for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
     bank_reset(&chains[c].bank);
     chains[c].sticky_cycle = -1;
+    chains[c].sticky_clear_cycle = -1;
     view_now(c);
   }
   temp_reset();

@@ -350,15 +350,18 @@ static void test_bank_roles(void) {
   check((status & (1 << 18)) != 0, "rollback refused without last-good", status, 1 << 18);
   write_reg(0x1008, 0x8);
 
-  /* a clear written while the rollback waits for its answer clears the refusal after it */
+  /* a clear written while the rollback waits for its answer clears the refusal six cycles
+     after the clear */
   write_reg(0x1008, 0x2);
   write_reg(0x1008, 0x8);
   status = status_of(0);
   check((status & (1 << 18)) == 0, "no refusal before the answer", status, 0);
   run(4);
   status = status_of(0);
-  check((status & (1 << 18)) == 0, "refusal cleared by a clear written before the answer", status,
-        0);
+  check((status & (1 << 18)) != 0, "refusal shown up to the clear", status, 1 << 18);
+  step(0);
+  status = status_of(0);
+  check((status & (1 << 18)) == 0, "refusal cleared six cycles after the clear", status, 0);
 
   gd_model_set_judged(0);
   write_reg(0x1008, 0x1);
