@@ -982,6 +982,14 @@ static void answer_requests(void) {
   for (c = 0; c < model.n_chains; c++) {
     chain_t *ch = &chains[c];
     bank_t *bank = &ch->bank;
+    /* the sticky bits clear ahead of an answer of the same cycle, whose bits show a cycle
+       later */
+    if (ch->sticky_clear_cycle == model.t) {
+      bank->rb_refused = 0;
+      bank->stale = 0;
+      ch->renewed = 0;
+    }
+
     while (ch->n_requests > 0 && ch->request[0].cycle <= model.t) {
       request_t request = ch->request[0];
       int accepted;
@@ -1000,11 +1008,6 @@ static void answer_requests(void) {
     if (ch->clear_due) {
       ch->clear_due = 0;
       clear_fault(c, ch->n_requests > 0);
-    }
-    if (ch->sticky_clear_cycle == model.t) {
-      bank->rb_refused = 0;
-      bank->stale = 0;
-      ch->renewed = 0;
     }
   }
 }
