@@ -340,9 +340,12 @@ The roles, valid and judged bits, ``SHADOW``, ``RB_PENDING`` and ``BANK_GEN``
 show the swap or rollback from cycle ``t + 122`` and ``CH_UPDATES`` counts it
 from ``t + 123``, while the actuator still reads the samples before B from the
 old active bank. ``PROBATION`` follows in ``t + 123``, and the model changes
-it with the roles and does not compare it for 16 cycles after a change. ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. A
-rollback request raised in cycle ``r`` is answered in ``r + 1``, behind a
-boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
+it with the roles and does not compare it for 16 cycles after a change.
+``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. The invalidation by a
+commit that changes ``CH_ENV`` is made in the same boundary read, and it
+empties the shadow of an init or image that is building, which the
+specification leaves open. A rollback request raised in cycle ``r`` is
+answered in ``r + 1``, behind a boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
 ``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
 does not compare them in cycle ``r + 2``. A ``CH_CMD.ROLLBACK`` write that
 completes in cycle ``w`` carries the generation of cycle ``w`` and is raised in
@@ -384,11 +387,11 @@ raised in ``t + 4`` with the generation of the check and answered in
 ``t + 5``, so the boundary read of a swap in ``t + 3`` to ``t + 5`` makes it
 stale, and a boundary read in ``t + 6`` or later applies the accepted rollback
 instead of the swap. A software rollback raised in the same cycle and the mute
-make one request, which carries the generation of the check. A ``CLEAR_FAULT`` that would act in the cycle of
-the mute or later is ignored, sticky bits included, until the banks have
-answered the mute's request and, if it was accepted, until the rollback has
-taken effect. When that rollback was refused because another rollback was pending,
-the clear is ignored until the boundary that applies the pending one, and
+make one request, which carries the generation of the check. A
+``CLEAR_FAULT`` that would act in the cycle of the mute or later is ignored,
+sticky bits included, until the banks have answered the mute's request and, if
+it was accepted, until the rollback has taken effect. When that rollback was
+refused because another rollback was pending, the clear is ignored until the boundary that applies the pending one, and
 after a refusal for lack of a valid last-good bank it is served. Probation
 starts at a swap of a chain with a stored metric and ends at a rollback, at
 an invalidation, or at the check of a strobe whose mute requests the
