@@ -328,15 +328,33 @@ once the scheduler is stopped and every chain is out of flight, with the strobe
 held. A rollback requested by the loop (a failed verdict, or an overrange fault
 or renewal on probation) is handed over with ``gd_model_guard_rollback``, which
 also ends probation, and the renewal and fault bits with ``gd_model_renewed``
-and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. While the
-loop runs, the model does not compare them. To keep these reports exact, the
-tests hold the slot strobe while a build runs and issue rollbacks well away
-from any boundary. The model makes the actuator read of sample ``n`` in cycle
-``n + 95``, and the specification places the boundary read of a swap a few
-cycles earlier without fixing the cycle at the ports. ``top_rollback_boundary``
-therefore holds its software rollbacks back in the model, reads the outcome
-from ``CH_STATUS`` once the boundary has passed with the input at zero, checks
-that it is one that the generation rule allows, and settles the model on it.
+and ``gd_model_faulted``. Those bits then stay until ``CLEAR_FAULT``. A
+reported overrange fault also sets the chain's bit in ``FAULT_LO`` or
+``FAULT_HI`` and raises ``IRQ_STATUS.FAULT``. While the loop runs, the model
+does not compare them. To keep these reports exact, the tests hold the slot
+strobe while a build runs and issue rollbacks well away from any boundary.
+
+The model follows the boundary timing of the specification (LUT banks). For a
+strobe in cycle ``t`` it makes the boundary read of B in cycle ``t + 121``.
+The roles, valid and judged bits, ``SHADOW``, ``RB_PENDING`` and ``BANK_GEN``
+show the swap or rollback from cycle ``t + 122`` and ``CH_UPDATES`` counts it
+from ``t + 123``, while the actuator still reads the samples before B from the
+old active bank. ``PROBATION`` follows in ``t + 123``, and the model changes
+it with the roles and does not compare it for 16 cycles after a change.
+``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. The invalidation by a
+commit that changes ``CH_ENV`` is made in the same boundary read, and it
+empties the shadow of an init or image that is building, which the
+specification leaves open. A rollback request raised in cycle ``r`` is
+answered in ``r + 1``, behind a boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
+``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
+does not compare them in cycle ``r + 2``. A ``CH_CMD.ROLLBACK`` write that
+completes in cycle ``w`` carries the generation of cycle ``w`` and is raised in
+``w + 2``. A ``CLEAR_FAULT`` written in cycle ``w`` while such a request waits
+drops the mute as usual and clears the sticky bits from ``w + 6``, after the
+answer. ``top_rollback_boundary`` still holds its software rollbacks back
+in the model, reads the outcome from ``CH_STATUS`` once the boundary has
+passed with the input at zero, checks that it is one that the generation rule
+allows, and settles the model on it.
 The solver's coefficients are not modeled, so the tests withhold its updates
 (``SOLVE_MIN_DRIVE`` at 0xffffffff) or stop comparing the output once an update
 can be swapped in. A test that lets an update through reports it with
@@ -363,13 +381,17 @@ eight samples later, from the sample whose own output would leave in cycle
 completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
 returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
 eight samples later. The probation check of a strobe over a limit is made in
-cycle ``t + 3``, after a boundary read in that cycle, so a swap read there is
-on probation for the check and an accepted rollback removes the set it
-brought in. A software rollback accepted in the same cycle and the mute make
-one request. A ``CLEAR_FAULT`` that would act in the cycle of the mute or
-later is ignored, sticky bits included, until the mute's rollback has taken
-effect. When that rollback was refused because another rollback was pending,
-the clear is ignored until the boundary that applies the pending one, and
+cycle ``t + 3``. A swap that shows in that cycle is on probation for the
+check, and an accepted rollback removes the set it brought in. The request is
+raised in ``t + 4`` with the generation of the check and answered in
+``t + 5``, so the boundary read of a swap in ``t + 3`` to ``t + 5`` makes it
+stale, and a boundary read in ``t + 6`` or later applies the accepted rollback
+instead of the swap. A software rollback raised in the same cycle and the mute
+make one request, which carries the generation of the check. A
+``CLEAR_FAULT`` that would act in the cycle of the mute or later is ignored,
+sticky bits included, until the banks have answered the mute's request and, if
+it was accepted, until the rollback has taken effect. When that rollback was
+refused because another rollback was pending, the clear is ignored until the boundary that applies the pending one, and
 after a refusal for lack of a valid last-good bank it is served. Probation
 starts at a swap of a chain with a stored metric and ends at a rollback, at
 an invalidation, or at the check of a strobe whose mute requests the
@@ -408,9 +430,14 @@ neighbor term, a mute on probation, a stale rollback, a rollback handed
 over from the observation loop, ``c(T)`` worked by hand between points, on
 points, beyond the valid points and at both ends of the 13-bit grid, dropped
 readings, a saturating delta step, a bound failure with its hold,
-``SAVE`` with its refusals, a mute on probation whose rollback is refused, an
-init and an image behind a pending rollback, and the temperature of an update
-with the reading moved after its capture, inside it and while it may start.
+``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
+strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
+ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, the sticky bits
+after a ``CLEAR_FAULT`` written while a software rollback waits for its
+answer, an init and an image
+behind a pending rollback, and the temperature of an update with the
+reading moved after its capture, inside it and while it may start.
 It runs in the simulator as the test ``model_self_test`` and builds alone
 with ``-DGD_MODEL_TEST_MAIN``.
 
@@ -460,8 +487,9 @@ repeated here.
        a renewal, the fault sets ``IRQ_STATUS.FAULT`` and the chain's
        ``FAULT_LO`` bit, and the chain is not picked until ``CLEAR_FAULT``
      - Capture, Scheduling
-     - outside the model, and ``FAULT_LO`` and ``IRQ_STATUS.FAULT`` follow
-       mutes only
+     - the fault reported to the model, then ``FAULT_LO``,
+       ``IRQ_STATUS.FAULT`` and ``CH_STATUS`` compared with it while the
+       chain is faulted and not muted, and after ``CLEAR_FAULT``
      - ``agree_overrange_fault``, ``_obs2``
      - passes
    * - an abort of another cause restarts the overrange count, and every
@@ -543,13 +571,9 @@ other with the shadow ready for a few cycles only, so the test orders the
 builds by the last time each chain became ready and takes ``RESULT`` 7 as the
 sign of the second build.
 
-Two rules are implemented differently in the model. It sets a chain's
-``FAULT_LO`` bit only while the chain is muted and raises
-``IRQ_STATUS.FAULT`` only at a mute, whereas the specification also counts a
-chain faulted on overrange (Capture, Registers). Both registers are compared
-only in tests that ask for the guard checks and only while the loop is
-stopped. No such test has a faulted chain that is not also muted, so the
-difference has not shown up in a run.
+The model raises ``IRQ_STATUS.FAULT`` for an overrange fault when the test
+reports the fault, not in the cycle of the fault, so a test that clears that
+bit while the loop runs must report the fault first.
 
 Two rules are not tested. ``IRQ_RAW`` shows the events of the
 current cycle, but the cycle of each event is not given for every bit. The
@@ -1103,9 +1127,7 @@ observation inputs. The ``_obs2`` builds of the ``sched_force`` tests have 8
 chains, so that each input serves four. Every test compares every output sample and checks every
 APB response, except that ``top_meet_image_init`` and ``top_meet_update_image``
 stop comparing the output where the model cannot tell which of two requests
-came first or cannot follow an update, and ``outcome_strobe_at_swap`` stops
-comparing it and the fault bits once it sweeps the strobe across the boundary
-read, which the model places in ``B + 95``. ``temp_adapt`` and ``temp_meet`` stop
+came first or cannot follow an update. ``temp_adapt`` and ``temp_meet`` stop
 comparing it while a strobe may swap an init that is still building, and
 resume after one more boundary that brings the model to the same roles. The datapath tests end by comparing
 ``CH_CLIP``, ``CH_SAT``, ``CH_OVF`` and ``CH_UPDATES`` of every chain with the
@@ -1421,19 +1443,19 @@ cannot be taken for the chain's own.
      - a set made ready behind a chain on probation or behind a judged
        chain, with a clip level of 0x800 and the CFR on, a strobe under the
        limits that swaps it in, and a strobe over a clip limit of zero ``d``
-       cycles later. Chain 0 alone against the model at ``d`` of 100 (check
-       before any boundary read of ``B``) and 124 (check in the model's read
-       in ``B + 95``), with a ``CH_CMD.ROLLBACK`` 20 cycles after the second
-       strobe at 124. Then chain 0 on probation and chain 1 judged at every
-       ``d`` from 109 to 124, against the specification alone
+       cycles later. Chain 0 alone at ``d`` of 100 and 124, with a
+       ``CH_CMD.ROLLBACK`` 20 cycles after the second strobe at 124. Then
+       chain 0 on probation and chain 1 judged at every ``d`` from 109 to
+       124. The model is compared throughout, outputs and fault bits
+       included
      - roles, ``BANK_GEN``, ``CH_UPDATES``, ``PROBATION``, ``MUTED``,
        ``RB_PENDING``, ``RB_REFUSED`` and ``STALE`` for a rollback of the
        set on probation without the swap, a swap with no request, and a swap
        whose set is removed by a request on the new generation, with the
-       software rollback refused. In the sweep every outcome one that the
-       order of the check and the swap allows, ordered in ``d``, the output
-       zero from ``t + 5``, and both chains asked for their rollback on the
-       new generation from the same ``d``
+       software rollback refused. In the sweep the rollback replaces the
+       swap up to ``d`` of 115, the request of chain 0 is stale from 116 to
+       118, both chains are asked for their rollback on the new generation
+       from 119, and the output is zero from ``t + 5``
    * - ``sched_force_waiting``, ``sched_force_waiting_obs2``
      - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` on a chain that has just
        been observed and waits, eligible, behind older chains
