@@ -1218,7 +1218,9 @@ Outcome where requests meet
      - the export holds the buffer, the next capture of that input starts
        after the export ends
    * - software rollback and guard rollback for one chain in one cycle
-     - one rollback is requested
+     - one rollback is requested. It carries the generation of the capture
+       if a failed verdict is among its causes, and otherwise the chain's
+       generation in the cycle in which the guard decides it
    * - judge or rollback request reaching the banks in the cycle of a
        boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
@@ -1336,7 +1338,7 @@ Outcome where requests meet
        ``t + 4``. A write with ``w >= t + 2`` counts as written after the
        request. The guard and the scheduler both ignore it, and the mute,
        ``FAULTED``, the sticky bits and the overrange count stay as they
-       were. The banks answer the request in cycle ``t + 6``. After
+       were. The answer of the banks shows from cycle ``t + 6``. After
        a refusal or a stale drop, with no other rollback of the chain
        pending, a write with ``w >= t + 6`` is served as usual
    * - capture that is stale and below ``SOLVE_MIN_DRIVE``
