@@ -4,10 +4,14 @@ GD_UNIT    ?= gd_top
 GD_VARIANT ?= obs1
 GD_NETLIST ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)/$(GD_UNIT)/synth/$(GD_UNIT).v
 
-# units laid out before, placed as macros from the abstracts of their own runs
-GD_BLOCKS     ?=
-GD_BLOCK_WORK ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)
-gd_block_dir   = $(GD_BLOCK_WORK)/$(1)/flow/results/asap7/$(1)/$(GD_VARIANT)
+# Units laid out before are placed as macros from the abstracts of their own runs. Those of
+# GD_SHARED_BLOCKS have the same RTL in both builds and come from the build GD_BASE_VARIANT.
+GD_BLOCKS        ?=
+GD_SHARED_BLOCKS ?=
+GD_BASE_VARIANT  ?= obs1
+GD_BLOCK_WORK    ?= $(GD_HOME)/build/pnr
+gd_block_variant  = $(if $(filter $(1),$(GD_SHARED_BLOCKS)),$(GD_BASE_VARIANT),$(GD_VARIANT))
+gd_block_dir      = $(GD_BLOCK_WORK)/$(call gd_block_variant,$(1))/$(1)/flow/results/asap7/$(1)/$(call gd_block_variant,$(1))
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(GD_UNIT)
