@@ -18,6 +18,13 @@ EQUIV_SECONDS ?= 1800
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
 PNR_PARAMS_obs2_gd_solve_arb = NUM_OBS=2 INDEX_W=1
 
+# The two-input build lays out again only the units whose RTL differs between the builds, and
+# its glue parts take every other block from the one-input build. Its two switches differ in
+# BASE, and a block's instances lose their parameters, so gd_obs is flattened into gd_top there.
+PNR_BASE_VARIANT = obs1
+PNR_UNITS_obs2   = gd_regs gd_guard gd_dma gd_temp gd_solve_arb
+PNR_FLAT_obs2    = gd_obs
+
 # gd_top is laid out in one part over the abstracts of every unit, with the glue of
 # gd_top_*, gd_cfr_pulse, gd_solve and gd_solve_lanes flattened into it. One lane layout is
 # placed 128 times. One-input build only, because the two switches of the two-input build are
@@ -31,8 +38,16 @@ PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guar
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
 	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) EQUIV_SECONDS=$(EQUIV_SECONDS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
-	PARAMS='$(PNR_PARAMS_$(3)_$(2))' BLOCKS='$(PNR_BLOCKS_$(2))' \
+	PARAMS='$(PNR_PARAMS_$(3)_$(2))' BLOCKS='$(call pnr_blocks,$(2),$(3))' \
+	SHARED_BLOCKS='$(call pnr_shared,$(2),$(3))' BASE_VARIANT=$(PNR_BASE_VARIANT) \
 	tools/pnr_unit.sh $(1)/$(3) $(2) rtl/gd_top_$(3).f $(PNR_STEPS)
+
+# $(call pnr_blocks,UNIT,VARIANT): the blocks of a glue part in one build
+pnr_blocks = $(filter-out $(PNR_FLAT_$(2)),$(PNR_BLOCKS_$(1)))
+
+# $(call pnr_shared,UNIT,VARIANT): the blocks of a glue part that come from the base build
+pnr_shared = $(if $(PNR_UNITS_$(2)),$(filter-out $(PNR_UNITS_$(2)) $(PNR_GLUE_UNITS), \
+	$(call pnr_blocks,$(1),$(2))))
 
 # $(call pnr_report,WORK): figures of every unit laid out under WORK, the folders found by
 # the shell when the recipe runs
@@ -41,12 +56,11 @@ pnr_report = $(PYTHON) syn/layout_report.py $(foreach v,$(PNR_VARIANTS),$(1)/$(v
 # $(call pnr_all,WORK): every unit of every variant, then the figures; fails if any step
 # or any figure failed
 pnr_all = failed=; \
-	for variant in $(PNR_VARIANTS); do \
-	  for unit in $(PNR_UNITS) $$([ $$variant = obs1 ] && echo $(PNR_GLUE_UNITS)); do \
+	$(foreach variant,$(PNR_VARIANTS), \
+	  for unit in $(or $(PNR_UNITS_$(variant)),$(PNR_UNITS)) $(PNR_GLUE_UNITS); do \
 	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-unit PNR_WORK=$(1) \
-	      PNR_UNIT=$$unit PNR_VARIANT=$$variant || failed="$$failed $$variant/$$unit"; \
-	  done; \
-	done; \
+	      PNR_UNIT=$$unit PNR_VARIANT=$(variant) || failed="$$failed $(variant)/$$unit"; \
+	  done;) \
 	$(call pnr_report,$(1)) || failed="$$failed figures"; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 

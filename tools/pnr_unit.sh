@@ -3,8 +3,10 @@
 # Steps: synth (gatesyn, with stages for the checker), layout (the stock flow on laypnr from
 # that netlist), abstract (the flow's LEF and timing models of the routed unit), equiv
 # (eqcheck of the routed netlist against the RTL). Run from the top of the sources;
-# NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE, PARAMS and BLOCKS come from tools/pnr.mk.
-# The units of BLOCKS stay black boxes and are placed from their abstracts under WORK.
+# NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE, PARAMS, BLOCKS, SHARED_BLOCKS and BASE_VARIANT
+# come from tools/pnr.mk. The units of BLOCKS stay black boxes and are placed from their
+# abstracts under WORK, those of SHARED_BLOCKS from the abstracts of the build BASE_VARIANT
+# beside it.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -29,6 +31,8 @@ read -r -a libs <<< "${SYNTH_LIBS:?SYNTH_LIBS is not set}"
 read -r -a dont_use <<< "${SYNTH_DONT_USE:-}"
 read -r -a params <<< "${PARAMS:-}"
 read -r -a blocks <<< "${BLOCKS:-}"
+read -r -a shared <<< "${SHARED_BLOCKS:-}"
+base_variant=${BASE_VARIANT:-$variant}
 # the flow's own BLOCKS would build the blocks again
 unset BLOCKS
 
@@ -37,7 +41,9 @@ netlist=$unit_dir/synth/$unit.v
 results=$unit_dir/flow/results/asap7/$unit/$variant
 
 block_result() {
-  echo "$work/$1/flow/results/asap7/$1/$variant/$2"
+  local from=$variant
+  if [[ " ${shared[*]} " == *" $1 "* ]]; then from=$base_variant; fi
+  echo "$(dirname "$work")/$from/$1/flow/results/asap7/$1/$from/$2"
 }
 
 lib_args=()
@@ -92,7 +98,8 @@ run_layout() {
   cp syn/gd_layout.sdc "$results/1_2_yosys.sdc"
   make -C "$dir" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
     FLOW_HOME="$flow_home" WORK_HOME="$dir" GD_UNIT="$unit" GD_VARIANT="$variant" \
-    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$work" \
+    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$(dirname "$work")" \
+    GD_SHARED_BLOCKS="${shared[*]}" GD_BASE_VARIANT="$base_variant" \
     OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
     POST_FINAL_REPORT_TCL="$sources/tools/pnr_figures.tcl" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$unit_dir/flow.log" 2>&1
@@ -101,7 +108,8 @@ run_layout() {
 run_abstract() {
   make -C "$unit_dir/flow" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
     FLOW_HOME="$flow_home" WORK_HOME="$unit_dir/flow" GD_UNIT="$unit" GD_VARIANT="$variant" \
-    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$work" \
+    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$(dirname "$work")" \
+    GD_SHARED_BLOCKS="${shared[*]}" GD_BASE_VARIANT="$base_variant" \
     OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" -o "$results/6_final.gds" \
     -o "$results/6_final.def" -o "$results/6_final.v" -o "$results/6_final.sdc" \
