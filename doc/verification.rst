@@ -200,6 +200,73 @@ showed it, and count a request only when that read is at most 256 cycles old.
      - a strobe applies a commit that changes ``TEMP_GRID`` within 400 cycles
        of the last beat of a table load
 
+Bound checkers
+--------------
+
+Every unit carries a checker module in ``dv/sva``, bound to each of its
+instances, so the unit testbenches and the top-level testbench run the same
+assertions. ``dv/sva/gd_lib_sva.f`` holds the checkers of the library and
+``dv/sva/gd_sva.f`` adds those of the other units. A checker is disabled while
+the reset of its unit is low, and it takes that reset from the unit's own
+reset stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+   * - ``gd_fifo_sva``, ``gd_recip_seq_sva``
+     - ``gd_fifo``, ``gd_recip_seq``
+   * - ``gd_ram_1r1w_sva``, ``gd_ram_1rw_sva``
+     - ``gd_ram_1r1w``, ``gd_ram_1rw``
+   * - ``gd_regs_sva``
+     - ``gd_regs``
+   * - ``gd_cfr_sva``
+     - ``gd_cfr_stage``
+   * - ``gd_act_sva``, ``gd_bank_sva``
+     - ``gd_act``, ``gd_bank``
+   * - ``gd_chain_gen_sva``
+     - every chain of ``gd_top_array`` (through ``gd_top_array_sva``)
+   * - ``gd_lutb_sva``, ``gd_solve_sva``, ``gd_solve_store_sva``
+     - ``gd_lutb``, ``gd_solve``, ``gd_solve_store``
+   * - ``gd_obs_sva``, ``gd_cap_sva``, ``gd_top_loop_sva``
+     - ``gd_obs``, ``gd_cap``, ``gd_top_loop``
+   * - ``gd_guard_sva``, ``gd_guard_chain_sva``
+     - ``gd_guard``, ``gd_guard_chain``
+   * - ``gd_temp_sva``, ``gd_temp_table_sva``
+     - ``gd_temp``, ``gd_temp_table``
+   * - ``gd_dma_sva``
+     - ``gd_dma``
+
+The simulator evaluates ``disable iff`` on current values. The reset of a unit
+is a register output and rises at the edge that ends the unit's last cycle of
+reset, so an attempt that starts at that edge is not disabled, although its
+first cycle was sampled with the reset low. After a reset of one cycle the
+unit has run on as without reset in that cycle, and such an attempt can meet
+a true antecedent and then the reset values of the next cycle. The checkers
+therefore keep two rules:
+
+* A property that looks ahead (``|=>`` or ``##``) also requires ``rst_n`` in
+  its first cycle, as sampled.
+* A property that compares a cycle with an earlier one (``$past``,
+  ``$stable``, ``$changed``) also requires ``$past(rst_n)`` where the earlier
+  value can come from a cycle of reset. ``gd_bank_sva`` and
+  ``gd_chain_gen_sva`` use the monitor register ``rst_n_last`` for it.
+
+Neither rule changes a check in a cycle in which the reset is high. The checks
+of the reset itself (``!rst_n |=> ...``) have no disable. Note that
+``select_moves_disabled`` leaves out the first cycle after a reset, because
+the select takes its reset value at the edge at which the enable falls, as
+the specification (Clock and reset) prescribes. The port assertion
+``switch_still_a`` leaves out the cycles around a reset as well.
+
+The RAM wrappers ``gd_ram_1r1w`` and ``gd_ram_1rw`` have no reset. Both of
+their checkers take their start from one module, ``gd_ram_start``, and check
+addresses from the rising edge ``GD_RESET_DELAY`` + 1 after time zero on, once
+the enables are known. By then a reset asserted from time zero has reached the
+logic that drives the ports. The count of edges is needed in a two-state random
+start, where the enables are never unknown.
+
 Reference model
 ---------------
 
@@ -584,6 +651,116 @@ tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
 shadow to be ready before the next, because the builder's init queue holds
 four and refuses a fifth (``top_dpd_init_n8``).
 
+Error metric of a converged chain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``scripts/error_budget.py RUN_FOLDER...`` takes ``E`` of every exported
+capture of a loop test apart. The plant mirror makes the chain's PA output
+from the captured actuator output and the DAC samples of chains c-1 and c+1,
+whose sets are identified from the dumped windows. In all 43 captures of the
+four runs below, the capture less the mirror's output at the receiver's
+whole-sample lag has 0.98 to 1.02 times the standard deviation of the
+receiver noise, so the switch transient and the receiver delay leave nothing
+in the captures. ``E`` is then taken over the aligner's window in the steps
+of the table, each of which changes one thing from the step above it. The
+floor is ``E`` of a set that four more direct-learning steps in double
+precision converge on the capture's own samples, and the best delay is the
+band-limited interpolation delay that gives the smallest ``E``. The receiver
+noise is drawn again so that it can be added before quantization.
+
+A bit model of the aligner in the script reproduces ``CH_ERR`` in all 43
+verdicts, 16 of them on the identity set. It follows the correlator's 16-bit
+sums, the fit of the fractional delay, the tap evaluation and rounding of the
+interpolator, the exact sums and the math unit with its 24-bit mantissas and
+restoring reciprocal. Its delay differs from the double-precision fit by 9e-5
+samples at most, and the integer lag is -1 in every capture. The design
+therefore computes the specification's formula on the capture, and its
+fixed-point arithmetic adds 0.02 LSB on average (0.04 at most) before ``E`` is
+rounded to the nearest LSB. The sums are exact, and the addition comes mostly
+from the truncation to 24-bit mantissas and the floored reciprocal of the math
+unit. A value that lies that little below half an LSB therefore reads one LSB
+above the rounded formula, which none of the 43 verdicts did.
+
+.. list-table:: Steps of ``E`` in LSB of Q0.16, mean change over the captures
+   taken after one or more and after two or more updates of their chain, and
+   the largest change in one capture, ``make test
+   TESTS=loop_obs1,loop_obs1_tracking,loop_obs2,loop_obs1_cfr_clip`` and
+   ``scripts/error_budget.py``
+   :header-rows: 1
+
+   * - Step
+     - 27 captures
+     - 11 captures
+     - Largest
+   * - PA output with the set converged on the capture, best delay (floor)
+     - 0.087
+     - 0.094
+     - 0.146
+   * - the set in use instead
+     - +0.338
+     - +0.052
+     - +0.917
+   * - the aligner's delay instead of the best delay
+     - +0.128
+     - +0.140
+     - +0.885
+   * - 8-tap Lagrange interpolator instead of band-limited interpolation
+     - -0.010
+     - -0.004
+     - -0.060
+   * - receiver noise, not quantized
+     - +0.290
+     - +0.275
+     - +0.358
+   * - the capture itself (its own noise, 16-bit samples), double precision
+     - +0.001
+     - +0.002
+     - -0.028
+   * - fixed-point interpolator, exact sums
+     - 0.000
+     - 0.000
+     - -0.017
+   * - fixed-point delay fit and math unit
+     - +0.021
+     - +0.020
+     - +0.036
+   * - rounding to the nearest LSB
+     - -0.079
+     - -0.215
+     - -0.491
+   * - ``E`` before rounding (sum of the steps above rounding)
+     - 0.857
+     - 0.578
+     -
+   * - ``CH_ERR`` as read
+     - 0.778
+     - 0.364
+     -
+
+The 16-bit quantization alone, taken on the noise drawn again, adds 0.0004
+LSB. After two or more updates ``E`` before rounding was 0.40 to 0.78 LSB, and
+1.26 LSB in the capture whose delay moved most. The receiver noise is about
+half of it and the floor of the basis on the plant PA about 0.1 LSB, and
+``CH_ERR`` read 0 or 1. With the coupling of the neighbors taken out of the PA
+mirror the floor falls to 0.003 LSB, so the floor is the part of the coupling
+that the neighbor columns of the basis cannot follow, and the memory of the PA
+adds almost nothing to it. A set solved in double precision from the capture
+that the set in use was solved from gives an ``E`` lower by 0.002 LSB on
+average, so the solver adds nothing measurable. The step of the set in use is
+the loop's own convergence, large after the first update and 0.05 LSB after
+the second.
+
+The delay step comes from the aligner, which aligns the observation to the
+actuator output on every capture. The set in use was learned at the delay
+estimated on the capture before, and the best delay equals that delay to
+0.0002 samples rms. From one capture of a chain to the next the estimate
+moved by 0.0029 samples rms and by up to 0.0075, which raised ``E`` by up to
+0.9 LSB. Chain 2 of ``loop_obs1_tracking`` read 2 and then 1 LSB where its
+captures give 0.64 and 0.39 LSB at the delay that the set was learned at.
+Interpolating each capture at the delay of the capture that its set was
+learned from lowers ``E`` by 0.13 LSB on average (0.14 after two or more
+updates), which is the whole delay step.
+
 Envelope range of the loop tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -963,6 +1140,19 @@ cannot be taken for the chain's own.
      - no AXI transfer after reset, ``DMA_STATUS`` and ``IRQ_STATUS`` zero,
        first access completed ``GD_RESET_DELAY`` + 1 cycles after its setup,
        a clean image and metrics export after each reset
+   * - ``top_reset_one_cycle``, ``top_reset_one_cycle_obs2``
+     - two resets of exactly one cycle under peaky traffic, each with a
+       capture running on every input (one chain of each input adapting,
+       never its first), read bursts of an image load outstanding, a
+       ``COMMIT`` whose strobe falls from 3 cycles before the reset to 2
+       after it, and an APB write whose access phase (first reset) or setup
+       (second reset) falls in the reset cycle, then a read of ``ID`` set up
+       in the first cycle after the reset
+     - the read completed ``GD_RESET_DELAY`` + 1 cycles after its setup, every
+       switch enable falling in cycle 3 and not rising again, no AXI transfer
+       from the reset cycle on and none owed, registers at reset values, the
+       write offered in reset without effect, latency 96 after the reset, no
+       checker firing
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after
