@@ -2,6 +2,23 @@
 set clock_period 2713
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# The ports are timed against clk_port, the clock of the registers outside the part. In the
+# chip these get the clock as late as the registers inside, so clk_port carries the insertion
+# delay that the part's own tree is expected to reach (GD_CLOCK_LATENCY, 0 for a block laid out
+# alone). It is source latency because a virtual clock's network latency is dropped once the
+# tree is built.
+set clock_latency 0
+if {[info exists ::env(GD_CLOCK_LATENCY)]} {
+  set clock_latency $::env(GD_CLOCK_LATENCY)
+}
+create_clock -name clk_port -period $clock_period
+set_clock_latency -source $clock_latency [get_clocks clk_port]
+
+# Before the tree is built, clk stands at the same latency as ideal network latency, so that
+# placement times the port paths as they will be behind the tree. The propagated clock replaces
+# it at the clock tree step.
+set_clock_latency $clock_latency [get_clocks clk]
+
 # port shares as in synthesis
 set io_max [expr {0.40 * $clock_period}]
 set io_min [expr {0.05 * $clock_period}]
@@ -11,7 +28,7 @@ set io_min [expr {0.05 * $clock_period}]
 # the first stage and the gates that close the handshake ports: each path from rst_n to a
 # handshake output gets the cycle less the input and output shares.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max $io_max $inputs
-set_input_delay -clock clk -min $io_min $inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_input_delay -clock clk_port -max $io_max $inputs
+set_input_delay -clock clk_port -min $io_min $inputs
+set_output_delay -clock clk_port -max $io_max [all_outputs]
+set_output_delay -clock clk_port -min $io_min [all_outputs]
