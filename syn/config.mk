@@ -81,26 +81,26 @@ export CORE_UTILIZATION = 30
 endif
 
 # gd_top: the blocks are placed along the data flow by syn/gd_top_macros.tcl, with channels of
-# 20 um or more between neighbours, and the die is the size that this plan needs over the
+# 20 to 80 um between neighbours, and the die is the size that this plan needs over the
 # abstracts, its height that of gd_solve. The two-input build has a second gd_cap and gd_align
 # beside the first. The blocks keep a 4 um halo, so that the glue that joins two neighbours is
 # placed between them.
 ifneq ($(filter $(GD_UNIT),gd_top),)
 export CORE_UTILIZATION =
 ifeq ($(GD_VARIANT),obs2)
-export DIE_AREA  ?= 0 0 2549 1359
-export CORE_AREA ?= 5 5 2544 1354
+export DIE_AREA  ?= 0 0 2589 1359
+export CORE_AREA ?= 5 5 2584 1354
 else
-export DIE_AREA  ?= 0 0 2154 1359
-export CORE_AREA ?= 5 5 2149 1354
+export DIE_AREA  ?= 0 0 2194 1359
+export CORE_AREA ?= 5 5 2189 1354
 endif
 export MACRO_PLACE_HALO     = 4 4
 export MACRO_PLACEMENT_TCL  = $(GD_HOME)/syn/gd_top_macros.tcl
 export PRE_IO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_top_pins.tcl
 
-# The tree of the top reaches across the die and must wait for the blocks whose models carry
-# up to 520 ps of their own tree, so its registers are expected about 1.1 ns after the port.
-export GD_CLOCK_LATENCY = 1100
+# The tree of the top reaches across the die and waits for the blocks whose models carry a tree
+# of their own, so it clocked most registers of the top 1.56 to 1.58 ns after the port.
+export GD_CLOCK_LATENCY = 1560
 endif
 
 # gd_solve_store: the write data of its 16 macros comes straight from the ports, and the hold

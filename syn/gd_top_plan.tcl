@@ -110,8 +110,10 @@ proc ::gd_top_plan {} {
   set blocks [gd_blocks]
   set plan [dict create places {} rows {}]
 
-  # chain rows, with wider channels between them for the read data of the banks and the pulse
-  # tables, since the solver part sets the height of the die
+  # Chain rows, with channels of 40 um between the blocks of a row and 80 um between rows. The
+  # read data of gd_bank leave on all four of its sides and enter gd_act on all four of its, and
+  # the pulse tables of gd_regs pass between the rows to every gd_cfr. The solver part sets the
+  # height of the die, so the rows take room that would stay empty.
   lassign [gd_size [gd_first $blocks gd_bank]] bank_w bank_h
   set row_h $bank_h
   foreach name {gd_cfr gd_act} {
@@ -124,18 +126,19 @@ proc ::gd_top_plan {} {
     foreach inst [list $cfr $act $bank] {
       lassign [gd_size $inst] width height
       dict set plan places [$inst getName] [list $x [expr {$y + ($row_h - $height) / 2}]]
-      set x [expr {$x + $width + $gd_gap}]
+      set x [expr {$x + $width + 2 * $gd_gap}]
     }
     dict lappend plan rows [list $y [expr {$y + $row_h}]]
-    set y [expr {$y + $row_h + 2 * $gd_gap}]
+    set y [expr {$y + $row_h + 4 * $gd_gap}]
   }
-  set column [expr {$x}]
+  set column [expr {$x - $gd_gap}]
 
   # Column beside the banks, from the bottom: gd_temp and gd_lutb, the control blocks, then one
-  # gd_cap with its gd_align above it for each observation path. The control blocks sit between
-  # the temperature table and the capture memory, because gd_dma, gd_guard and gd_obs drive
-  # inputs of both without a register between them.
-  set rows_of_column {{gd_temp gd_lutb} {gd_regs gd_guard gd_dma gd_obs}}
+  # gd_cap with its gd_obs and gd_align above it for each observation path. The control blocks
+  # sit between the temperature table and the capture memory, because gd_dma and gd_guard drive
+  # inputs of both without a register between them. gd_obs sits on the pin edge of gd_cap,
+  # because the free flag of gd_cap passes through gd_obs back into the start of gd_cap.
+  set rows_of_column {{gd_temp gd_lutb} {gd_regs gd_guard gd_dma}}
   set y $bottom
   set column_right $column
   foreach names $rows_of_column {
@@ -153,17 +156,22 @@ proc ::gd_top_plan {} {
     set column_right [expr {max($column_right, $x - $gd_gap)}]
     set y [expr {$y + $row_h + 2 * $gd_gap}]
   }
+  # gd_obs is a block in the one-input build only
+  set switches {}
+  if {[dict exists $blocks gd_obs]} { set switches [dict get $blocks gd_obs] }
   set x $column
-  foreach cap [dict get $blocks gd_cap] align [dict get $blocks gd_align] {
-    set path_y $y
-    set path_w 0.0
-    foreach inst [list $cap $align] {
-      lassign [gd_size $inst] width height
-      dict set plan places [$inst getName] [list $x $path_y]
-      set path_y [expr {$path_y + $height + $gd_gap}]
-      set path_w [expr {max($path_w, $width)}]
+  foreach cap [dict get $blocks gd_cap] obs $switches align [dict get $blocks gd_align] {
+    lassign [gd_size $cap] cap_w cap_h
+    lassign [gd_size $align] align_w align_h
+    dict set plan places [$cap getName] [list $x $y]
+    set next_y [expr {$y + $cap_h + $gd_gap}]
+    if {$obs ne ""} {
+      lassign [gd_size $obs] obs_w obs_h
+      dict set plan places [$obs getName] [list [expr {$x + ($cap_w - $obs_w) / 2}] $next_y]
+      set next_y [expr {$next_y + $obs_h + $gd_gap}]
     }
-    set x [expr {$x + $path_w + $gd_gap}]
+    dict set plan places [$align getName] [list $x $next_y]
+    set x [expr {$x + max($cap_w, $align_w) + $gd_gap}]
   }
   set column_right [expr {max($column_right, $x - $gd_gap)}]
   dict set plan column [list $column $column_right]
