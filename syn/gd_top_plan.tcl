@@ -156,6 +156,7 @@ proc ::gd_top_plan {} {
     set column_right [expr {max($column_right, $x - $gd_gap)}]
     set y [expr {$y + $row_h + 2 * $gd_gap}]
   }
+
   # gd_obs is a block in the one-input build only
   set switches {}
   if {[dict exists $blocks gd_obs]} { set switches [dict get $blocks gd_obs] }
