@@ -4,10 +4,14 @@ GD_UNIT    ?= gd_top
 GD_VARIANT ?= obs1
 GD_NETLIST ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)/$(GD_UNIT)/synth/$(GD_UNIT).v
 
-# units laid out before, placed as macros from the abstracts of their own runs
-GD_BLOCKS     ?=
-GD_BLOCK_WORK ?= $(GD_HOME)/build/pnr/$(GD_VARIANT)
-gd_block_dir   = $(GD_BLOCK_WORK)/$(1)/flow/results/asap7/$(1)/$(GD_VARIANT)
+# Units laid out before are placed as macros from the abstracts of their own runs. Those of
+# GD_SHARED_BLOCKS have the same RTL in both builds and come from the build GD_BASE_VARIANT.
+GD_BLOCKS        ?=
+GD_SHARED_BLOCKS ?=
+GD_BASE_VARIANT  ?= obs1
+GD_BLOCK_WORK    ?= $(GD_HOME)/build/pnr
+gd_block_variant  = $(if $(filter $(1),$(GD_SHARED_BLOCKS)),$(GD_BASE_VARIANT),$(GD_VARIANT))
+gd_block_dir      = $(GD_BLOCK_WORK)/$(call gd_block_variant,$(1))/$(1)/flow/results/asap7/$(1)/$(call gd_block_variant,$(1))
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(GD_UNIT)
@@ -76,12 +80,27 @@ ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
 export CORE_UTILIZATION = 30
 endif
 
-# gd_top: the blocks hold nearly all of the area and already carry the free room of their own
-# utilization, so the top is packed more densely than a unit. They keep a 4 um halo, so that
-# the glue that joins two neighbours can be placed between them.
+# gd_top: the blocks are placed along the data flow by syn/gd_top_macros.tcl, with channels of
+# 20 to 80 um between neighbours, and the die is the size that this plan needs over the
+# abstracts, its height that of gd_solve. The two-input build has a second gd_cap and gd_align
+# beside the first. The blocks keep a 4 um halo, so that the glue that joins two neighbours is
+# placed between them.
 ifneq ($(filter $(GD_UNIT),gd_top),)
-export CORE_UTILIZATION = 50
-export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION =
+ifeq ($(GD_VARIANT),obs2)
+export DIE_AREA  ?= 0 0 2589 1359
+export CORE_AREA ?= 5 5 2584 1354
+else
+export DIE_AREA  ?= 0 0 2194 1359
+export CORE_AREA ?= 5 5 2189 1354
+endif
+export MACRO_PLACE_HALO     = 4 4
+export MACRO_PLACEMENT_TCL  = $(GD_HOME)/syn/gd_top_macros.tcl
+export PRE_IO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_top_pins.tcl
+
+# The tree of the top reaches across the die and waits for the blocks whose models carry a tree
+# of their own, so it clocked most registers of the top 1.56 to 1.58 ns after the port.
+export GD_CLOCK_LATENCY = 1560
 endif
 
 # gd_solve_store: the write data of its 16 macros comes straight from the ports, and the hold
