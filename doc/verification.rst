@@ -342,9 +342,13 @@ from ``t + 123``, while the actuator still reads the samples before B from the
 old active bank. ``PROBATION`` follows in ``t + 123``, and the model changes
 it with the roles and does not compare it for 16 cycles after a change.
 ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. The invalidation by a
-commit that changes ``CH_ENV`` is made in the same boundary read, and it
-empties the shadow of an init or image that is building, which the
-specification leaves open. A rollback request raised in cycle ``r`` is
+commit that changes ``CH_ENV`` is made in the same boundary read. It empties
+a ready shadow and stops an init or image that is building, while an init or
+image that still waits behind builds of other chains stays queued and is
+built after it. The model takes a job as started once no job of another
+chain is ahead of it, because the specification gives no cycle in which an
+idle builder starts a job that it has just been given. A rollback request
+raised in cycle ``r`` is
 answered in ``r + 1``, behind a boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
 ``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
 does not compare them in cycle ``r + 2``. A ``CH_CMD.ROLLBACK`` write that

@@ -583,9 +583,12 @@ static void bank_boundary(int c, int env_changed) {
     chains[c].snapshot_taken = 1;
   }
   if (env_changed) {
+    /* an init or image that waits behind other chains' builds has no generation and stays
+       queued, while a build already under way or a ready result is emptied */
+    int queued = bank->shadow == SHADOW_BUILDING && !bank->build_step && !builder_started(c);
     temp_invalidated(c, step_in_shadow(bank));
     bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
-    bank->shadow = SHADOW_EMPTY;
+    bank->shadow = queued ? SHADOW_BUILDING : SHADOW_EMPTY;
     bank->rb_pending = 0;
     bank->has_metric = 0;
     bank->probation = 0;

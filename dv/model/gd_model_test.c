@@ -410,6 +410,26 @@ static void test_env_invalidation(void) {
   status = status_of(0);
   check((status & 0x700) == 0, "env change invalidates", status & 0x700, 0);
   check(((unsigned)status >> 24) == 2, "env change generation", (unsigned)status >> 24, 2);
+
+  /* init under way at the invalidation */
+  write_reg(0x1008, 0x1);
+  write_reg(0x1004, 0x00020301);
+  commit_now(4);
+  status = status_of(0);
+  check((status & 0x2c0) == 0, "started init emptied", status & 0x2c0, 0);
+  check(gd_model_build_ready(0) == -1, "no build of the started init", 0, -1);
+
+  /* init queued behind chain 1 at the invalidation */
+  write_reg(0x1048, 0x1);
+  write_reg(0x1008, 0x1);
+  write_reg(0x1004, 0x00020101);
+  commit_now(5);
+  check(gd_model_build_ready(1) == 0, "chain 1 built", 0, 0);
+  check(gd_model_build_ready(0) == 0, "queued init built after the invalidation", 0, 0);
+  step(1);
+  run(200);
+  status = status_of(0);
+  check((status & 0x3c0) == 0x100, "queued init swapped in", status & 0x3c0, 0x100);
 }
 
 /* clip limit 0 mutes chain 1 at a strobe; chain 0 takes chain 1 as its neighbor A */
