@@ -576,7 +576,8 @@ package gd_safety_tests_pkg;
                      ));
 
       // an init whose build starts around the boundary read, on a chain with nothing due; the
-      // model is asked a cycle later, once it has taken the last write
+      // model is asked a cycle later, once it has taken the last write. The chain of a rollback
+      // written after this pick is left out, because its init would be dropped behind it.
       env.wait_cycles(1);
       for (int c = 0; c < Chains; c++)
         if (late_init < 0 && $urandom_range(
@@ -585,7 +586,7 @@ package gd_safety_tests_pkg;
                 c
             ) == 0 && !rollback_pending(
                 c
-            ) && !env_round && !building[c])
+            ) && !env_round && !building[c] && c != rollback_chain)
           late_init = c;
       if (late_init >= 0) begin
         item = new;
