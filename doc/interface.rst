@@ -621,7 +621,10 @@ usual, unless its generation is then stale. Steps follow their own rules
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
 rollback, so the chain stays in DPD bypass until an init or image load builds
-and swaps a new active bank.
+and swaps a new active bank. The invalidation aborts a build of the chain in
+progress, of any job. An init or image load that the banks have not yet
+taken waits in the builder's queue and is built after it, while an update or
+step is then dropped as stale at its start.
 
 Coefficients and LUT build
 --------------------------
