@@ -775,3 +775,16 @@ listed here with its fix, including one that turned out to lie in the test.
      - The queue holds four inits of any chains until the builder starts
        them, and a fifth is refused with ``PSLVERR``.
      - ``agree_init_queue`` and its two-input build
+   * - 66
+     - The specification gave no cycle in which an idle builder starts an
+       init written in a given cycle. An init written four cycles before the
+       boundary read of a commit that changes the chain's ``CH_ENV`` is built
+       by the design, while the model took it as started at once and stopped
+       it at the invalidation. Found by ``safety_settings_storm`` once the
+       model took the boundary timing of the specification.
+     - low
+     - None yet. The specification now states that an invalidation aborts a
+       build in progress and leaves a queued init or image load to be built
+       after it, which the model follows. The start cycle is still to be
+       stated.
+     - ``safety_settings_storm`` seed 1, listed as failing
