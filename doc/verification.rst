@@ -1506,9 +1506,9 @@ cannot be taken for the chain's own.
        ``top_clear_fault_muted_mid_capture_obs2``
      - the same with the faulted chain also muted by a clip limit of 3
      - the same with ``MUTED`` clear as well and the output back from the
-       mute's end against the model. The capture completes, because the end
-       of a neighbor's mute is not among the causes of an abort
-       (specification, Capture)
+       mute's end against the model. The capture aborts within 100 cycles of
+       the clear, with ``CH_OBS`` counting an abort and no completed
+       capture, because the neighbor turns live (specification, Capture)
    * - ``temp_absolute``, ``temp_absolute_obs2``
      - readings in reset, beyond ``NUM_CHAINS`` and of ``0x800``, then
        absolute steps after an init with points loaded by DMA: between two
