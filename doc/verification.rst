@@ -556,13 +556,15 @@ repeated here.
 capture at the integer lag (-64 to +63) whose correlation with the actuator
 output is largest. The design refines a fractional delay around that lag,
 which the test does not follow, so ``CH_ERR`` may read up to 1/256 above the
-figure and any amount below it. In its runs the
-stand-in receiver ``gd_obs_receiver`` drove zero in every other block of 128
-cycles. Its ring index ``8'(vif.cycle - delay + 1)`` is a signed 8-bit value,
-and the read of a negative index returns zero. ``E`` therefore read 0.49 to
-0.54 where an exact copy would give nearly 0, and the figure from the export
-agreed with ``CH_ERR`` to within 0.0001. The same ring index serves every
-top-level test that copies the output into the observation input.
+figure and any amount below it. Its first runs found that the stand-in
+receiver ``gd_obs_receiver`` drove zero in every other block of 128 cycles,
+because its ring index was a signed 8-bit value and the read of a negative
+index returned zero. ``E`` then read 0.49 to 0.54 where an exact copy gives
+nearly 0, while the figure from the export agreed with ``CH_ERR`` to within
+0.0001. The receiver now reads its ring with an unsigned index, and the test
+reads ``E`` of 0 from both. The same receiver serves every top-level test
+that copies the output into the observation input, and all of them were run
+again on the fix.
 
 ``agree_init_queue`` keeps the builder busy with an image load and takes a
 chain's ``CH_STATUS.SHADOW`` reading building as the start of its job. The
