@@ -1116,6 +1116,7 @@ package gd_agree_tests_pkg;
     task run();
       bit [31:0] status;
       int order[$];
+      int twice;
       set_budget(1500000);
       if (Chains < 8) begin
         report_error($sformatf("%0d chains, the test needs 8", Chains));
@@ -1157,15 +1158,17 @@ package gd_agree_tests_pkg;
       hand_to_model();
       boundary("inits swapped in");
 
-      // a chain queued twice takes two places
+      // a chain queued twice takes two places; its index is a variable, because the build of
+      // four chains also compiles this test and a constant 7 is out of range there
+      twice = 7;
       start_image(5, "chain queued twice");
-      init(7, 0, "chain queued twice");
-      init(7, 0, "chain queued twice");
+      init(twice, 0, "chain queued twice");
+      init(twice, 0, "chain queued twice");
       init(2, 0, "chain queued twice");
       init(3, 0, "chain queued twice");
       init(4, 1, "chain queued twice, four inits waiting");
       expect_building(5, "after the INIT refused behind the chain queued twice");
-      replaced[7] = 1;
+      replaced[twice] = 1;
       order = {5, 7, 7, 2, 3};
       watch_builds(order, "chain queued twice");
       expect_ready("second build of the chain queued twice ready");
