@@ -897,50 +897,102 @@ peak and its two neighbors, interpolates the observation with an 8-tap Farrow
 filter, and over a window of 3,840 samples starting at capture index 128
 accumulates ``Syy = sum |y~|^2``, ``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``.
 From these come the complex gain ``G = Syx / Sxx`` and the error metric
-``E = 1 - |Syx|^2 / (Syy * Sxx)``, reported as unsigned Q0.16 in ``CH_ERR``.
-The solver receives ``x``, ``xA``, ``xB`` and ``e = x - y~ / G`` over the same
-window.
+``E = 1 - |Syx|^2 / (Syy * Sxx)``, which ``CH_ERR`` reports as an error code
+(Error metric code). The solver receives ``x``, ``xA``, ``xB`` and
+``e = x - y~ / G`` over the same window.
 
-``CH_ERR`` holds ``2^16 - round(2^16 * rho)``, limited to 0 .. 0xffff, with
-``rho = |Syx|^2 / (Syy * Sxx)`` and ``round(v) = floor(v + 0.5)``, so a value
-of ``2^16 * E`` exactly halfway between two codes reads as the lower one. It
-reads 0xffff when ``Sxx``, ``Syy`` or ``Syx`` is zero. The sums are exact, but
-``rho`` is computed from their truncated 24-bit mantissas and a floored
-reciprocal, so the value that is rounded lies between 0.060 LSB below and
-0.092 LSB above ``2^16 * E``. ``CH_ERR`` is therefore the rounded formula,
-except that it can read one LSB higher when the fraction of ``2^16 * E`` is
-above 0.408 and at most 0.5, and one LSB lower when it is above 0.5 and at
-most 0.560.
+Error metric code
+~~~~~~~~~~~~~~~~~
+
+An error code is a 16-bit unsigned floating value.
+
+.. list-table:: Error code fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:11]
+     - ``x``
+     - exponent field, 0 to 31
+   * - [10:0]
+     - ``f``
+     - fraction below an implied leading one
+
+Code ``c`` stands for the value ``(2048 + f) * 2^(x - 43)``. Codes are
+therefore ordered like unsigned integers, and they span ``2^-32`` (0x0000) to
+``4095/4096`` (0xffff) with 12 significant bits. The value of 0x0000 is
+``2^-32``, and the code also stands for every smaller ``E``, 0 included.
+
+The aligner forms the code from the exact window sums, ``Sxx`` and ``Syy``
+unsigned and ``Syx = Syx_re + i * Syx_im`` signed. Every product, difference
+and shift below is exact integer arithmetic, and ``r`` is formed by a
+sequential reciprocal::
+
+   P = Syy * Sxx
+   Q = Syx_re^2 + Syx_im^2
+   D = P - Q
+
+   if Sxx = 0 or Syy = 0 or (Syx_re = 0 and Syx_im = 0):  code = 0xffff
+   else if D = 0:                                          code = 0x0000
+   else:
+       lp = floor(log2(P))
+       ld = floor(log2(D))
+       mp = floor(P * 2^(23 - lp))
+       md = floor(D * 2^(23 - ld))
+       r  = floor(2^47 / mp)
+       q  = md * r
+       if q >= 2^47:  e = ld - lp,      n = floor(q / 2^36),  g = bit 35 of q
+       else:          e = ld - lp - 1,  n = floor(q / 2^35),  g = bit 34 of q
+       n = n + g
+       if n = 2^12:   n = 2^11,  e = e + 1
+       x = e + 32
+       if x > 31:       code = 0xffff
+       else if x < 0:   code = 0x0000
+       else:            code = {x[4:0], n[10:0]}
+
+``mp`` and ``md`` are 24-bit with the top bit set, and ``n`` before the
+rounding lies in ``2^11 .. 2^12 - 1``. ``D`` is never negative, because the
+sums are exact. For every ``E`` from ``2^-32`` to ``4095/4096`` the value of
+the code lies within a relative error of ``2^-12 + 2^-21`` of ``E``.
 
 Guard verdict
 ~~~~~~~~~~~~~
 
 After a swap, a chain that has a stored metric is on probation. At its next
-completed observation, if ``E > max(E_stored, FLOOR) * MARGIN`` (the fields
-of ``GUARD_MARGIN``) a rollback is requested for the next boundary, the
-solver skips the capture and the chain is flagged for a recheck. Otherwise
-``E`` becomes ``E_stored``, the active bank is judged and the solve goes
-ahead. A chain that is not on probation always stores ``E``, judges its
-active bank and goes ahead. A chain has no stored metric after reset, after
-the swap that brings in the build of an init and after its banks are
-invalidated, and it is not on probation then, so the first observation of a
-new set always passes. The ``CH_CMD.INIT`` write alone changes neither,
-because the set on air stays until that swap. An init's build that is
-aborted, dropped by a rollback or replaced by a later build is never brought
-in, so the chain keeps its stored metric.
+completed observation, with ``c_new`` the error code of the observation,
+``c_stored`` the stored code and ``MARGIN`` and ``FLOOR`` the fields of
+``GUARD_MARGIN``, the verdict fails when::
 
-The comparison is made on ``E`` as reported in ``CH_ERR``. A converged chain
-reads 1 or 2 LSB there, so one LSB more is a ratio of 2, and with ``FLOOR``
-at 0 a stored 0 fails every later ``E`` that is not 0. ``FLOOR`` is the
-least stored value that the comparison uses, in LSB of ``CH_ERR``. It
-changes only the comparison and never the stored metric. With ``FLOOR`` 2
-and ``MARGIN`` 0x80, for example, a chain that stored 0, 1 or 2 passes every
-``E`` up to 4, and with ``FLOOR`` 0 the verdict fails when
-``E > E_stored * MARGIN``. With the plant of the verification plan (Plant
-models), whose gain drift moves ``E`` by a factor of at most 1.17 between
-two observations of a chain at 64 chains, software sets ``MARGIN`` to 0x80
-(2.0). The reset value 0x60 suits a loop that revisits a chain before the
-drift and the rounding of ``E`` add up to one LSB, as at 4 chains.
+   value(c_new) * 64 > value(max(c_stored, c_floor)) * MARGIN
+
+with ``c_floor = {FLOOR, 11'b0}``. Both sides are exact. A failed verdict
+requests a rollback for the next boundary, the solver skips the capture and
+the chain is flagged for a recheck. Otherwise ``c_new`` becomes the stored
+code, the active bank is judged and the solve goes ahead. A chain that is not
+on probation always stores ``c_new``, judges its active bank and goes ahead.
+A chain has no stored metric after reset, after the swap that brings in the
+build of an init and after its banks are invalidated, and it is not on
+probation then, so the first observation of a new set always passes. The
+``CH_CMD.INIT`` write alone changes neither, because the set on air stays
+until that swap. An init's build that is aborted, dropped by a rollback or
+replaced by a later build is never brought in, so the chain keeps its stored
+metric.
+
+``MARGIN`` is a ratio of error metrics at every level of ``E``. It has to
+cover the change of ``E`` between two observations of a converged chain and
+twice the relative error of the code. With the plant of the verification plan
+(Plant models) the gain drift moves ``E`` by a factor of at most 1.17 between
+two observations of a chain at 64 chains. A ``MARGIN`` of 0 fails every
+verdict.
+
+``FLOOR`` sets the least stored value that the comparison uses,
+``2^(FLOOR - 32)``. It changes only the comparison and never the stored code.
+A receiver that returns the actuator output exactly gives ``D = 0`` and a
+stored code 0x0000, against which every later ``E`` above
+``2^-32 * MARGIN / 64`` would fail. ``FLOOR`` 0 gives ``c_floor`` 0x0000,
+which is the least code, so the verdict is then the comparison with
+``c_stored`` alone.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
@@ -1504,8 +1556,8 @@ Global registers
      - ``GUARD_MARGIN``
      - RW
      - 0x60
-     - [7:0] MARGIN, unsigned Q2.6; [15:8] FLOOR, unsigned, in LSB of
-       ``CH_ERR``
+     - [7:0] MARGIN, unsigned Q2.6; [12:8] FLOOR, exponent field of the
+       floor code (Guard verdict); [15:13] read 0
    * - 0x044
      - ``GUARD_PWR_LIMIT``
      - RW
@@ -1638,7 +1690,8 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - ``CH_ERR``
      - RO
      - 0
-     - [15:0] stored E, [31:16] last E
+     - [15:0] stored E, [31:16] last E, each an error code (Error metric
+       code)
    * - 0x14
      - ``CH_CLIP``
      - RO/clear

@@ -134,7 +134,7 @@
 #define GD_GUARD_MARGIN_SHIFT       0
 #define GD_GUARD_MARGIN_MASK        0x000000FFu
 #define GD_GUARD_FLOOR_SHIFT        8
-#define GD_GUARD_FLOOR_MASK         0x0000FF00u
+#define GD_GUARD_FLOOR_MASK         0x00001F00u
 #define GD_GUARD_SAT_LIMIT_SHIFT    0
 #define GD_GUARD_SAT_LIMIT_MASK     0x0000FFFFu
 #define GD_GUARD_CLIP_LIMIT_SHIFT   0
@@ -306,11 +306,16 @@
 #define GD_RESULT_SKIPPED           6u
 #define GD_RESULT_SUPERSEDED        7u
 
-/* CH_ERR, unsigned Q0.16 */
+/* CH_ERR, two error codes, value (2048 + FRAC) * 2^(EXP - 43) */
 #define GD_CH_ERR_STORED_SHIFT      0
 #define GD_CH_ERR_STORED_MASK       0x0000FFFFu
 #define GD_CH_ERR_LAST_SHIFT        16
 #define GD_CH_ERR_LAST_MASK         0xFFFF0000u
+#define GD_ERR_CODE_FRAC_SHIFT      0
+#define GD_ERR_CODE_FRAC_MASK       0x07FFu
+#define GD_ERR_CODE_EXP_SHIFT       11
+#define GD_ERR_CODE_EXP_MASK        0xF800u
+#define GD_ERR_CODE_EXP_BIAS        43
 
 /* CH_UPDATES and CH_OBS */
 #define GD_CH_UPDATES_SWAPS_SHIFT   0
