@@ -50,6 +50,8 @@ rtl/align/gd_align_err.v
 rtl/align/gd_align_farrow.v
 rtl/align/gd_align_lane.v
 rtl/align/gd_align_math.v
+rtl/align/gd_align_math_mul.v
+rtl/align/gd_align_metric.v
 rtl/align/gd_align_mul.v
 rtl/align/gd_align_peak.v
 rtl/align/gd_align_stats.v

@@ -16,3 +16,4 @@ dv/sva/gd_solve_sva.sv
 dv/sva/gd_guard_sva.sv
 dv/sva/gd_dma_sva.sv
 dv/sva/gd_top_array_sva.sv
+dv/sva/gd_align_sva.sv

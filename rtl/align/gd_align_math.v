@@ -40,7 +40,6 @@ module gd_align_math #(
   localparam EXP_W = 9;
   localparam COUNT_W = 6;
   localparam GAIN_W = 16;
-  localparam RHO_W = 20;
   localparam LAG_W = 8;
 
   // constants
@@ -50,13 +49,11 @@ module gd_align_math #(
   localparam signed [EXP_W-1:0] EXP_MANT = 9'sd24;
   localparam signed [EXP_W-1:0] RS_GAIN = 9'sd56;
   localparam signed [EXP_W-1:0] RS_INV = 9'sd30;
-  localparam signed [EXP_W-1:0] RS_RHO = 9'sd31;
   localparam signed [EXP_W-1:0] RS_DRIVE = 9'sd26;
   localparam signed [EXP_W-1:0] RS_QUOTIENT = 9'sd23;
   localparam signed [EXP_W-1:0] RS_FRAC = 9'sd31;
   localparam signed [EXP_W-1:0] RS_EXACT = 9'sd0;
-  localparam [`GD_ERR_W-1:0] ERR_MAX = {`GD_ERR_W{1'b1}};
-  localparam OP_LATENCY = 5;
+  localparam OP_LATENCY = 7;
   localparam WAIT_W = 3;
   localparam [WAIT_W-1:0] WAIT_OP = OP_LATENCY;
 
@@ -83,9 +80,6 @@ module gd_align_math #(
   localparam [STATE_W-1:0] STATE_INV_I = 5'd18;
   localparam [STATE_W-1:0] STATE_QUOT_Q = 5'd19;
   localparam [STATE_W-1:0] STATE_INV_Q = 5'd20;
-  localparam [STATE_W-1:0] STATE_DEN = 5'd21;
-  localparam [STATE_W-1:0] STATE_RECIP_D = 5'd22;
-  localparam [STATE_W-1:0] STATE_RHO = 5'd23;
   localparam [STATE_W-1:0] STATE_DRIVE = 5'd24;
   localparam [STATE_W-1:0] STATE_GAIN_DONE = 5'd25;
   localparam [STATE_W-1:0] STATE_MAG_LOW = 5'd26;
@@ -166,6 +160,8 @@ module gd_align_math #(
   reg signed  [    EXP_W-1:0] op_rs_reg;
   reg signed  [    EXP_W-1:0] rs1_reg;
   reg signed  [    EXP_W-1:0] rs2_reg;
+  reg signed  [    EXP_W-1:0] rs3_reg;
+  reg signed  [    EXP_W-1:0] rs4_reg;
   reg signed  [  ROUND_W-1:0] pre_reg;
   reg                         pre_pos_reg;
   reg                         pre_neg_reg;
@@ -174,7 +170,7 @@ module gd_align_math #(
   reg                         result_neg_reg;
   wire signed [PRODUCT_W-1:0] product;
 
-  gd_align_mul #(
+  gd_align_math_mul #(
       .A_W(OP_W),
       .B_W(OP_W)
   ) u_mul (
@@ -186,7 +182,7 @@ module gd_align_math #(
 
   wire signed [ROUND_W-1:0] product_wide = {product[PRODUCT_W-1], product};
   wire                      product_zero = product == {PRODUCT_W{1'b0}};
-  wire signed [  EXP_W-1:0] rs_less = rs2_reg - 9'sd1;
+  wire signed [  EXP_W-1:0] rs_less = rs4_reg - 9'sd1;
   wire        [        5:0] rs_shift = (rs_less > 9'sd50) ? 6'd50 : rs_less[5:0];
   wire signed [ROUND_W-1:0] pre_half = pre_reg >>> 1;
   wire signed [ROUND_W-1:0] pre_carry = {{(ROUND_W - 1) {1'b0}}, pre_reg[0]};
@@ -198,11 +194,13 @@ module gd_align_math #(
     op_rs_reg <= op_rs_next;
     rs1_reg   <= op_rs_reg;
     rs2_reg   <= rs1_reg;
-    if (rs2_reg[EXP_W-1]) begin
+    rs3_reg   <= rs2_reg;
+    rs4_reg   <= rs3_reg;
+    if (rs4_reg[EXP_W-1]) begin
       pre_reg     <= {ROUND_W{1'b0}};
       pre_pos_reg <= !product_zero && !product[PRODUCT_W-1];
       pre_neg_reg <= product[PRODUCT_W-1];
-    end else if (rs2_reg == RS_EXACT) begin
+    end else if (rs4_reg == RS_EXACT) begin
       pre_reg     <= {product, 1'b0};
       pre_pos_reg <= 1'b0;
       pre_neg_reg <= 1'b0;
@@ -252,25 +250,19 @@ module gd_align_math #(
 
   // operands of the gain step
   reg [POWER_W-1:0] sxx_reg;
-  reg [POWER_W-1:0] syy_reg;
   reg [CROSS_W-1:0] syx_re_reg;
   reg [CROSS_W-1:0] syx_im_reg;
   reg [COUNT_W-1:0] sxx_zeros_reg;
-  reg [COUNT_W-1:0] syy_zeros_reg;
   reg [COUNT_W-1:0] syx_signs_reg;
   reg [MANT_W-1:0] sxx_mant_reg;
-  reg [MANT_W-1:0] syy_mant_reg;
   reg signed [MANT_W-1:0] syx_re_mant_reg;
   reg signed [MANT_W-1:0] syx_im_mant_reg;
   reg signed [EXP_W-1:0] sxx_exp_reg;
-  reg signed [EXP_W-1:0] syy_exp_reg;
   reg signed [EXP_W-1:0] syx_exp_reg;
   reg [5:0] shift_x_reg;
   reg [MANT_W-1:0] recip_x_reg;
   reg [5:0] shift_m_reg;
   reg [MANT_W-1:0] recip_m_reg;
-  reg [5:0] shift_d_reg;
-  reg [MANT_W-1:0] recip_d_reg;
   reg [WIDE_W-1:0] square_i_reg;
   reg [WIDE_W-1:0] square_q_reg;
   reg [WIDE_W-1:0] mag_reg;
@@ -280,12 +272,11 @@ module gd_align_math #(
   reg [GAIN_W-1:0] gain_q_reg;
   reg [INV_W-1:0] inv_i_reg;
   reg [INV_W-1:0] inv_q_reg;
-  reg [`GD_ERR_W-1:0] err_reg;
+  reg metric_ready_reg;
   reg [31:0] drive_reg;
 
   // widened views
   wire [WIDE_W-1:0] sxx_wide = {{(WIDE_W - POWER_W) {1'b0}}, sxx_reg};
-  wire [WIDE_W-1:0] syy_wide = {{(WIDE_W - POWER_W) {1'b0}}, syy_reg};
   wire [WIDE_W-1:0] syx_re_wide = {{(WIDE_W - CROSS_W) {syx_re_reg[CROSS_W-1]}}, syx_re_reg};
   wire [WIDE_W-1:0] syx_im_wide = {{(WIDE_W - CROSS_W) {syx_im_reg[CROSS_W-1]}}, syx_im_reg};
   wire [COUNT_W-1:0] re_signs = leading_signs(syx_re_wide);
@@ -294,26 +285,20 @@ module gd_align_math #(
   // mantissas keep the upper half of the normalized value
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WIDE_W-1:0] sxx_norm = sxx_wide << sxx_zeros_reg;
-  wire [WIDE_W-1:0] syy_norm = syy_wide << syy_zeros_reg;
   wire [WIDE_W-1:0] syx_re_norm = syx_re_wide << syx_signs_reg;
   wire [WIDE_W-1:0] syx_im_norm = syx_im_wide << syx_signs_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [EXP_W-1:0] sxx_zeros_exp = {{(EXP_W - COUNT_W) {1'b0}}, sxx_zeros_reg};
-  wire signed [EXP_W-1:0] syy_zeros_exp = {{(EXP_W - COUNT_W) {1'b0}}, syy_zeros_reg};
   wire signed [EXP_W-1:0] syx_signs_exp = {{(EXP_W - COUNT_W) {1'b0}}, syx_signs_reg};
   wire signed [EXP_W-1:0] shift_x_exp = {{(EXP_W - 6) {1'b0}}, shift_x_reg};
   wire signed [EXP_W-1:0] shift_m_exp = {{(EXP_W - 6) {1'b0}}, shift_m_reg};
-  wire signed [EXP_W-1:0] shift_d_exp = {{(EXP_W - 6) {1'b0}}, shift_d_reg};
   wire signed [OP_W-1:0] sxx_op = {1'b0, sxx_mant_reg};
-  wire signed [OP_W-1:0] syy_op = {1'b0, syy_mant_reg};
   wire signed [OP_W-1:0] re_op = {syx_re_mant_reg[MANT_W-1], syx_re_mant_reg};
   wire signed [OP_W-1:0] im_op = {syx_im_mant_reg[MANT_W-1], syx_im_mant_reg};
   wire signed [OP_W-1:0] im_neg_op = -im_op;
   wire signed [OP_W-1:0] recip_x_op = {1'b0, recip_x_reg};
   wire signed [OP_W-1:0] recip_m_op = {1'b0, recip_m_reg};
-  wire signed [OP_W-1:0] recip_d_op = {1'b0, recip_d_reg};
-  wire signed [OP_W-1:0] mag_op = {1'b0, mag_reg[WIDE_W-2:WIDE_W-1-MANT_W]};
 
   // fractional fit operands
   wire signed [34:0] left_wide = {3'b000, left_reg};
@@ -338,10 +323,26 @@ module gd_align_math #(
   );
   wire signed [ROUND_W-1:0] inv_clamped = clamp(result_reg, result_pos_reg, result_neg_reg, INV_W);
   wire signed [ROUND_W-1:0] quot_clamped = clamp(result_reg, result_pos_reg, result_neg_reg, OP_W);
-  wire signed [ROUND_W-1:0] rho_clamped = clamp(result_reg, result_pos_reg, result_neg_reg, RHO_W);
   wire signed [ROUND_W-1:0] drive_clamped = clamp(result_reg, result_pos_reg, result_neg_reg, 33);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [RHO_W:0] err_wide = (21'sd1 <<< `GD_ERR_W) - rho_clamped[RHO_W:0];
+
+  // error code, formed beside the gain from the exact sums
+  wire metric_done;
+
+  gd_align_metric #(
+      .POWER_W(POWER_W),
+      .CROSS_W(CROSS_W)
+  ) u_metric (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_start ((state_reg == STATE_IDLE) && !s_frac_start && s_gain_start),
+      .s_sxx   (s_sxx),
+      .s_syy   (s_syy),
+      .s_syx_re(s_syx_re),
+      .s_syx_im(s_syx_im),
+      .m_done  (metric_done),
+      .m_code  (m_err)
+  );
 
   always @(*) begin
     state_next       = state_reg;
@@ -516,46 +517,7 @@ module gd_align_math #(
           op_rs_next = RS_INV - sxx_exp_reg + syx_exp_reg - shift_m_exp;
         end else if (wait_reg == 1) begin
           busy_next  = 1'b0;
-          state_next = (state_reg == STATE_INV_I) ? STATE_QUOT_Q : STATE_DEN;
-        end
-      end
-
-      // error metric 1 - |syx|^2 / (syy sxx)
-      STATE_DEN: begin
-        if (!busy_reg) begin
-          busy_next  = 1'b1;
-          wait_next  = WAIT_OP;
-          op_a_next  = syy_op;
-          op_b_next  = sxx_op;
-          op_rs_next = RS_EXACT;
-        end else if (wait_reg == 1) begin
-          busy_next = 1'b0;
-          if (result_reg == {ROUND_W{1'b0}}) begin
-            state_next = STATE_DRIVE;
-          end else begin
-            state_next       = STATE_RECIP_D;
-            recip_valid_next = 1'b1;
-            recip_value_next = result_reg[WIDE_W-1:0];
-          end
-        end
-      end
-
-      STATE_RECIP_D: begin
-        if (recip_done) begin
-          state_next = STATE_RHO;
-        end
-      end
-
-      STATE_RHO: begin
-        if (!busy_reg) begin
-          busy_next  = 1'b1;
-          wait_next  = WAIT_OP;
-          op_a_next  = mag_op;
-          op_b_next  = recip_d_op;
-          op_rs_next = RS_RHO + syy_exp_reg + sxx_exp_reg - (syx_exp_reg <<< 1) - shift_d_exp;
-        end else if (wait_reg == 1) begin
-          busy_next  = 1'b0;
-          state_next = STATE_DRIVE;
+          state_next = (state_reg == STATE_INV_I) ? STATE_QUOT_Q : STATE_DRIVE;
         end
       end
 
@@ -574,8 +536,10 @@ module gd_align_math #(
       end
 
       STATE_GAIN_DONE: begin
-        state_next     = STATE_IDLE;
-        gain_done_next = 1'b1;
+        if (metric_ready_reg || metric_done) begin
+          state_next     = STATE_IDLE;
+          gain_done_next = 1'b1;
+        end
       end
 
       default: begin
@@ -590,12 +554,13 @@ module gd_align_math #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= STATE_IDLE;
-      busy_reg        <= 1'b0;
-      wait_reg        <= {WAIT_W{1'b0}};
-      frac_done_reg   <= 1'b0;
-      gain_done_reg   <= 1'b0;
-      recip_valid_reg <= 1'b0;
+      state_reg        <= STATE_IDLE;
+      busy_reg         <= 1'b0;
+      wait_reg         <= {WAIT_W{1'b0}};
+      frac_done_reg    <= 1'b0;
+      gain_done_reg    <= 1'b0;
+      recip_valid_reg  <= 1'b0;
+      metric_ready_reg <= 1'b0;
     end else begin
       state_reg       <= state_next;
       busy_reg        <= busy_next;
@@ -603,6 +568,11 @@ module gd_align_math #(
       frac_done_reg   <= frac_done_next;
       gain_done_reg   <= gain_done_next;
       recip_valid_reg <= recip_valid_next;
+      if ((state_reg == STATE_IDLE) && s_gain_start) begin
+        metric_ready_reg <= 1'b0;
+      end else if (metric_done) begin
+        metric_ready_reg <= 1'b1;
+      end
     end
   end
 
@@ -614,7 +584,6 @@ module gd_align_math #(
       gain_q_reg <= {GAIN_W{1'b0}};
       inv_i_reg  <= {INV_W{1'b0}};
       inv_q_reg  <= {INV_W{1'b0}};
-      err_reg    <= ERR_MAX;
       drive_reg  <= 32'd0;
     end else begin
       recip_value_reg <= recip_value_next;
@@ -652,29 +621,24 @@ module gd_align_math #(
       // gain step
       if ((state_reg == STATE_IDLE) && s_gain_start) begin
         sxx_reg    <= s_sxx;
-        syy_reg    <= s_syy;
         syx_re_reg <= s_syx_re;
         syx_im_reg <= s_syx_im;
         gain_i_reg <= {GAIN_W{1'b0}};
         gain_q_reg <= {GAIN_W{1'b0}};
         inv_i_reg  <= {INV_W{1'b0}};
         inv_q_reg  <= {INV_W{1'b0}};
-        err_reg    <= ERR_MAX;
       end
 
       if (state_reg == STATE_COUNT) begin
         sxx_zeros_reg <= leading_zeros(sxx_wide);
-        syy_zeros_reg <= leading_zeros(syy_wide);
         syx_signs_reg <= (re_signs < im_signs) ? re_signs : im_signs;
       end
 
       if (state_reg == STATE_NORM) begin
         sxx_mant_reg    <= sxx_norm[WIDE_W-1:WIDE_W-MANT_W];
-        syy_mant_reg    <= syy_norm[WIDE_W-1:WIDE_W-MANT_W];
         syx_re_mant_reg <= syx_re_norm[WIDE_W-1:WIDE_W-MANT_W];
         syx_im_mant_reg <= syx_im_norm[WIDE_W-1:WIDE_W-MANT_W];
         sxx_exp_reg     <= EXP_MANT - sxx_zeros_exp;
-        syy_exp_reg     <= EXP_MANT - syy_zeros_exp;
         syx_exp_reg     <= EXP_MANT - syx_signs_exp;
       end
 
@@ -685,10 +649,6 @@ module gd_align_math #(
       if ((state_reg == STATE_RECIP_M) && recip_done) begin
         shift_m_reg <= recip_shift;
         recip_m_reg <= recip_mant;
-      end
-      if ((state_reg == STATE_RECIP_D) && recip_done) begin
-        shift_d_reg <= recip_shift;
-        recip_d_reg <= recip_mant;
       end
 
       if (state_reg == STATE_MAG_LOW) begin
@@ -718,15 +678,6 @@ module gd_align_math #(
           STATE_QUOT_Q:   quotient_reg <= quot_clamped[OP_W-1:0];
           STATE_INV_I:    inv_i_reg <= inv_clamped[INV_W-1:0];
           STATE_INV_Q:    inv_q_reg <= inv_clamped[INV_W-1:0];
-          STATE_RHO: begin
-            if (err_wide[RHO_W]) begin
-              err_reg <= {`GD_ERR_W{1'b0}};
-            end else if (err_wide[RHO_W-1:`GD_ERR_W] != {(RHO_W - `GD_ERR_W) {1'b0}}) begin
-              err_reg <= ERR_MAX;
-            end else begin
-              err_reg <= err_wide[`GD_ERR_W-1:0];
-            end
-          end
           STATE_DRIVE: drive_reg <= drive_clamped[31:0];
           default: begin
           end
@@ -740,7 +691,6 @@ module gd_align_math #(
   assign m_gain_done = gain_done_reg;
   assign m_gain      = {gain_q_reg, gain_i_reg};
   assign m_inv       = {inv_q_reg, inv_i_reg};
-  assign m_err       = err_reg;
   assign m_drive     = drive_reg;
 
 endmodule

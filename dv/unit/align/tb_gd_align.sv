@@ -398,6 +398,15 @@ module tb_gd_align;
     model_exp_bound = (model_exp_bound > 0) ? model_exp_bound - 1 : 0;
   endfunction
 
+  // window sums as the gain step takes them, for the exact error code
+  `include "gd_err_code_model.svh"
+
+  logic [43:0] sums_sxx;
+  logic [43:0] sums_syy;
+  logic signed [44:0] sums_syx_re;
+  logic signed [44:0] sums_syx_im;
+  int sums_seen;
+
   // verdict responder
   int verdict_delay;
   bit verdict_go;
@@ -530,8 +539,10 @@ module tb_gd_align;
   task automatic run_case(input case_t c);
     int start_cycle;
     int rtl_lag;
-    real rtl_gain_i, rtl_gain_q, e_model_lsb, diff;
+    real rtl_gain_i, rtl_gain_q, e_rtl, diff;
     int release_before;
+    int sums_before;
+    expect_t code_model;
     int exp_rtl;
 
     build(c);
@@ -550,6 +561,7 @@ module tb_gd_align;
     e_max_diff = 0;
     stalls = 0;
     release_before = releases;
+    sums_before = sums_seen;
     cap_chain = c.chain[`GD_CHAIN_W-1:0];
     cap_gen = c.gen[`GD_BANK_GEN_W-1:0];
     cap_nbr_live = 2'(c.chain);
@@ -586,15 +598,22 @@ module tb_gd_align;
     if (diff > GAIN_TOL)
       fail($sformatf("%s: gain Q %0.5f, model %0.5f", c.name, rtl_gain_q, model_gain_q));
 
-    // error metric
-    e_model_lsb = model_err * 65536.0;
-    diff = real'(verdict_err) - e_model_lsb;
-    if (diff < 0.0) diff = -diff;
-    if (diff > ERR_TOL_LSB + ERR_TOL_REL * e_model_lsb) begin
-      fail($sformatf("%s: E %0d, model %0.1f", c.name, verdict_err, e_model_lsb));
+    // error code, exact from the window sums, and near the real-arithmetic model
+    if (sums_seen != sums_before + 1)
+      fail($sformatf("%s: %0d gain steps", c.name, sums_seen - sums_before));
+    code_model = code_of_sums(sums_sxx, sums_syy, sums_syx_re, sums_syx_im);
+    if (verdict_err !== code_model.code) begin
+      fail($sformatf(
+           "%s: code 0x%04h, model of the sums 0x%04h", c.name, verdict_err, code_model.code));
     end
-    $display("%s: E %0d (model %0.2f), gain %0.5f %0.5f (model %0.5f %0.5f)", c.name, verdict_err,
-             e_model_lsb, rtl_gain_i, rtl_gain_q, model_gain_i, model_gain_q);
+    e_rtl = value_of(verdict_err);
+    diff  = e_rtl - model_err;
+    if (diff < 0.0) diff = -diff;
+    if (diff > (ERR_TOL_LSB + ERR_TOL_REL * model_err * 65536.0) / 65536.0) begin
+      fail($sformatf("%s: E %g (code 0x%04h), model %g", c.name, e_rtl, verdict_err, model_err));
+    end
+    $display("%s: E %g (code 0x%04h, model %g), gain %0.5f %0.5f (model %0.5f %0.5f)", c.name,
+             e_rtl, verdict_err, model_err, rtl_gain_i, rtl_gain_q, model_gain_i, model_gain_q);
 
     if (c.go) begin
       if (beats != WIN_LEN) fail($sformatf("%s: %0d beats", c.name, beats));
@@ -630,7 +649,7 @@ module tb_gd_align;
   endtask
 
   case_t cases[$];
-  int linear_err;
+  real linear_err;
 
   initial begin
     case_t c;
@@ -662,8 +681,8 @@ module tb_gd_align;
         b_dbfs: -13.0
     };
     run_case(c);
-    linear_err = int'(verdict_err);
-    if (verdict_err > 65) fail($sformatf("linear observation gives E %0d", verdict_err));
+    linear_err = value_of(verdict_err);
+    if (linear_err > 65.0 / 65536.0) fail($sformatf("linear observation gives E %g", linear_err));
 
     c = '{
         name: "distorted",
@@ -681,8 +700,13 @@ module tb_gd_align;
         b_dbfs: -13.0
     };
     run_case(c);
-    if (int'(verdict_err) < 20 * (linear_err + 1) || int'(verdict_err) < 300) begin
-      fail($sformatf("distorted observation gives E %0d against %0d", verdict_err, linear_err));
+    if (value_of(
+            verdict_err
+        ) < 20.0 * (linear_err + 1.0 / 65536.0) || value_of(
+            verdict_err
+        ) < 300.0 / 65536.0) begin
+      fail($sformatf(
+           "distorted observation gives E %g against %g", value_of(verdict_err), linear_err));
     end
 
     c = '{
@@ -808,6 +832,17 @@ module tb_gd_align;
     #50_000_000;
     $error("timeout");
     $finish;
+  end
+
+  // sampled last, so that the processes above keep their random streams
+  always @(posedge clk) begin
+    if (rst_n && u_dut.gain_start) begin
+      sums_sxx <= u_dut.stats_sxx;
+      sums_syy <= u_dut.stats_syy;
+      sums_syx_re <= u_dut.stats_syx_re;
+      sums_syx_im <= u_dut.stats_syx_im;
+      sums_seen <= sums_seen + 1;
+    end
   end
 
 endmodule
