@@ -10,7 +10,10 @@ module gd_guard #(
     // slot timing and settings
     input wire        s_bnd,
     input wire [ 7:0] s_margin,
+    // the register keeps five bits of the floor
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 7:0] s_floor,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [31:0] s_pwr_limit,
     input wire [15:0] s_sat_limit,
     input wire [15:0] s_clip_limit,
@@ -174,7 +177,7 @@ module gd_guard #(
           .clk         (clk),
           .rst_n       (rst_n),
           .s_margin    (s_margin),
-          .s_floor     (s_floor),
+          .s_floor     (s_floor[4:0]),
           .s_vrd_valid (s_vrd_valid[obs]),
           .s_vrd_chain (s_vrd_chain[`GD_CHAIN_W*obs+:`GD_CHAIN_W]),
           .s_vrd_gen   (s_vrd_gen[`GD_BANK_GEN_W*obs+:`GD_BANK_GEN_W]),

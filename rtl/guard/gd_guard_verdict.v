@@ -6,7 +6,7 @@ module gd_guard_verdict #(
     input wire       clk,
     input wire       rst_n,
     input wire [7:0] s_margin,
-    input wire [7:0] s_floor,
+    input wire [4:0] s_floor,
 
     // request from the aligner
     input  wire                      s_vrd_valid,
@@ -32,7 +32,46 @@ module gd_guard_verdict #(
 );
 
   localparam VIEW_W = `GD_ERR_W + `GD_BANK_GEN_W;
-  localparam PRODUCT_W = `GD_ERR_W + 8;
+  localparam FRAC_W = 11;
+  localparam EXP_W = `GD_ERR_W - FRAC_W;
+  localparam MANT_W = FRAC_W + 1;
+  localparam PRODUCT_W = MANT_W + 8;
+  localparam SCALED_W = MANT_W + 6;
+  localparam WIDE_W = PRODUCT_W + 6;
+  localparam DIFF_W = EXP_W + 1;
+  localparam SHIFT_W = 4;
+
+  // value(c) * 64 > value(b) * MARGIN on mantissa products and the exponent difference d:
+  // from d = 3 the left side is larger whatever the mantissas, and from d = -7 the right one
+  // is, as long as MARGIN is not 0
+  localparam signed [DIFF_W-1:0] DIFF_ABOVE = 6'sd3;
+  localparam signed [DIFF_W-1:0] DIFF_BELOW = -6'sd7;
+  localparam [SHIFT_W-1:0] DIFF_ALIGN = 4'd6;
+
+  function exceeds;
+    input [`GD_ERR_W-1:0] code;
+    input [PRODUCT_W-1:0] product;
+    input [EXP_W-1:0] product_exp;
+    reg signed [DIFF_W-1:0] diff;
+    reg [SHIFT_W-1:0] shift;
+    reg [WIDE_W-1:0] left;
+    reg [WIDE_W-1:0] right;
+    begin
+      diff  = $signed({1'b0, code[`GD_ERR_W-1:FRAC_W]}) - $signed({1'b0, product_exp});
+      shift = diff[SHIFT_W-1:0] + DIFF_ALIGN;
+      left  = {{(WIDE_W - SCALED_W) {1'b0}}, 1'b1, code[FRAC_W-1:0], 6'd0} << shift;
+      right = {product, 6'd0};
+      if (product == {PRODUCT_W{1'b0}}) begin
+        exceeds = 1'b1;
+      end else if (diff >= DIFF_ABOVE) begin
+        exceeds = 1'b1;
+      end else if (diff <= DIFF_BELOW) begin
+        exceeds = 1'b0;
+      end else begin
+        exceeds = left > right;
+      end
+    end
+  endfunction
 
   reg                             busy_reg;
   reg                             req_valid_reg;
@@ -42,7 +81,9 @@ module gd_guard_verdict #(
   reg                             moved_reg;
   reg                             compare_valid_reg;
   reg     [        PRODUCT_W-1:0] product_reg;
-  reg     [                 15:0] floor_product_reg;
+  reg     [            EXP_W-1:0] product_exp_reg;
+  reg     [        PRODUCT_W-1:0] floor_product_reg;
+  reg     [            EXP_W-1:0] floor_exp_reg;
   reg                             gen_differs_reg;
   reg                             ack_reg;
   reg                             go_reg;
@@ -60,6 +101,7 @@ module gd_guard_verdict #(
   wire                            stale;
   wire                            over;
   wire                            fail;
+  wire    [           FRAC_W-1:0] stored_frac = view[VIEW_W-EXP_W-1-:FRAC_W];
 
   genvar chain;
 
@@ -128,7 +170,9 @@ module gd_guard_verdict #(
       moved_reg         <= 1'b0;
       compare_valid_reg <= 1'b0;
       product_reg       <= {PRODUCT_W{1'b0}};
-      floor_product_reg <= 16'd0;
+      product_exp_reg   <= {EXP_W{1'b0}};
+      floor_product_reg <= {PRODUCT_W{1'b0}};
+      floor_exp_reg     <= {EXP_W{1'b0}};
       gen_differs_reg   <= 1'b0;
     end else begin
       if (accept) begin
@@ -138,17 +182,21 @@ module gd_guard_verdict #(
       end
       compare_valid_reg <= view_valid;
       if (view_valid) begin
-        product_reg       <= view[VIEW_W-1-:`GD_ERR_W] * s_margin;
-        floor_product_reg <= s_floor * s_margin;
+        product_reg       <= {1'b1, stored_frac} * s_margin;
+        product_exp_reg   <= view[VIEW_W-1-:EXP_W];
+        floor_product_reg <= {1'b0, s_margin, {FRAC_W{1'b0}}};
+        floor_exp_reg     <= s_floor;
         gen_differs_reg   <= view[`GD_BANK_GEN_W-1:0] != gen_reg;
       end
     end
   end
 
-  // Margin is unsigned Q2.6, so E is scaled by 64 before the compare. E above max(stored,
-  // floor) * margin is taken as E above both products, which keeps the max off the multiply.
-  assign over  = ({2'b00, err_reg, 6'd0} > product_reg) &&
-      ({2'b00, err_reg, 6'd0} > {{(PRODUCT_W - 16) {1'b0}}, floor_product_reg});
+  // the floor code has a zero fraction, so its product needs no multiplier
+  assign over = exceeds(
+      err_reg, product_reg, product_exp_reg
+  ) && exceeds(
+      err_reg, floor_product_reg, floor_exp_reg
+  );
   assign stale = gen_differs_reg || moved_reg || step_now;
   assign fail = !stale && over && probation_now;
 

@@ -94,6 +94,8 @@ module gd_regs_global (
     output wire                 irq
 );
 
+  localparam GUARD_FLOOR_W = 5;
+
   // reset values
   localparam [15:0] CFR_THR_RESET = 16'h7fff;
   localparam [3:0] CFR_WIN_RESET = 4'h5;
@@ -156,7 +158,7 @@ module gd_regs_global (
   reg  [                31:0] solve_min_drive_reg;
   reg  [                31:0] solve_coef_bound_reg;
   reg  [                 7:0] guard_margin_reg;
-  reg  [                 7:0] guard_floor_reg;
+  reg  [   GUARD_FLOOR_W-1:0] guard_floor_reg;
   reg  [                31:0] guard_pwr_limit_reg;
   reg  [                15:0] guard_sat_limit_reg;
   reg  [                15:0] guard_clip_limit_reg;
@@ -304,7 +306,7 @@ module gd_regs_global (
       solve_min_drive_reg  <= SOLVE_MIN_DRIVE_RESET;
       solve_coef_bound_reg <= SOLVE_COEF_BOUND_RESET;
       guard_margin_reg     <= GUARD_MARGIN_RESET;
-      guard_floor_reg      <= 8'd0;
+      guard_floor_reg      <= {GUARD_FLOOR_W{1'b0}};
       guard_pwr_limit_reg  <= 32'hffffffff;
       guard_sat_limit_reg  <= 16'hffff;
       guard_clip_limit_reg <= 16'hffff;
@@ -329,7 +331,7 @@ module gd_regs_global (
         `GD_WR_SOLVE_COEF_BOUND: solve_coef_bound_reg <= s_wr_value;
         `GD_WR_GUARD_MARGIN: begin
           guard_margin_reg <= s_wr_value[7:0];
-          guard_floor_reg  <= s_wr_value[15:8];
+          guard_floor_reg  <= s_wr_value[12:8];
         end
         `GD_WR_GUARD_PWR_LIMIT:  guard_pwr_limit_reg <= s_wr_value;
         `GD_WR_GUARD_SAT_LIMIT:  guard_sat_limit_reg <= s_wr_value[15:0];
@@ -460,7 +462,7 @@ module gd_regs_global (
   assign m_solve_min_drive = solve_min_drive_reg;
   assign m_solve_coef_bound = solve_coef_bound_reg;
   assign m_guard_margin = guard_margin_reg;
-  assign m_guard_floor = guard_floor_reg;
+  assign m_guard_floor = {{(8 - GUARD_FLOOR_W) {1'b0}}, guard_floor_reg};
   assign m_guard_pwr_limit = guard_pwr_limit_reg;
   assign m_guard_sat_limit = guard_sat_limit_reg;
   assign m_guard_clip_limit = guard_clip_limit_reg;

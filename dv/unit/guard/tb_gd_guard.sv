@@ -501,14 +501,14 @@ module tb_gd_guard;
       fail("first verdict after an init");
     expect_word(chain, CH_ERR, 32'ha000_a000);
 
-    // update swap, one step above the margin fails
+    // update swap, one step above the margin fails (0xa400 is 1.5 times 0xa000)
     swap_in(chain);
     if (!m_probation[chain]) fail("update swap did not start probation");
-    verdict(chain, gen[chain], 16'hf001, go);
+    verdict(chain, gen[chain], 16'ha401, go);
     if (go || judges[chain] != 1 || rollback_reqs[chain] != 1 || flags[chain] != 1)
       fail("worse verdict after the update");
     if (!rb_pending[chain]) fail("rollback after the update not accepted by the bank model");
-    expect_word(chain, CH_ERR, 32'hf001_a000);
+    expect_word(chain, CH_ERR, 32'ha401_a000);
     expect_result(chain, RES_SKIPPED);
     boundary();
     tick(3);
@@ -557,10 +557,10 @@ module tb_gd_guard;
     swap_in(chain);
     if (!m_probation[chain]) fail("swap did not start probation");
     expect_word(chain, CH_STATUS, 32'h1 << ST_PROBATION, 32'h1 << ST_PROBATION);
-    verdict(chain, gen[chain], 16'h1800, go);
+    verdict(chain, gen[chain], 16'h1400, go);
     if (!go || judges[chain] != 2 || rollback_reqs[chain] != 0) fail("passing verdict");
     if (m_probation[chain]) fail("probation kept after the verdict");
-    expect_word(chain, CH_ERR, 32'h1800_1800);
+    expect_word(chain, CH_ERR, 32'h1400_1400);
 
     // a later verdict is off probation again, and still judges
     verdict(chain, gen[chain], 16'h7000, go);
@@ -569,11 +569,11 @@ module tb_gd_guard;
 
     // on probation, one step above the margin fails: rollback, recheck, no go
     swap_in(chain);
-    verdict(chain, gen[chain], 16'ha801, go);
+    verdict(chain, gen[chain], 16'h7401, go);
     if (go || rollback_reqs[chain] != 1 || flags[chain] != 1 || judges[chain] != 3)
       fail("failing verdict");
     if (m_probation[chain]) fail("probation kept after a failed verdict");
-    expect_word(chain, CH_ERR, 32'ha801_7000);
+    expect_word(chain, CH_ERR, 32'h7401_7000);
     expect_result(chain, RES_SKIPPED);
     if (!rb_pending[chain]) fail("rollback not accepted by the bank model");
     boundary();
@@ -585,21 +585,21 @@ module tb_gd_guard;
     // stale: generation differs, or steps while the verdict is made
     verdict(chain, gen[chain] - 8'd1, 16'h0100, go);
     if (go || releases[chain] != 1) fail("stale verdict");
-    expect_word(chain, CH_ERR, 32'ha801_7000);
+    expect_word(chain, CH_ERR, 32'h7401_7000);
     expect_result(chain, RES_STALE);
     for (int step = 0; step < 4; step++) begin
       verdict(chain, gen[chain], 16'h0100, go, step);
       if (go || releases[chain] != 2 + step)
         fail($sformatf("generation step %0d during verdict", step));
     end
-    expect_word(chain, CH_ERR, 32'ha801_7000);
+    expect_word(chain, CH_ERR, 32'h7401_7000);
     if (judges[chain] != 3) fail("stale verdict judged");
 
-    // margin of 2.0 on a chain on probation
+    // margin of 2.0 on a chain on probation, E twice the stored value
     s_margin = 8'h80;
     swap_in(chain);
     if (!m_probation[chain]) fail("swap after a rollback did not start probation");
-    verdict(chain, gen[chain], 16'he000, go);
+    verdict(chain, gen[chain], 16'h7800, go);
     if (!go || judges[chain] != 4) fail("verdict with margin 2.0");
     s_margin = 8'h60;
     if (swap_events != 3) fail($sformatf("swap events %0d", swap_events));
@@ -1257,7 +1257,8 @@ module tb_gd_guard;
     command(chain, CMD_CLEAR);
     if (m_mute[chain]) fail("clear fault after the refusal did not unmute");
     strobe_over_limit(chain, "strobe after the clear");
-    if (!m_mute[chain] || fault_events != 2) fail("strobe over a limit after the clear did not mute");
+    if (!m_mute[chain] || fault_events != 2)
+      fail("strobe over a limit after the clear did not mute");
     if (rollback_reqs[chain] != 1 || rb_pending[chain])
       fail("strobe over a limit after a refusal requested a rollback");
     expect_status_bit(chain, ST_PROBATION, 1'b0, "probation after the second mute");
@@ -1317,27 +1318,52 @@ module tb_gd_guard;
     lg_valid[chain] = 1'b1;
   endtask
 
-  // verdict on probation against a stored metric, with the floor and margin given; the
-  // specification fails E > max(E_stored, FLOOR) * MARGIN, MARGIN in Q2.6
-  task automatic floor_case(int chain, logic [15:0] stored, logic [7:0] floor, logic [7:0] margin);
-    int unsigned base;
-    int unsigned highest;
+  // The verdict written out from the specification with wide integers: it fails when
+  // value(new) * 64 > value(max(stored, floor code)) * MARGIN, value(c) = (2048 + f) 2^(x - 43).
+  function automatic bit verdict_fails(logic [15:0] code, logic [15:0] stored, logic [4:0] floor,
+                                       logic [7:0] margin);
+    logic [15:0] base;
+    logic [63:0] left;
+    logic [63:0] right;
+    base  = (stored > {floor, 11'd0}) ? stored : {floor, 11'd0};
+    left  = (64'd2048 + code[10:0]) * 64 << code[15:11];
+    right = (64'd2048 + base[10:0]) * margin << base[15:11];
+    return left > right;
+  endfunction
+
+  // the highest code that passes, or -1 when none does
+  function automatic int highest_passing(logic [15:0] stored, logic [4:0] floor,
+                                         logic [7:0] margin);
+    int low = 0;
+    int high = 16'hffff;
+    if (verdict_fails(16'h0000, stored, floor, margin)) return -1;
+    while (low < high) begin
+      int middle = (low + high + 1) / 2;
+      if (verdict_fails(16'(middle), stored, floor, margin)) high = middle - 1;
+      else low = middle;
+    end
+    return low;
+  endfunction
+
+  // verdict on probation against a stored metric, with the floor and margin given: the highest
+  // passing code passes and the code above it fails
+  task automatic floor_case(int chain, logic [15:0] stored, logic [4:0] floor, logic [7:0] margin);
+    int highest;
     bit go;
     int requests;
-    base = stored > floor ? stored : floor;
-    highest = (base * margin) / 64;
-    s_floor = floor;
+    highest  = highest_passing(stored, floor, margin);
+    s_floor  = {3'b000, floor};
     s_margin = margin;
 
-    if (highest <= 16'hffff) begin
+    if (highest >= 0) begin
       store_metric(chain, stored);
       swap_in(chain);
       if (!m_probation[chain]) fail("floor case: probation not started");
       requests = rollback_reqs[chain];
       verdict(chain, gen[chain], 16'(highest), go);
       if (!go || rollback_reqs[chain] != requests)
-        fail($sformatf("stored %0d floor %0d margin %h: E %0d failed", stored, floor, margin,
-                       highest));
+        fail($sformatf(
+             "stored %04h floor %0d margin %h: E %04h failed", stored, floor, margin, highest));
       expect_word(chain, CH_ERR, {16'(highest), 16'(highest)});
     end
 
@@ -1348,8 +1374,8 @@ module tb_gd_guard;
       requests = rollback_reqs[chain];
       verdict(chain, gen[chain], 16'(highest + 1), go);
       if (go || rollback_reqs[chain] != requests + 1)
-        fail($sformatf("stored %0d floor %0d margin %h: E %0d passed", stored, floor, margin,
-                       highest + 1));
+        fail($sformatf(
+             "stored %04h floor %0d margin %h: E %04h passed", stored, floor, margin, highest + 1));
       expect_word(chain, CH_ERR, {16'(highest + 1), stored});
       boundary();
       tick(3);
@@ -1359,24 +1385,38 @@ module tb_gd_guard;
 
   task automatic check_floor();
     int chain = chain_of(1);
+    logic [7:0] margins[] = '{8'h00, 8'h01, 8'h3f, 8'h40, 8'h41, 8'h60, 8'h7f, 8'h80, 8'hc0, 8'hff};
     clear_counts();
     command(chain, CMD_CLEAR);
     lg_valid[chain] = 1'b1;
 
-    // floor 0 as before, then a floor over a small stored metric
-    floor_case(chain, 16'd0, 8'd0, 8'h80);
-    floor_case(chain, 16'd0, 8'd2, 8'h80);
-    floor_case(chain, 16'd1, 8'd2, 8'h80);
-    floor_case(chain, 16'd2, 8'd2, 8'h80);
-    floor_case(chain, 16'd3, 8'd2, 8'h80);
-    floor_case(chain, 16'd2, 8'd3, 8'h60);
-    floor_case(chain, 16'd1, 8'hff, 8'hff);
-    floor_case(chain, 16'h1000, 8'hff, 8'h60);
-    floor_case(chain, 16'h4000, 8'hff, 8'hff);
-    floor_case(chain, 16'd0, 8'h10, 8'h00);
+    // every margin edge on a stored code inside the range and on the top fraction of an exponent
+    foreach (margins[index]) begin
+      floor_case(chain, 16'h7000, 5'd0, margins[index]);
+      floor_case(chain, 16'h77ff, 5'd0, margins[index]);
+    end
+
+    // the stored code of an exact receiver, without and with a floor
+    floor_case(chain, 16'h0000, 5'd0, 8'h80);
+    floor_case(chain, 16'h0000, 5'd0, 8'h00);
+    floor_case(chain, 16'h0000, 5'd10, 8'h80);
+    floor_case(chain, 16'h0000, 5'd31, 8'h60);
+
+    // the floor under, at and over the stored code
+    floor_case(chain, 16'h5000, 5'd9, 8'h60);
+    floor_case(chain, 16'h5000, 5'd10, 8'h60);
+    floor_case(chain, 16'h5001, 5'd10, 8'h60);
+    floor_case(chain, 16'h5000, 5'd11, 8'h60);
+    floor_case(chain, 16'h57ff, 5'd11, 8'h40);
+
+    // the ends of the code range
+    floor_case(chain, 16'hffff, 5'd31, 8'hff);
+    floor_case(chain, 16'hf800, 5'd0, 8'hff);
+    floor_case(chain, 16'h0001, 5'd0, 8'h01);
+    floor_case(chain, 16'h0000, 5'd0, 8'hff);
 
     for (int i = 0; i < 24; i++) begin
-      floor_case(chain, 16'(rnd_range(0, 40)), 8'(rnd_range(0, 40)), 8'(rnd_range(0, 255)));
+      floor_case(chain, 16'(rnd_range(0, 16'hffff)), 5'(rnd_range(0, 31)), 8'(rnd_range(0, 255)));
     end
     s_floor  = 8'h00;
     s_margin = 8'h60;
@@ -1393,8 +1433,12 @@ module tb_gd_guard;
     int requests;
     int pulses;
     logic [31:0] data;
-    what = $sformatf("clear at w - t = %0d, %s, %s", offset, muted_before ? "muted" : "not muted",
-                     refuse ? "refused" : "accepted");
+    what = $sformatf(
+        "clear at w - t = %0d, %s, %s",
+        offset,
+        muted_before ? "muted" : "not muted",
+        refuse ? "refused" : "accepted"
+    );
 
     command(chain, CMD_CLEAR);
     lg_valid[chain] = 1'b1;
@@ -1423,9 +1467,11 @@ module tb_gd_guard;
       // outputs of cycle k + 1
       if (m_fault_clear[chain]) begin
         pulses++;
-        if (!taken || k + 1 != offset + 1) fail($sformatf("%s: clear passed on in %0d", what, k + 1));
+        if (!taken || k + 1 != offset + 1)
+          fail($sformatf("%s: clear passed on in %0d", what, k + 1));
       end
-      if ((m_fault_clear & ~(1 << chain)) != '0) fail({what, ": clear passed on for another chain"});
+      if ((m_fault_clear & ~(1 << chain)) != '0)
+        fail({what, ": clear passed on for another chain"});
       if (taken && offset <= 1) begin
         expect_mute = (k + 1 >= 3) ? 1'b1 : (k + 1 >= offset + 1) ? 1'b0 : muted_before;
       end else if (taken) begin

@@ -345,7 +345,7 @@ module tb_gd_regs;
       OBS_SETTLE: return 32'h0000ffff;
       OBS_CDELAY: return 32'h000000ff;
       SOLVE_CTRL: return 32'h071f1f03;
-      GUARD_MARGIN: return 32'h0000ffff;
+      GUARD_MARGIN: return 32'h00001fff;
       GUARD_SAT_LIMIT, GUARD_CLIP_LIMIT: return 32'h0000ffff;
       DMA_ADDR: return 32'hfffffff0;
       DMA_LEN: return 32'h00fffff0;
@@ -617,7 +617,7 @@ module tb_gd_regs;
         m_solve_min_drive !== plain[SOLVE_MIN_DRIVE] ||
         m_solve_coef_bound !== plain[SOLVE_COEF_BOUND] ||
         m_guard_margin !== plain[GUARD_MARGIN][7:0] ||
-        m_guard_floor !== plain[GUARD_MARGIN][15:8] ||
+        m_guard_floor !== {3'b000, plain[GUARD_MARGIN][12:8]} ||
         m_guard_pwr_limit !== plain[GUARD_PWR_LIMIT] ||
         m_guard_sat_limit !== plain[GUARD_SAT_LIMIT][15:0] ||
         m_guard_clip_limit !== plain[GUARD_CLIP_LIMIT][15:0]) begin
@@ -775,11 +775,12 @@ module tb_gd_regs;
     if (cmd_pulses + dma_pulses != requests) fail("read of a command register started a command");
   endtask
 
-  // GUARD_MARGIN holds MARGIN in byte 0 and FLOOR in byte 1, each written under its own strobe
+  // GUARD_MARGIN holds MARGIN in byte 0 and the five bits of FLOOR in byte 1, each written under
+  // its own strobe
   task automatic check_guard_floor();
     write_expect(GUARD_MARGIN, 32'hffffffff, 4'hf, 0);
-    plain[GUARD_MARGIN] = 32'h0000ffff;
-    read_expect(GUARD_MARGIN, 32'h0000ffff, 0);
+    plain[GUARD_MARGIN] = 32'h00001fff;
+    read_expect(GUARD_MARGIN, 32'h00001fff, 0);
     check_plain_outputs();
     write_expect(GUARD_MARGIN, 32'h00001280, 4'h2, 0);
     plain[GUARD_MARGIN] = 32'h000012ff;
