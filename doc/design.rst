@@ -296,12 +296,17 @@ gd_guard
   the check that requests the rollback of a mute on probation, or later until
   that rollback takes effect or is refused, changes nothing. Only the clears
   that the guard takes go on to the scheduler in ``m_fault_clear``.
-* The verdict compares ``64 E`` with ``E_stored * MARGIN`` and with
-  ``FLOOR * MARGIN``, both products registered in the cycle the stored metric
-  is read, and fails only when ``E`` is above both. This is the comparison
-  with ``max(E_stored, FLOOR) * MARGIN`` of the specification, and it keeps
-  the max out of the path into the multiplier. ``MARGIN`` and ``FLOOR`` are
-  taken as they are in that cycle.
+* The verdict compares the new code with the stored code and with the floor
+  code separately and fails only when it is above both, which is the
+  comparison with their maximum in the specification and keeps the maximum
+  out of the path into the multiplier. In the cycle the stored code is read,
+  the mantissa ``2048 + f`` of the stored code is multiplied by ``MARGIN``
+  and registered with its exponent field, and the floor's product is
+  ``MARGIN * 2048``. In the next cycle each product is compared with
+  ``64 * (2048 + f_new)`` shifted by the exponent difference ``d``. For
+  ``d >= 3`` the new code is above whatever the mantissas, for ``d <= -7``
+  it is below unless ``MARGIN`` is 0, and in between the compare is 26 bits
+  wide. ``MARGIN`` and ``FLOOR`` are taken as they are in the first cycle.
 * Every slot check above a limit requests the rollback of a chain on
   probation, also when the chain is muted already, so a set swapped in during
   a mute is judged by the limits. Only the check that raises the mute pulses
@@ -656,7 +661,7 @@ Each memory has one port, and a write takes it ahead of a read. The aligner
 reads only a held capture and the export only under its grant, which is given
 in the idle state, so no read ever meets a capture write. An abort stops the
 writes at once and leaves the part written over the previous capture.
-Alignment passes 1 and 2 take 8,116 to 8,146 cycles from capture done to the
+Alignment passes 1 and 2 take 8,091 to 8,127 cycles from capture done to the
 verdict request in the unit test. Each correlator lane registers its two
 operands after the power select, so the select and the multiply each have a
 cycle of their own, and the correlator delays its add, its pass end and the
@@ -665,6 +670,44 @@ the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
 the gain is only known at the end of pass 2. ``|1/G|`` is bounded by
 ``|I| + |Q|`` of the Q6.17 inverse, which never falls below it and lies at
 most a factor of the square root of two above it (at 45 degrees).
+
+``gd_align_math`` computes the gain, the inverse gain and the drive on one
+shared multiplier (``gd_align_math_mul``), whose 25 by 25 product is formed
+from four half-width products and summed in three more stages with no add
+wider than 27 bits, so a result comes 7 cycles after its operands.
+``gd_align_metric`` forms the error code beside it from the same sums and
+``gd_align_math`` reports both when the later one is done. The metric takes
+126 cycles from the start of the gain step, or 4 when a sum is zero and 81
+when ``D`` is 0:
+
+.. list-table:: Error code steps
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Work
+   * - ``P = Syy * Sxx``
+     - 22 and 4
+     - carry-save accumulation of two partial products per cycle, then the
+       resolving add in four 23-bit pieces
+   * - ``D = P - Syx_re^2 - Syx_im^2``
+     - 46 and 4
+     - the same accumulator started at ``P``, each partial product negated,
+       the top multiplier bit of each square with negative weight
+   * - normalization
+     - 3
+     - test of ``D``, leading zeros of ``P`` and ``D`` by a seven-level
+       search, 24-bit mantissas
+   * - ``r = floor(2^47 / mp)``
+     - 25
+     - one restoring step per cycle on a 25-bit remainder
+   * - ``q = md * r``
+     - 13 and 4
+     - the accumulator again
+   * - rounding and code
+     - 2
+     - guard bit, carry into the exponent, range of ``x``
+
 
 Solver
 ------
