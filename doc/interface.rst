@@ -988,11 +988,12 @@ verdict.
 
 ``FLOOR`` sets the least stored value that the comparison uses,
 ``2^(FLOOR - 32)``. It changes only the comparison and never the stored code.
-A receiver that returns the actuator output exactly gives ``D = 0`` and a
-stored code 0x0000, against which every later ``E`` above
-``2^-32 * MARGIN / 64`` would fail. ``FLOOR`` 0 gives ``c_floor`` 0x0000,
-which is the least code, so the verdict is then the comparison with
-``c_stored`` alone.
+A receiver that returns the actuator output exactly leaves in ``E`` only the
+error of the delay estimate and of the interpolation, far below that of a
+real receiver, and ``D = 0`` gives the stored code 0x0000. Every later ``E``
+through a real receiver would fail against such a stored code without a
+floor. ``FLOOR`` 0 gives ``c_floor`` 0x0000, which is the least code, so the
+verdict is then the comparison with ``c_stored`` alone.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
