@@ -55,6 +55,7 @@ rtl/align/gd_align_metric.v
 rtl/align/gd_align_mul.v
 rtl/align/gd_align_peak.v
 rtl/align/gd_align_stats.v
+rtl/align/gd_align_track.v
 rtl/solve/gd_solve.v
 rtl/solve/gd_solve_arb.v
 rtl/solve/gd_solve_basis.v

@@ -1,8 +1,16 @@
 `include "gd_defs.vh"
 
-module gd_align (
+module gd_align #(
+    parameter NUM_CHAINS = `GD_NUM_CHAINS
+) (
     input wire clk,
     input wire rst_n,
+
+    // restarts of the delay estimates
+    input wire                   s_cmd_valid,
+    input wire [`GD_CHAIN_W-1:0] s_cmd_chain,
+    input wire                   s_cmd_init,
+    input wire [ NUM_CHAINS-1:0] s_active_valid,
 
     // held capture
     input  wire                      s_cap_done,
@@ -247,10 +255,7 @@ module gd_align (
 
   // fractional delay, gain and error metric
   wire                 frac_done;
-  // the interpolator takes 14 fraction bits of the delay
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [  DELAY_W-1:0] math_delay;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                 gain_start = (state_reg == STATE_SUMS_DRAIN) && (drain_reg == 1);
   wire                 gain_done;
   wire [         31:0] math_gain;
@@ -288,6 +293,30 @@ module gd_align (
       .m_drive     (math_drive)
   );
 
+  // delay estimate kept per chain
+  wire               track_done;
+  // the interpolator takes 14 fraction bits of the delay
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DELAY_W-1:0] track_delay;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  gd_align_track #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .DELAY_W   (DELAY_W)
+  ) u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_cmd_valid   (s_cmd_valid),
+      .s_cmd_chain   (s_cmd_chain),
+      .s_cmd_init    (s_cmd_init),
+      .s_active_valid(s_active_valid),
+      .s_valid       (frac_done),
+      .s_chain       (chain_reg),
+      .s_delay       (math_delay),
+      .m_valid       (track_done),
+      .m_delay       (track_delay)
+  );
+
   // observation interpolated at the measured delay, for the sums and the stream
   wire            tap_done;
   wire [IQ_W-1:0] fir_data;
@@ -295,8 +324,8 @@ module gd_align (
   gd_align_farrow u_farrow (
       .clk        (clk),
       .rst_n      (rst_n),
-      .s_tap_start(frac_done),
-      .s_mu       (math_delay[15:2]),
+      .s_tap_start(track_done),
+      .s_mu       (track_delay[15:2]),
       .m_tap_done (tap_done),
       .s_valid    (rd_valid_reg),
       .s_obs      (s_rd_obs),
@@ -449,7 +478,7 @@ module gd_align (
       end
 
       STATE_FRAC_WAIT: begin
-        if (frac_done) begin
+        if (track_done) begin
           state_next = STATE_TAP_WAIT;
         end
       end
@@ -558,8 +587,8 @@ module gd_align (
         nbr_live_reg <= s_cap_nbr_live;
         env_max_reg  <= s_cap_env_max;
       end
-      if ((state_reg == STATE_FRAC_WAIT) && frac_done) begin
-        offset_reg <= math_delay[DELAY_W-1:DELAY_W-LAG_W];
+      if ((state_reg == STATE_FRAC_WAIT) && track_done) begin
+        offset_reg <= track_delay[DELAY_W-1:DELAY_W-LAG_W];
       end
       if ((state_reg == STATE_SUMS_DRAIN) && (drain_reg == 1)) begin
         exp_reg[EXP_W-1:0]         <= exponent(peak_x);

@@ -59,7 +59,7 @@ module gd_top_loop #(
     // software commands
     input wire                   s_cmd_valid,
     input wire [`GD_CHAIN_W-1:0] s_cmd_chain,
-    // only the force bit is read here, the guard passes on the clears it takes
+    // only the init and force bits are read here, the guard passes on the clears it takes
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [            3:0] s_cmd_bits,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -486,9 +486,15 @@ module gd_top_loop #(
           .m_rst_n(align_reset_n)
       );
 
-      gd_align u_align (
+      gd_align #(
+          .NUM_CHAINS(N)
+      ) u_align (
           .clk           (clk),
           .rst_n         (align_reset_n),
+          .s_cmd_valid   (s_cmd_valid),
+          .s_cmd_chain   (s_cmd_chain),
+          .s_cmd_init    (s_cmd_bits[`GD_CMD_INIT]),
+          .s_active_valid(active_valid),
           .s_cap_done    (m_cap_done[obs]),
           .s_cap_chain   (held_chain),
           .s_cap_gen     (held_gen),

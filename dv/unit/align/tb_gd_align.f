@@ -14,6 +14,7 @@ rtl/align/gd_align_math_mul.v
 rtl/align/gd_align_metric.v
 rtl/align/gd_align_farrow.v
 rtl/align/gd_align_stats.v
+rtl/align/gd_align_track.v
 rtl/align/gd_align_err.v
 rtl/align/gd_align.v
 dv/unit/align/tb_gd_align.sv

@@ -60,9 +60,19 @@ module tb_gd_align;
   logic [              31:0] sv_drive;
   logic [   4*`GD_EXP_W-1:0] sv_exp;
 
+  // restarts of the delay estimates
+  logic                      cmd_valid;
+  logic [   `GD_CHAIN_W-1:0] cmd_chain;
+  logic                      cmd_init;
+  logic [`GD_NUM_CHAINS-1:0] active_valid;
+
   gd_align u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .s_cmd_valid   (cmd_valid),
+      .s_cmd_chain   (cmd_chain),
+      .s_cmd_init    (cmd_init),
+      .s_active_valid(active_valid),
       .s_cap_done    (cap_done),
       .s_cap_chain   (cap_chain),
       .s_cap_gen     (cap_gen),
@@ -246,7 +256,21 @@ module tb_gd_align;
     end
   endfunction
 
-  // real-arithmetic model of the alignment
+  // kept delay estimates of the model
+  int want_follow = -1;
+  int follows;
+  int restarts;
+  int tracks_seen;
+  real track_delay_used;
+  bit last_followed;
+  bit known[`GD_NUM_CHAINS];
+  int kept[`GD_NUM_CHAINS];
+  int fresh;
+  int fresh_chain;
+
+  // real-arithmetic model of the alignment, at the delay of the kept estimate when forced
+  bit force_delay;
+  real forced_delay;
   int model_lag;
   real model_delay;
   real model_gain_i;
@@ -334,9 +358,10 @@ module tb_gd_align;
         delta = (right - left) / (2.0 * (2.0 * best - left - right));
     end
     model_delay = model_lag + delta;
+    if (force_delay) model_delay = forced_delay;
 
     base = int'($floor(model_delay));
-    mu = model_delay - base;
+    mu   = model_delay - base;
     for (int k = 0; k < 8; k++) h[k] = lagrange(k - 3, mu);
 
     sxx = 0.0;
@@ -542,6 +567,7 @@ module tb_gd_align;
     real rtl_gain_i, rtl_gain_q, e_rtl, diff;
     int release_before;
     int sums_before;
+    int tracks_before;
     expect_t code_model;
     int exp_rtl;
 
@@ -573,6 +599,17 @@ module tb_gd_align;
     start_cycle = cycle + 1;
     @(posedge clk);
     cap_done <= 1'b0;
+
+    // the interpolator runs at the kept estimate, so the model follows it
+    tracks_before = tracks_seen;
+    wait (tracks_seen != tracks_before);
+    if (last_followed) begin
+      force_delay  = 1'b1;
+      forced_delay = track_delay_used;
+      model();
+      force_delay = 1'b0;
+      $display("%s: kept estimate %0.4f, model at it", c.name, track_delay_used);
+    end
     wait (vrd_valid);
     $display("%s: verdict request after %0d cycles", c.name, cycle - start_cycle);
     if (cycle - start_cycle > PASS_BUDGET) begin
@@ -654,6 +691,10 @@ module tb_gd_align;
   initial begin
     case_t c;
     rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd_chain = '0;
+    cmd_init = 1'b0;
+    active_valid = '1;
     cap_done = 1'b0;
     cap_chain = '0;
     cap_gen = '0;
@@ -819,7 +860,73 @@ module tb_gd_align;
     };
     run_case(c);
 
-    if (releases != 8) fail($sformatf("%0d releases for 8 captures", releases));
+    // the same chain again: the estimate follows a fresh one within half a sample, restarts
+    // on a larger step, at an init and while the active bank is invalid
+    c = '{
+        name: "linear again",
+        delay: -17.37,
+        gain_i: 0.66,
+        gain_q: 0.45,
+        compress: 0.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 100,
+        chain: 5,
+        gen: 18,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    want_follow = 1;
+    run_case(c);
+    c.name  = "linear moved 0.3";
+    c.delay = -17.07;
+    c.gen   = 19;
+    run_case(c);
+    c.name = "linear stepped";
+    c.delay = -16.2;
+    c.gen = 20;
+    want_follow = 0;
+    run_case(c);
+    c.name = "linear after init";
+    c.gen  = 21;
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_chain <= 6'd5;
+    cmd_init  <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    cmd_init  <= 1'b0;
+    run_case(c);
+    c.name = "linear after invalidation";
+    c.gen  = 22;
+    @(posedge clk);
+    active_valid[5] <= 1'b0;
+    repeat (3) @(posedge clk);
+    active_valid[5] <= 1'b1;
+    run_case(c);
+    c.name = "linear kept";
+    c.gen = 23;
+    want_follow = 1;
+    run_case(c);
+
+    // an init of another chain leaves the estimate of this one
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd_chain <= 6'd6;
+    cmd_init  <= 1'b1;
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    cmd_init  <= 1'b0;
+    c.name = "linear beside an init";
+    c.gen  = 24;
+    run_case(c);
+    if (follows < 4 || restarts < 11) begin
+      fail($sformatf("%0d captures followed the kept estimate and %0d restarted", follows, restarts
+           ));
+    end
+
+    if (releases != 15) fail($sformatf("%0d releases for 15 captures", releases));
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin
@@ -842,6 +949,52 @@ module tb_gd_align;
       sums_syx_re <= u_dut.stats_syx_re;
       sums_syx_im <= u_dut.stats_syx_im;
       sums_seen <= sums_seen + 1;
+    end
+  end
+
+  // kept delay estimates: every fresh estimate of the aligner against the rule of the
+  // specification, Q8.16, half a sample of range and a step of a quarter of the difference
+  always @(posedge clk) begin
+    int difference, expected;
+    bit follow;
+    if (rst_n !== 1'b1) begin
+      foreach (known[index]) known[index] = 1'b0;
+    end else begin
+      if (u_dut.frac_done) begin
+        fresh = int'($signed(u_dut.math_delay));
+        fresh_chain = int'(u_dut.chain_reg);
+      end
+      if (u_dut.track_done) begin
+        difference = fresh - kept[fresh_chain];
+        follow = known[fresh_chain] && difference <= 32768 && difference >= -32768;
+        expected = follow ? kept[fresh_chain] + (difference >>> 2) : fresh;
+        if (int'($signed(u_dut.track_delay)) != expected) begin
+          fail($sformatf(
+               "chain %0d: kept estimate %0d, expected %0d (fresh %0d, kept %0d, known %0d)",
+               fresh_chain,
+               int'($signed(
+                   u_dut.track_delay
+               )),
+               expected,
+               fresh,
+               kept[fresh_chain],
+               known[fresh_chain]
+               ));
+        end
+        if (want_follow >= 0 && follow != want_follow) begin
+          fail($sformatf(
+               "chain %0d: the estimate %s", fresh_chain, follow ? "followed" : "restarted"));
+        end
+        if (follow) follows++;
+        else restarts++;
+        kept[fresh_chain] = expected;
+        known[fresh_chain] = 1'b1;
+        track_delay_used = real'(expected) / 65536.0;
+        last_followed = follow;
+        tracks_seen++;
+      end
+      if (cmd_valid && cmd_init) known[cmd_chain] = 1'b0;
+      foreach (known[index]) if (!active_valid[index]) known[index] = 1'b0;
     end
   end
 
