@@ -661,7 +661,7 @@ Each memory has one port, and a write takes it ahead of a read. The aligner
 reads only a held capture and the export only under its grant, which is given
 in the idle state, so no read ever meets a capture write. An abort stops the
 writes at once and leaves the part written over the previous capture.
-Alignment passes 1 and 2 take 8,091 to 8,127 cycles from capture done to the
+Alignment passes 1 and 2 take 8,101 to 8,131 cycles from capture done to the
 verdict request in the unit test. Each correlator lane registers its two
 operands after the power select, so the select and the multiply each have a
 cycle of their own, and the correlator delays its add, its pass end and the
@@ -670,6 +670,14 @@ the error stream comes from the bound ``|e| <= |x| + |y~| |1/G|``, because
 the gain is only known at the end of pass 2. ``|1/G|`` is bounded by
 ``|I| + |Q|`` of the Q6.17 inverse, which never falls below it and lies at
 most a factor of the square root of two above it (at 45 degrees).
+
+``gd_align_track`` keeps the delay estimate of every chain in flops, with a
+known bit per chain that is reset and cleared by the restarts of the
+specification (Delay estimate). It reads the chain's estimate the cycle after
+the fresh one arrives, forms the 25-bit difference in the next cycle and the
+choice and the sum in the third, and the interpolator starts from its output
+4 cycles after the fresh estimate. A restart seen in any of these cycles
+makes the capture take its fresh estimate.
 
 ``gd_align_math`` computes the gain, the inverse gain and the drive on one
 shared multiplier (``gd_align_math_mul``), whose 25 by 25 product is formed

@@ -893,13 +893,36 @@ Alignment
 
 The aligner correlates the observation with the actuator output over 128 lags
 (-64..+63) and takes the largest ``|R|^2``, refines a fractional delay from the
-peak and its two neighbors, interpolates the observation with an 8-tap Farrow
-filter, and over a window of 3,840 samples starting at capture index 128
-accumulates ``Syy = sum |y~|^2``, ``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``.
-From these come the complex gain ``G = Syx / Sxx`` and the error metric
+peak and its two neighbors (the fresh estimate), updates the chain's kept
+delay estimate from it (Delay estimate), interpolates the observation at the
+kept estimate with an 8-tap Farrow filter, and over a window of 3,840 samples
+starting at capture index 128 accumulates ``Syy = sum |y~|^2``,
+``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``. From these come the complex gain ``G = Syx / Sxx`` and the error metric
 ``E = 1 - |Syx|^2 / (Syy * Sxx)``, which ``CH_ERR`` reports as an error code
 (Error metric code). The solver receives ``x``, ``xA``, ``xB`` and
 ``e = x - y~ / G`` over the same window.
+
+Delay estimate
+~~~~~~~~~~~~~~
+
+The aligner keeps one delay estimate per chain in Q8.16 samples (``d_kept``),
+so that a set is evaluated near the delay at which it was learned. With
+``d_fresh`` the fresh estimate of a capture and ``diff = d_fresh - d_kept``,
+the estimate of the capture is::
+
+   if the chain has a kept estimate and |diff| <= 2^15:  d = d_kept + floor(diff / 4)
+   else:                                                d = d_fresh
+
+and ``d`` becomes the kept estimate. ``diff`` and ``d`` are integers in units of
+``2^-16`` samples, and ``2^15`` is half a sample. A chain has no kept estimate
+after reset, from a ``CH_CMD.INIT`` of the chain, while its active bank is not
+valid (after reset and after an invalidation until the next init's swap), and
+a capture whose ``|diff|`` is above half a sample starts again from its fresh
+estimate. A change of ``OBS_CDELAY`` moves ``d_fresh`` by whole samples, so it
+also starts the estimate again. A restart that arrives while a capture's
+estimate is being formed takes effect for that capture. An aborted capture
+never reaches the aligner and changes no estimate. The update is made 4
+cycles after the fresh estimate, and the interpolation starts from it.
 
 Error metric code
 ~~~~~~~~~~~~~~~~~
