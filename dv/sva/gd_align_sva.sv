@@ -60,3 +60,52 @@ bind gd_align_metric gd_align_metric_sva u_gd_align_metric_sva (
     .m_code   (m_code),
     .state_reg(state_reg)
 );
+
+module gd_align_track_sva #(
+    parameter int NUM_CHAINS = 64
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_cmd_valid,
+    input logic [           5:0] s_cmd_chain,
+    input logic                  s_cmd_init,
+    input logic [NUM_CHAINS-1:0] s_active_valid,
+    input logic                  s_valid,
+    input logic                  m_valid,
+    input logic [NUM_CHAINS-1:0] known_reg
+);
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_valid |-> ##4 m_valid);
+
+  a_init_restarts :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      s_cmd_valid && s_cmd_init && s_cmd_chain < NUM_CHAINS |=> !known_reg[$past(
+      s_cmd_chain
+  )]);
+
+  a_invalid_unknown :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (known_reg & ~$past(
+      s_active_valid
+  )) == '0 || !$past(
+      rst_n
+  ));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({m_valid, known_reg}));
+
+endmodule
+
+bind gd_align_track gd_align_track_sva #(
+    .NUM_CHAINS(NUM_CHAINS)
+) u_gd_align_track_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_cmd_valid   (s_cmd_valid),
+    .s_cmd_chain   (s_cmd_chain),
+    .s_cmd_init    (s_cmd_init),
+    .s_active_valid(s_active_valid),
+    .s_valid       (s_valid),
+    .m_valid       (m_valid),
+    .known_reg     (known_reg)
+);
