@@ -733,28 +733,46 @@ before its verdict does not end it, because the capture is then discarded as
 stale at the verdict. An observation input picks among the eligible chains it
 serves:
 
-1. a flagged chain (a rollback took effect, or the guard asked for a recheck),
-2. then a software-forced chain (``CH_CMD.FORCE``),
-3. then the chain with the oldest last observation.
+1. a chain held for a verdict recheck,
+2. then another flagged chain (a rollback took effect, or a verdict recheck
+   that needs share credit),
+3. then a software-forced chain (``CH_CMD.FORCE``),
+4. then the chain with the oldest last observation.
 
-Within a class the lowest chain index wins ties. At most one flagged or forced
-pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest pick
-of a chain whose abort count is not zero (a retry) earns no share credit,
-because otherwise a flagged or forced pick could follow every retry.
+Within a class the lowest chain index wins ties. At most one pick of classes
+2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest
+pick of a chain whose abort count is not zero (a retry) earns no share credit,
+because otherwise a flagged or forced pick could follow every retry. A pick of
+class 1 needs no share credit, uses none and earns none.
+
+A failed verdict on a completed capture raises a verdict recheck of class 1
+when the pick of that capture was not itself of class 1. Every pick of class
+1 therefore follows a completed pick of the same chain in another class, so a
+chain gets at most one per pick of its own. A failed verdict on the capture of
+a class 1 pick raises a flag of class 2. Every other flag is of class 2 as
+well, in particular the flag raised when a rollback requested by
+``CH_CMD.ROLLBACK``, by a mute on probation, or by an overrange fault or a
+renewal on probation takes effect, because software could otherwise cycle a
+few chains through rollbacks and keep the other chains from being picked. A
+failed verdict answered in the cycle in which another rollback of the chain
+takes effect judged a set that this rollback removes, and it raises a flag of
+class 2 only.
 
 The recheck flag and the force are requests that the scheduler holds for each
-chain until the chain is picked. It holds the flag that the guard raises at a
-failed verdict, while the chain is in flight, and the one raised when a
-rollback of the chain takes effect. A flag raised outside flight for another
-reason (an overrange fault or a renewal on probation) is not held, so a chain
-whose rollback is still pending is not rechecked on the set about to be
-replaced. A ``CH_CMD.FORCE`` is held from its write, so a force on a chain
-that is in flight or not eligible, or written while ``OBS_CTRL.ENABLE`` is
-low, waits for the chain to become eligible. Any pick of the chain ends both
-of its requests, an oldest pick included, and a capture of that pick that
-aborts gives them back, so an aborted recheck is picked again as a recheck. A
-held request is cancelled when, after it was raised, one of these happens to
-the chain:
+chain until the chain is picked, and a held flag keeps its class. The
+scheduler holds the flag raised at a failed verdict, while the chain is in
+flight, and the one raised when a rollback of the chain takes effect. A chain
+can hold flags of both classes, and is then taken in class 1. A flag raised
+outside flight for another reason (an overrange fault or a renewal on
+probation) is not held, so a chain whose rollback is still pending is not
+rechecked on the set about to be replaced. A ``CH_CMD.FORCE`` is held from
+its write, so a force on a chain that is in flight or not eligible, or written
+while ``OBS_CTRL.ENABLE`` is low, waits for the chain to become eligible. Any
+pick of the chain ends all of its requests, an oldest pick included, and a
+capture of that pick that aborts gives them back, so an aborted recheck is
+picked again as a recheck. A verdict recheck comes back in class 2, and every
+other request in its own class. A held request is cancelled when, after it was
+raised, one of these happens to the chain:
 
 * a commit clears its ``CH_CTRL`` enable, DPD or adaptation bit,
 * the guard mutes it,
@@ -762,11 +780,11 @@ the chain:
 * its active bank becomes invalid (invalidation).
 
 A request raised while the chain is already disabled, muted or faulted is
-held, and the chain is picked for it once it is eligible again. A held request
-does not bypass the share rule. The chain is taken as a flagged or forced pick
-only when a share credit is available, and until then it can still be taken
-as the oldest pick, which ends its requests and earns credit like any oldest
-pick. A held force waits behind every held flag of its input.
+held, and the chain is picked for it once it is eligible again. A held flag of
+class 2 and a held force do not bypass the share rule. The chain is taken in
+class 2 or 3 only when a share credit is available, and until then it can
+still be taken as the oldest pick, which ends its requests and earns credit
+like any oldest pick. A held force waits behind every held flag of its input.
 
 An aborted chain keeps its age for ``T = 2`` consecutive aborts of any cause.
 At its third consecutive abort its age is renewed as if it had been observed,
@@ -777,68 +795,76 @@ count. With N the number of eligible chains that an input serves and
 
    P = (1 + T) * N + ceil(N / R)
 
-picks of becoming eligible, whatever the pattern of aborts and of flagged and
-forced requests. An aborted pick lasts about ``OBS_SETTLE + OBS_CDELAY +
-4096`` cycles at most, and a pick that completes its capture lasts one capture
-plus the alignment and solve of the chain (``t_obs``), so with the downlink
-gate held open a chain is updated within::
+picks of becoming eligible that are not of class 1, whatever the pattern of
+aborts, failed verdicts, rollbacks and flagged and forced requests. The
+picks of class 1 in the same wait are at most the other chains of the input
+that hold a verdict recheck or are in flight with a completed capture of a
+pick not of class 1 when the wait starts, plus the completed picks of other
+chains in the wait that are not of class 1.
 
-   P_full * t_obs + P_abort * (OBS_SETTLE + OBS_CDELAY + 4096) + slot
+An aborted pick lasts about ``OBS_SETTLE + OBS_CDELAY + 4096`` cycles at
+most (``t_abort``), and a pick that completes its capture lasts one capture
+plus the alignment and solve of the chain (``t_obs``). With the downlink gate
+held open and no failed verdict at the input, a chain is updated within::
 
-cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot`` the
-strobe period, because a swap waits for a boundary. With one input, 64 chains
-and the default settings this is at most
+   P_full * t_obs + P_abort * t_abort + slot
+
+cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot``
+the strobe period, because a swap waits for a boundary. With one input, 64
+chains and the default settings this is at most
 ``68 * 40,100 + 128 * 5,375 + 184,320``, about 3.60 M cycles. With two inputs
 the solver is the bottleneck at about 27,000 cycles per chain, retries of one
 input are hidden behind the accumulation of the other, and the bound is
-``68 * 27,000 + 184,320``, about 2.02 M cycles.
+``68 * 27,000 + 184,320``, about 2.02 M cycles. A failed verdict on another
+chain adds at most one full pick, its verdict recheck, to the wait.
 
-A failed verdict in the interval adds the rollback boundary and a second
-pick. The chain stays in flight until its rollback takes effect at the next
-boundary, at most ``slot`` after the verdict, and is then eligible with its
-recheck flag held. Before the flagged pick at most R oldest picks earn credit,
-the L chains of the input whose abort count is not zero when the rollback
-takes effect can be picked without earning any, every chain picked is picked
-at most ``1 + T`` times, and one more chain may be picked by the decision made
-in the cycle the chain became eligible. The recheck is therefore picked
-within::
+A failed verdict of the chain in the interval adds the rollback boundary and
+a second pick. The chain stays in flight until its rollback takes effect at
+the next boundary, at most ``slot`` after the verdict, and is then eligible
+with its verdict recheck held. Only the decision made in the cycle in which
+the chain became eligible can still pick another chain, so the recheck is
+picked within::
 
-   P_r = min(P, (1 + T) * (R + L + 1) + 1)
+   P_r = 2
 
-picks after its rollback takes effect, as long as no chain of a lower index at
-that input holds a flag. Each such flag, and each abort of the recheck's own
-capture, can put R more oldest picks ahead of the recheck, and P holds in
-every case. With the downlink gate held open the update that follows is
+picks of its input after its rollback takes effect, its own included, plus
+one for each chain of a lower index at that input that holds a verdict
+recheck. A verdict recheck whose capture aborts comes back in class 2 and is
+then picked within ``(1 + T) * (R + L + 1) + 1`` further picks not of class
+1, with L the number of chains of the input whose abort count is not zero
+when it comes back, as long as no chain of a lower index at that input holds
+a flag. Each such flag can put R more oldest picks ahead of it, and P holds
+in every case. With the downlink gate held open, no other failed verdict at
+the input and a recheck whose capture completes, the update that follows is
 swapped in within::
 
-   (P_full + F_r) * t_obs + (P_abort + A_r) * t_abort + 2 * slot
+   (P_full + 2) * t_obs + P_abort * t_abort + 2 * slot
 
-cycles of the previous update, with ``t_abort = OBS_SETTLE + OBS_CDELAY +
-4096``, ``F_r = min(P_full, R + L + 2)`` full picks and ``A_r = min(P_abort,
-T * (R + L + 1))`` aborted picks in the wait for the recheck, and one
-``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is
-``2 * 27,000``, because the solver alternates between the inputs, and the
-retries are hidden. At the default settings, with L = 0, the bound is:
+cycles of the previous update, with one full pick for a pick that is under
+way or decided when the chain becomes eligible and one for the recheck, and one ``slot`` each for
+the rollback and for the swap. With two inputs ``t_obs`` is ``2 * 27,000``,
+because the solver alternates between the inputs, and the retries are hidden.
+At the default settings the bounds are:
 
 .. list-table::
    :header-rows: 1
 
    * - Chains and inputs
      - ``P``, ``P_r`` (picks)
-     - Bound (cycles)
+     - Bound with one failed verdict (cycles)
      - Target (cycles)
    * - 64 chains, one input (N = 64)
-     - 196, 52
-     - ``86 * 40,100 + 162 * 5,375 + 2 * 184,320``, 4,687,990
-     - 4,000,000, exceeded
+     - 196, 2
+     - ``70 * 40,100 + 128 * 5,375 + 2 * 184,320``, 3,863,640
+     - 4,000,000
    * - 64 chains, two inputs (N = 32 each)
-     - 98, 52
-     - ``52 * 54,000 + 2 * 184,320``, 3,176,640
+     - 98, 2
+     - ``36 * 54,000 + 2 * 184,320``, 2,312,640
      - 2,200,000, exceeded
 
-Neither build keeps an interval with a failed verdict inside the target in the
-worst case, because the recheck can wait a full share window of R picks at
-``t_obs`` each.
+With two inputs an interval with a failed verdict can exceed the target,
+because the rollback and the swap after the recheck each wait for a
+boundary. The target holds for every interval without a failed verdict.
 
 Switch protocol
 ~~~~~~~~~~~~~~~
