@@ -829,20 +829,26 @@ picked within::
 
 picks of its input after its rollback takes effect, its own included, plus
 one for each chain of a lower index at that input that holds a verdict
-recheck. A verdict recheck whose capture aborts comes back in class 2 and is
-then picked within ``(1 + T) * (R + L + 1) + 1`` further picks not of class
-1, with L the number of chains of the input whose abort count is not zero
-when it comes back, as long as no chain of a lower index at that input holds
-a flag. Each such flag can put R more oldest picks ahead of it, and P holds
-in every case. With the downlink gate held open, no other failed verdict at
-the input and a recheck whose capture completes, the update that follows is
-swapped in within::
+recheck. A held flag of class 2, such as the flag of a rollback requested by
+software or a verdict recheck whose capture aborted, is picked within::
+
+   P_f = min(P, (1 + T) * (R + L + 1) + 1)
+
+picks not of class 1 after the chain becomes eligible with it, with L the
+number of other chains of the input whose abort count is not zero when the
+wait starts or that are picked for a verdict recheck in the wait, as long as
+no chain of a lower index at that input holds a flag of class 2. Each such
+flag can put R more oldest picks ahead of it, and P holds in every case.
+
+With the downlink gate held open, no other failed verdict at the input and a
+recheck whose capture completes, the update that follows is swapped in
+within::
 
    (P_full + 2) * t_obs + P_abort * t_abort + 2 * slot
 
 cycles of the previous update, with one full pick for a pick that is under
-way or decided when the chain becomes eligible and one for the recheck, and one ``slot`` each for
-the rollback and for the swap. With two inputs ``t_obs`` is ``2 * 27,000``,
+way or decided when the chain becomes eligible and one for the recheck, and
+one ``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is ``2 * 27,000``,
 because the solver alternates between the inputs, and the retries are hidden.
 At the default settings the bounds are:
 
@@ -850,15 +856,15 @@ At the default settings the bounds are:
    :header-rows: 1
 
    * - Chains and inputs
-     - ``P``, ``P_r`` (picks)
+     - ``P``, ``P_r``, ``P_f`` with L = 0 (picks)
      - Bound with one failed verdict (cycles)
      - Target (cycles)
    * - 64 chains, one input (N = 64)
-     - 196, 2
+     - 196, 2, 52
      - ``70 * 40,100 + 128 * 5,375 + 2 * 184,320``, 3,863,640
      - 4,000,000
    * - 64 chains, two inputs (N = 32 each)
-     - 98, 2
+     - 98, 2, 52
      - ``36 * 54,000 + 2 * 184,320``, 2,312,640
      - 2,200,000, exceeded
 
