@@ -16,6 +16,7 @@ module gd_obs_formal #(
     input logic [           7:0] s_cdelay,
     input logic [NUM_CHAINS-1:0] s_elig,
     input logic [NUM_CHAINS-1:0] s_flag,
+    input logic [NUM_CHAINS-1:0] s_recheck,
     input logic [NUM_CHAINS-1:0] s_force,
     input logic [NUM_CHAINS-1:0] s_release,
     input logic [NUM_CHAINS-1:0] s_clear_fault,
@@ -58,6 +59,7 @@ module gd_obs_formal #(
       .s_cdelay          (s_cdelay),
       .s_elig            (s_elig),
       .s_flag            (s_flag),
+      .s_recheck         (s_recheck),
       .s_force           (s_force),
       .s_release         (s_release),
       .s_clear_fault     (s_clear_fault),
@@ -104,52 +106,98 @@ module gd_obs_formal #(
   // held requests against the requests the ports show, with the pick, abort and overrange fault
   // that change them seen a cycle after the decision
   logic [COUNT-1:0] flag_seen_reg;
+  logic [COUNT-1:0] recheck_seen_reg;
   logic [COUNT-1:0] force_seen_reg;
+  logic [COUNT-1:0] captured_seen_reg;
   logic [COUNT-1:0] faulted_last_reg;
   logic             taken_flag_reg;
+  logic             taken_recheck_reg;
   logic             taken_force_reg;
+  logic             class_recheck_reg;
   logic [COUNT-1:0] dropped;
+  logic [COUNT-1:0] picked;
   logic [COUNT-1:0] flag_back;
   logic [COUNT-1:0] force_back;
   logic [COUNT-1:0] flag_view;
+  logic [COUNT-1:0] recheck_view;
   logic [COUNT-1:0] force_view;
+  logic [COUNT-1:0] captured_view;
+  logic [COUNT-1:0] recheck_in;
+  logic [COUNT-1:0] done_now;
 
   wire              event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
   wire  [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire  [COUNT-1:0] release_now = s_release[BASE+:COUNT];
   wire  [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
   wire              event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
 
+  // a pick of class 1, the verdict recheck, as the ports and the request model show it
+  wire              pick_recheck = m_pick && event_local &&
+      recheck_seen_reg[int'(m_event_chain)-BASE];
+
   always_comb begin
     dropped = fault_rise;
+    picked = '0;
     flag_back = '0;
     force_back = '0;
-    if (m_pick && event_local) dropped[int'(m_event_chain)-BASE] = 1'b1;
+    done_now = '0;
+    if (m_pick && event_local) begin
+      dropped[int'(m_event_chain)-BASE] = 1'b1;
+      picked[int'(m_event_chain)-BASE]  = 1'b1;
+    end
     if (m_abort && event_local && !fault_rise[int'(m_event_chain)-BASE]) begin
-      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg;
+      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg || taken_recheck_reg;
       force_back[int'(m_event_chain)-BASE] = taken_force_reg;
     end
-    flag_view  = (flag_seen_reg & ~dropped) | flag_back;
-    force_view = (force_seen_reg & ~dropped) | force_back;
+    if (u_obs.state_reg == 3'd4 && s_cap_done) begin
+      done_now[u_obs.sel_reg] = !class_recheck_reg && m_in_flight[BASE+int'(u_obs.sel_reg)];
+    end
+    flag_view     = (flag_seen_reg & ~dropped) | flag_back;
+    recheck_view  = recheck_seen_reg & ~dropped;
+    force_view    = (force_seen_reg & ~dropped) | force_back;
+    captured_view = captured_seen_reg & ~picked;
+    recheck_in    = s_recheck[BASE+:COUNT] & captured_view;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flag_seen_reg    <= '0;
-      force_seen_reg   <= '0;
-      faulted_last_reg <= '0;
-      taken_flag_reg   <= 1'b0;
-      taken_force_reg  <= 1'b0;
+      flag_seen_reg     <= '0;
+      recheck_seen_reg  <= '0;
+      force_seen_reg    <= '0;
+      captured_seen_reg <= '0;
+      faulted_last_reg  <= '0;
+      taken_flag_reg    <= 1'b0;
+      taken_recheck_reg <= 1'b0;
+      taken_force_reg   <= 1'b0;
+      class_recheck_reg <= 1'b0;
     end else begin
-      flag_seen_reg    <= (flag_view | s_flag[BASE+:COUNT]) & ~cancel_now;
-      force_seen_reg   <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      flag_seen_reg <= (flag_view | s_flag[BASE+:COUNT] | (s_recheck[BASE+:COUNT] & ~captured_view)) &
+          ~cancel_now;
+      recheck_seen_reg <= (recheck_view | recheck_in) & ~cancel_now;
+      force_seen_reg <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      captured_seen_reg <= (captured_view & ~release_now & ~recheck_in) | (done_now & ~release_now);
       faulted_last_reg <= m_faulted[BASE+:COUNT];
       if (m_pick && event_local) begin
-        taken_flag_reg  <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
-        taken_force_reg <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_flag_reg    <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_recheck_reg <= recheck_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_force_reg   <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        class_recheck_reg <= recheck_seen_reg[int'(m_event_chain)-BASE];
       end else if (event_cancel) begin
-        taken_flag_reg  <= 1'b0;
-        taken_force_reg <= 1'b0;
+        taken_flag_reg    <= 1'b0;
+        taken_recheck_reg <= 1'b0;
+        taken_force_reg   <= 1'b0;
       end
+    end
+  end
+
+  // each verdict recheck pick follows a completed pick of the same chain in another class
+  logic [COUNT-1:0] earned_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      earned_reg <= '0;
+    end else begin
+      earned_reg <= (earned_reg & ~(pick_recheck ? picked : '0)) | done_now;
     end
   end
 
@@ -165,11 +213,41 @@ module gd_obs_formal #(
 
   taken_matches :
   assert property (@(posedge clk) init || !rst_n || m_pick ||
-      (taken_flag_reg == u_obs.taken_flag_reg && taken_force_reg == u_obs.taken_force_reg));
+      (taken_flag_reg == u_obs.taken_flag_reg && taken_recheck_reg == u_obs.taken_recheck_reg &&
+       taken_force_reg == u_obs.taken_force_reg));
 
   request_kept :
   assert property (@(posedge clk) init || !rst_n ||
-      (flag_view == u_obs.flag_hold_reg && force_view == u_obs.force_hold_reg));
+      (flag_view == u_obs.flag_hold_reg && recheck_view == u_obs.recheck_hold_reg &&
+       force_view == u_obs.force_hold_reg));
+
+  recheck_earned :
+  assert property (@(posedge clk) init || !rst_n || !pick_recheck || (earned_reg & picked) != '0);
+
+  // lemmas of the request model: the capture completions it sees and the class of the pick
+  captured_kept :
+  assert property (@(posedge clk) init || !rst_n || m_pick || captured_view == u_obs.captured_reg);
+
+  class_matches :
+  assert property (@(posedge clk) init || !rst_n || m_pick ||
+      class_recheck_reg == u_obs.recheck_pick_reg);
+
+  pick_class_matches :
+  assert property (@(posedge clk) init || !rst_n || !m_pick || !event_local ||
+      pick_recheck == u_obs.recheck_pick_reg);
+
+  captured_in_flight :
+  assert property (@(posedge clk) init || !rst_n || (u_obs.captured_reg & ~u_obs.in_flight_reg) == '0);
+
+  captured_not_on_switch :
+  assert property (@(posedge clk) init || !rst_n || u_obs.state_reg == 3'd0 ||
+      !u_obs.captured_reg[u_obs.sel_reg]);
+
+  earned_covers :
+  assert property (@(posedge clk) init || !rst_n || (u_obs.captured_reg & ~earned_reg) == '0);
+
+  recheck_held_earned :
+  assert property (@(posedge clk) init || !rst_n || (u_obs.recheck_hold_reg & ~earned_reg) == '0);
 
   // the switch proof, or the revisit bound for one watched chain
   if (REVISIT == 0) begin : g_switch
@@ -326,7 +404,8 @@ module gd_obs_formal #(
 
     wire watched = eligible[s_watch];
     wire [COUNT-1:0] seen = (waiting_reg ? seen_reg : '0) | eligible;
-    wire other_pick = waiting_reg && m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+    wire other_pick = waiting_reg && m_pick && !pick_recheck &&
+        m_event_chain != 6'(BASE + int'(s_watch));
     wire  [PICK_W-1:0] picks = (waiting_reg ? picks_reg : '0) +
         PICK_W'(other_pick && picks_reg != PICK_LAST);
 
@@ -410,7 +489,7 @@ module gd_obs_formal #(
     wire  [LOCAL_W-1:0] sel_rank = ranks[int'(sel)*LOCAL_W+:LOCAL_W];
     wire  [RETRY_W-1:0] sel_retry = retries[int'(sel)*RETRY_W+:RETRY_W];
     wire                sel_older = sel_rank < watch_rank;
-    wire                earns = !u_obs.priority_reg && sel_retry == '0;
+    wire                earns = !u_obs.priority_reg && !u_obs.recheck_pick_reg && sel_retry == '0;
 
     always_comb begin
       older = waiting_reg ? older_reg : '0;
@@ -513,7 +592,7 @@ module gd_obs_formal #(
       share_after = 6'(u_obs.share_count_reg);
       if (state == STATE_SWITCH) begin
         if (u_obs.priority_reg) share_after = '0;
-        else if (sel_retry == '0 && u_obs.share_count_reg != 5'd31)
+        else if (!u_obs.recheck_pick_reg && sel_retry == '0 && u_obs.share_count_reg != 5'd31)
           share_after = share_after + 1'b1;
       end
     end
@@ -560,15 +639,11 @@ module gd_obs_formal #(
     wire renewing = u_obs.age_renew_reg;
 
     logic lower;
-    logic [3:0] left_now;
 
     always_comb begin
       lower = 1'b0;
-      left_now = '0;
       for (int chain = 0; chain < COUNT; chain++) begin
         if (chain < int'(s_watch) && flagged[chain]) lower = 1'b1;
-        if (chain != int'(s_watch) && retries[chain*RETRY_W+:RETRY_W] != '0)
-          left_now = left_now + 1'b1;
       end
     end
 
@@ -577,19 +652,21 @@ module gd_obs_formal #(
     logic waiting_reg;
     logic waiting_early_reg;
     logic [PICK_W-1:0] picks_reg;
-    logic [3:0] left_reg;
     logic [COUNT*2-1:0] picked_reg;
     logic [COUNT-1:0] credit_reg;
     logic [COUNT-1:0] carried_reg;
     logic [COUNT-1:0] first_reg;
     logic [COUNT-1:0] staled_reg;
 
-    wire other_pick = waiting_reg && m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+    wire other_pick = waiting_reg && m_pick && !pick_recheck &&
+        m_event_chain != 6'(BASE + int'(s_watch));
     wire [PICK_W-1:0] picks = (waiting_reg ? picks_reg : '0) + PICK_W'(other_pick);
-    wire [3:0] left = waiting_reg ? left_reg : left_now;
+    wire [3:0] left;
     wire [PICK_W-1:0] bound = PICK_W'(RETRY + 1) * (PICK_W'(SHARE_LIMIT) + PICK_W'(left) + 1'b1);
 
-    // picks of other chains stay within P_r - 1 = (1 + T) (SHARE + L + 1)
+    // Picks of other chains that are not verdict rechecks stay within P_r - 1 = (1 + T) (SHARE +
+    // L + 1), with L the chains whose abort count is not zero when the wait starts or that are
+    // picked for a verdict recheck in it.
     recheck_bound :
     assert property (@(posedge clk) !rst_n || !watched || picks <= bound);
 
@@ -599,7 +676,7 @@ module gd_obs_formal #(
     wire [LOCAL_W-1:0] sel_rank = ranks[int'(sel)*LOCAL_W+:LOCAL_W];
     wire [RETRY_W-1:0] sel_retry = retries[int'(sel)*RETRY_W+:RETRY_W];
     wire sel_older = sel_rank < watch_rank;
-    wire earns = !u_obs.priority_reg && sel_retry == '0;
+    wire earns = !u_obs.priority_reg && !u_obs.recheck_pick_reg && sel_retry == '0;
 
     logic [COUNT*2-1:0] picked;
     logic [COUNT-1:0] credit;
@@ -624,6 +701,8 @@ module gd_obs_formal #(
           first[chain]   = chain != int'(s_watch) && chain == int'(sel) && state != STATE_IDLE;
         end
       end
+      if (waiting_reg && pick_recheck && m_event_chain != 6'(BASE + int'(s_watch)))
+        carried[int'(sel)] = 1'b1;
       if (other_pick) begin
         picked[int'(sel)*2+:2] = picked[int'(sel)*2+:2] + 1'b1;
         if (earns) credit[int'(sel)] = 1'b1;
@@ -646,7 +725,6 @@ module gd_obs_formal #(
         waiting_reg       <= 1'b0;
         waiting_early_reg <= 1'b0;
         picks_reg         <= '0;
-        left_reg          <= '0;
         picked_reg        <= '0;
         credit_reg        <= '0;
         carried_reg       <= '0;
@@ -656,7 +734,6 @@ module gd_obs_formal #(
         waiting_reg       <= watched;
         waiting_early_reg <= waiting_reg && watched;
         picks_reg         <= picks;
-        left_reg          <= left;
         picked_reg        <= picked;
         credit_reg        <= credit;
         carried_reg       <= carried;
@@ -693,8 +770,7 @@ module gd_obs_formal #(
     assert property (@(posedge clk) init || !m_pick || (state == STATE_SWITCH &&
         m_event_chain == 6'(BASE + int'(sel))));
 
-    left_matches :
-    assert property (@(posedge clk) !rst_n || !watched || 4'($countones(carried)) == left);
+    assign left = 4'($countones(carried));
 
     picks_counted :
     assert property (@(posedge clk) !rst_n || !watched || picks == counted);
@@ -779,7 +855,7 @@ module gd_obs_formal #(
       share_after = 6'(u_obs.share_count_reg);
       if (state == STATE_SWITCH) begin
         if (u_obs.priority_reg) share_after = '0;
-        else if (sel_retry == '0 && u_obs.share_count_reg != 5'd31)
+        else if (!u_obs.recheck_pick_reg && sel_retry == '0 && u_obs.share_count_reg != 5'd31)
           share_after = share_after + 1'b1;
       end
     end
@@ -789,6 +865,37 @@ module gd_obs_formal #(
 
     credits_bounded :
     assert property (@(posedge clk) !rst_n || !watched || credits <= 4'(SHARE_LIMIT));
+
+    // A held verdict recheck with none held below it is picked within P_r = 2 picks, its own
+    // included, so only the decision of the first cycle of its wait picks another chain.
+    logic lower_recheck;
+
+    always_comb begin
+      lower_recheck = 1'b0;
+      for (int chain = 0; chain < COUNT; chain++) begin
+        if (chain < int'(s_watch) && recheck_view[chain]) lower_recheck = 1'b1;
+      end
+    end
+
+    wire verdict_watched = eligible[s_watch] && recheck_view[s_watch] && !lower_recheck;
+    wire verdict_other = m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+
+    logic verdict_waiting_reg;
+    logic verdict_early_reg;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        verdict_waiting_reg <= 1'b0;
+        verdict_early_reg   <= 1'b0;
+      end else begin
+        verdict_waiting_reg <= verdict_watched;
+        verdict_early_reg   <= verdict_waiting_reg && verdict_watched;
+      end
+    end
+
+    verdict_recheck_bound :
+    assert property (@(posedge clk) !rst_n || !verdict_watched || !verdict_early_reg ||
+        !verdict_other);
 
     renew_with_abort :
     assert property (@(posedge clk) !rst_n || !m_renew || m_abort);

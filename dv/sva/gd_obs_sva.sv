@@ -13,9 +13,12 @@ module gd_obs_sva #(
     input logic [           7:0] s_cdelay,
     input logic [NUM_CHAINS-1:0] s_elig,
     input logic [NUM_CHAINS-1:0] s_flag,
+    input logic [NUM_CHAINS-1:0] s_recheck,
     input logic [NUM_CHAINS-1:0] s_force,
+    input logic [NUM_CHAINS-1:0] s_release,
     input logic [NUM_CHAINS-1:0] s_cancel,
     input logic [     COUNT-1:0] flag_hold,
+    input logic [     COUNT-1:0] recheck_hold,
     input logic [     COUNT-1:0] force_hold,
     input logic                  s_dl_gate,
     input logic                  s_cap_free,
@@ -180,9 +183,9 @@ module gd_obs_sva #(
   renew_ovr_with_renew :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_renew_ovr |-> m_renew);
 
-  // revisit bound, judged while a chain stays eligible. The picks of other chains stay below
-  // P = (1 + T) N + ceil(N / SHARE), N being the chains eligible at some time of the wait and
-  // SHARE its smallest setting. The downlink gate needs no qualification, because a closed gate
+  // revisit bound, judged while a chain stays eligible. The picks of other chains that are not
+  // verdict rechecks stay below P = (1 + T) N + ceil(N / SHARE), N being the chains eligible at
+  // some time of the wait and SHARE its smallest setting. The downlink gate needs no qualification, because a closed gate
   // only delays picks and a gate fall is an abort like any other.
   localparam int PICK_W = $clog2((RETRY + 2) * COUNT + 1) + 1;
   localparam int NUMBER_W = $clog2(COUNT + 1);
@@ -214,7 +217,8 @@ module gd_obs_sva #(
       seen[chain*COUNT+:COUNT] = (waiting ? seen_reg[chain*COUNT+:COUNT] : '0) | eligible;
 
       so_far = waiting ? picks_reg[chain*PICK_W+:PICK_W] : '0;
-      if (waiting && m_pick && m_event_chain != 6'(BASE + chain) && so_far != '1) begin
+      if (waiting && m_pick && !pick_recheck && m_event_chain != 6'(BASE + chain) && so_far != '1)
+      begin
         so_far = so_far + 1'b1;
       end
       picks[chain*PICK_W+:PICK_W] = so_far;
@@ -252,51 +256,88 @@ module gd_obs_sva #(
   // after the decision, so the previous cycle's requests are corrected by them. An aborted pick
   // gives back the requests it ended, unless a cancel came while it ran or the abort faulted it.
   logic [COUNT-1:0] flag_seen_reg;
+  logic [COUNT-1:0] recheck_seen_reg;
   logic [COUNT-1:0] force_seen_reg;
+  logic [COUNT-1:0] captured_seen_reg;
   logic [COUNT-1:0] faulted_last_reg;
-  logic             taken_flag_reg;
-  logic             taken_force_reg;
+  logic taken_flag_reg;
+  logic taken_recheck_reg;
+  logic taken_force_reg;
+  logic class_recheck_reg;
   logic [COUNT-1:0] dropped;
+  logic [COUNT-1:0] picked;
   logic [COUNT-1:0] flag_back;
   logic [COUNT-1:0] force_back;
   logic [COUNT-1:0] flag_view;
+  logic [COUNT-1:0] recheck_view;
   logic [COUNT-1:0] force_view;
+  logic [COUNT-1:0] captured_view;
+  logic [COUNT-1:0] recheck_in;
+  logic [COUNT-1:0] done_now;
 
-  wire  [COUNT-1:0] faulted_now = m_faulted[BASE+:COUNT];
-  wire  [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
-  wire  [COUNT-1:0] fault_rise = faulted_now & ~faulted_last_reg;
-  wire              event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+  wire [COUNT-1:0] faulted_now = m_faulted[BASE+:COUNT];
+  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire [COUNT-1:0] fault_rise = faulted_now & ~faulted_last_reg;
+  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+
+  // A verdict recheck goes without credit only once per completed capture of a pick of another
+  // class while the chain is in flight, and an aborted one comes back as a flag.
+  wire release_local = s_release[BASE+:COUNT];
+  wire pick_recheck = m_pick && event_local && recheck_seen_reg[int'(m_event_chain)-BASE];
 
   always_comb begin
     dropped = fault_rise;
+    picked = '0;
     flag_back = '0;
     force_back = '0;
-    if (m_pick && event_local) dropped[int'(m_event_chain)-BASE] = 1'b1;
+    done_now = '0;
+    if (m_pick && event_local) begin
+      dropped[int'(m_event_chain)-BASE] = 1'b1;
+      picked[int'(m_event_chain)-BASE]  = 1'b1;
+    end
     if (m_abort && event_local && !fault_rise[int'(m_event_chain)-BASE]) begin
-      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg;
+      flag_back[int'(m_event_chain)-BASE]  = taken_flag_reg || taken_recheck_reg;
       force_back[int'(m_event_chain)-BASE] = taken_force_reg;
     end
-    flag_view  = (flag_seen_reg & ~dropped) | flag_back;
-    force_view = (force_seen_reg & ~dropped) | force_back;
+    if (running && s_cap_done && !m_cap_abort && int'(running_chain) >= BASE &&
+        int'(running_chain) < BASE + COUNT) begin
+      done_now[int'(running_chain)-BASE] = !class_recheck_reg && m_in_flight[running_chain];
+    end
+    flag_view     = (flag_seen_reg & ~dropped) | flag_back;
+    recheck_view  = recheck_seen_reg & ~dropped;
+    force_view    = (force_seen_reg & ~dropped) | force_back;
+    captured_view = captured_seen_reg & ~picked;
+    recheck_in    = s_recheck[BASE+:COUNT] & captured_view;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flag_seen_reg    <= '0;
-      force_seen_reg   <= '0;
-      faulted_last_reg <= '0;
-      taken_flag_reg   <= 1'b0;
-      taken_force_reg  <= 1'b0;
+      flag_seen_reg     <= '0;
+      recheck_seen_reg  <= '0;
+      force_seen_reg    <= '0;
+      captured_seen_reg <= '0;
+      faulted_last_reg  <= '0;
+      taken_flag_reg    <= 1'b0;
+      taken_recheck_reg <= 1'b0;
+      taken_force_reg   <= 1'b0;
+      class_recheck_reg <= 1'b0;
     end else begin
-      flag_seen_reg    <= (flag_view | s_flag[BASE+:COUNT]) & ~cancel_now;
-      force_seen_reg   <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      flag_seen_reg <= (flag_view | s_flag[BASE+:COUNT] | (s_recheck[BASE+:COUNT] & ~captured_view)) &
+          ~cancel_now;
+      recheck_seen_reg <= (recheck_view | recheck_in) & ~cancel_now;
+      force_seen_reg <= (force_view | s_force[BASE+:COUNT]) & ~cancel_now;
+      captured_seen_reg <= (captured_view & ~release_local & ~recheck_in) |
+          (done_now & ~release_local);
       faulted_last_reg <= faulted_now;
       if (m_pick && event_local) begin
-        taken_flag_reg  <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
-        taken_force_reg <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_flag_reg    <= flag_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_recheck_reg <= recheck_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        taken_force_reg   <= force_seen_reg[int'(m_event_chain)-BASE] && !event_cancel;
+        class_recheck_reg <= recheck_seen_reg[int'(m_event_chain)-BASE];
       end else if (event_cancel) begin
-        taken_flag_reg  <= 1'b0;
-        taken_force_reg <= 1'b0;
+        taken_flag_reg    <= 1'b0;
+        taken_recheck_reg <= 1'b0;
+        taken_force_reg   <= 1'b0;
       end
     end
   end
@@ -305,15 +346,68 @@ module gd_obs_sva #(
   request_kept :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
       rst_n
-  ) |-> flag_view == flag_hold && force_view == force_hold)
+  ) |-> flag_view == flag_hold && recheck_view == recheck_hold && force_view == force_hold)
   else
     $error(
-        "held requests flag %b force %b, ports show flag %b force %b",
+        "held requests flag %b recheck %b force %b, ports show flag %b recheck %b force %b",
         flag_hold,
+        recheck_hold,
         force_hold,
         flag_view,
+        recheck_view,
         force_view
     );
+
+  // each verdict recheck pick follows a completed pick of the same chain in another class
+  logic [COUNT-1:0] earned_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      earned_reg <= '0;
+    end else begin
+      earned_reg <= (earned_reg & ~(pick_recheck ? picked : '0)) | done_now;
+    end
+  end
+
+  recheck_earned :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pick_recheck |-> (earned_reg & picked) != '0);
+
+  // a held verdict recheck is picked within P_r = 2 picks, its own included, while no lower
+  // chain of the input holds one
+  logic [COUNT-1:0] verdict_waiting_reg;
+  logic [COUNT-1:0] verdict_picked_reg;
+  logic [COUNT-1:0] verdict_waits;
+  logic [COUNT-1:0] verdict_picked;
+  logic [COUNT-1:0] verdict_over;
+
+  always_comb begin
+    logic lower;
+    lower = 1'b0;
+    for (int chain = 0; chain < COUNT; chain++) begin
+      logic other;
+      verdict_waits[chain] = eligible[chain] && recheck_view[chain] && !lower;
+      lower = lower || recheck_view[chain];
+      other = m_pick && m_event_chain != 6'(BASE + chain);
+      verdict_picked[chain] = verdict_waiting_reg[chain] && (verdict_picked_reg[chain] || other);
+      verdict_over[chain] = verdict_waits[chain] && verdict_waiting_reg[chain] &&
+          verdict_picked_reg[chain] && other;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_waiting_reg <= '0;
+      verdict_picked_reg  <= '0;
+    end else begin
+      verdict_waiting_reg <= verdict_waits;
+      verdict_picked_reg  <= verdict_picked;
+    end
+  end
+
+  recheck_within_two :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) verdict_over == '0)
+  else $error("verdict recheck passed over twice, chains %b", verdict_over);
 
 endmodule
 
@@ -330,9 +424,12 @@ bind gd_obs gd_obs_sva #(
     .s_cdelay     (s_cdelay),
     .s_elig       (s_elig),
     .s_flag       (s_flag),
+    .s_recheck    (s_recheck),
     .s_force      (s_force),
+    .s_release    (s_release),
     .s_cancel     (s_cancel),
     .flag_hold    (flag_hold_reg),
+    .recheck_hold (recheck_hold_reg),
     .force_hold   (force_hold_reg),
     .s_dl_gate    (s_dl_gate),
     .s_cap_free   (s_cap_free),

@@ -20,6 +20,7 @@ module gd_obs #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [NUM_CHAINS-1:0] s_elig,
     input wire [NUM_CHAINS-1:0] s_flag,
+    input wire [NUM_CHAINS-1:0] s_recheck,
     input wire [NUM_CHAINS-1:0] s_force,
     input wire [NUM_CHAINS-1:0] s_release,
     input wire [NUM_CHAINS-1:0] s_clear_fault,
@@ -149,6 +150,10 @@ module gd_obs #(
   reg  [        COUNT-1:0] faulted_next;
   reg  [        COUNT-1:0] flag_hold_reg;
   reg  [        COUNT-1:0] flag_hold_next;
+  reg  [        COUNT-1:0] recheck_hold_reg;
+  reg  [        COUNT-1:0] recheck_hold_next;
+  reg  [        COUNT-1:0] captured_reg;
+  reg  [        COUNT-1:0] captured_next;
   reg  [        COUNT-1:0] force_hold_reg;
   reg  [        COUNT-1:0] force_hold_next;
   reg  [  COUNT*OVR_W-1:0] ovr_count_reg;
@@ -159,8 +164,12 @@ module gd_obs #(
   reg  [COUNT*RETRY_W-1:0] retry_next;
   reg                      priority_reg;
   reg                      priority_next;
+  reg                      recheck_pick_reg;
+  reg                      recheck_pick_next;
   reg                      taken_flag_reg;
   reg                      taken_flag_next;
+  reg                      taken_recheck_reg;
+  reg                      taken_recheck_next;
   reg                      taken_force_reg;
   reg                      taken_force_next;
   reg                      age_renew_reg;
@@ -168,6 +177,7 @@ module gd_obs #(
 
   reg  [        COUNT-1:0] cand_elig_reg;
   reg  [        COUNT-1:0] cand_flag_reg;
+  reg  [        COUNT-1:0] cand_recheck_reg;
   reg  [        COUNT-1:0] cand_force_reg;
 
   reg                      cap_abort_reg;
@@ -187,7 +197,12 @@ module gd_obs #(
 
   // eligibility and requests of the served chains
   wire [        COUNT-1:0] elig_now;
+  wire [      SHARE_W-1:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
+  wire                     credit = share_count_reg >= share_limit;
   wire [        COUNT-1:0] flag_req;
+  wire [        COUNT-1:0] recheck_in;
+  wire [        COUNT-1:0] recheck_req;
+  wire [        COUNT-1:0] recheck_now;
   wire [        COUNT-1:0] force_req;
   wire [        COUNT-1:0] flag_now;
   wire [        COUNT-1:0] force_now;
@@ -195,23 +210,32 @@ module gd_obs #(
   wire [        COUNT-1:0] clear_now;
   wire [        COUNT-1:0] cancel_now;
 
-  assign elig_now    = s_elig[BASE+:COUNT] & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
-  assign cancel_now  = s_cancel[BASE+:COUNT];
-  assign flag_req    = (flag_hold_reg | s_flag[BASE+:COUNT]) & ~cancel_now;
-  assign force_req   = (force_hold_reg | s_force[BASE+:COUNT]) & ~cancel_now;
-  assign flag_now    = elig_now & flag_req;
-  assign force_now   = elig_now & force_req;
+  assign elig_now = s_elig[BASE+:COUNT] & {COUNT{s_enable}} & ~in_flight_reg & ~faulted_reg;
+  assign cancel_now = s_cancel[BASE+:COUNT];
+
+  // A verdict recheck goes without share credit only on the completed capture of a pick that was
+  // not one itself, so a chain earns at most one per pick of its own. Any other stays a flag.
+  assign recheck_in = s_recheck[BASE+:COUNT] & captured_reg;
+  assign recheck_req = (recheck_hold_reg | recheck_in) & ~cancel_now;
+  assign flag_req    = (flag_hold_reg | s_flag[BASE+:COUNT] | (s_recheck[BASE+:COUNT] & ~captured_reg)) &
+      ~cancel_now;
+  assign force_req = (force_hold_reg | s_force[BASE+:COUNT]) & ~cancel_now;
+  assign recheck_now = elig_now & recheck_req;
+  assign flag_now = recheck_now | (elig_now & flag_req & {COUNT{credit}});
+  assign force_now = elig_now & force_req;
   assign release_now = s_release[BASE+:COUNT];
   // clears the guard took, one cycle after their command
-  assign clear_now   = s_clear_fault[BASE+:COUNT];
+  assign clear_now = s_clear_fault[BASE+:COUNT];
 
   wire candidates_changed = (elig_now != cand_elig_reg) ||
                             (flag_now != cand_flag_reg) ||
+                            (recheck_now != cand_recheck_reg) ||
                             (force_now != cand_force_reg);
 
   // candidate search
   wire [LEAVES-1:0] tree_elig;
   wire [LEAVES-1:0] tree_flag;
+  wire [LEAVES-1:0] tree_class;
   wire [LEAVES-1:0] tree_force;
   wire [LEAVES*LOCAL_W-1:0] tree_rank;
   wire oldest_valid;
@@ -225,11 +249,13 @@ module gd_obs #(
     if (LEAVES > COUNT) begin : g_pad
       assign tree_elig  = {{(LEAVES - COUNT) {1'b0}}, cand_elig_reg};
       assign tree_flag  = {{(LEAVES - COUNT) {1'b0}}, cand_flag_reg};
+      assign tree_class = {{(LEAVES - COUNT) {1'b1}}, ~cand_recheck_reg};
       assign tree_force = {{(LEAVES - COUNT) {1'b0}}, cand_force_reg};
       assign tree_rank  = {{((LEAVES - COUNT) * LOCAL_W) {1'b0}}, rank_reg};
     end else begin : g_full
       assign tree_elig  = cand_elig_reg;
       assign tree_flag  = cand_flag_reg;
+      assign tree_class = ~cand_recheck_reg;
       assign tree_force = cand_force_reg;
       assign tree_rank  = rank_reg;
     end
@@ -260,7 +286,7 @@ module gd_obs #(
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(tree_flag),
-      .s_key  ({LEAVES{1'b0}}),
+      .s_key  (tree_class),
       .m_valid(flag_valid),
       .m_index(flag_index)
   );
@@ -280,14 +306,13 @@ module gd_obs #(
       .m_index(force_index)
   );
 
-  // pick
-  wire [SHARE_W-1:0] share_limit = (s_share == 5'd0) ? 5'd1 : s_share;
-  wire credit = share_count_reg >= share_limit;
-  wire use_flag = credit && flag_valid;
+  // pick, a verdict recheck ahead of the flags that need credit
+  wire use_flag = flag_valid;
   wire use_force = credit && !flag_valid && force_valid;
-  wire priority_pick = use_flag || use_force;
   wire [LOCAL_W-1:0] pick_index = use_flag ? flag_index : (use_force ? force_index : oldest_index);
-  wire pick_found = priority_pick || oldest_valid;
+  wire pick_recheck = use_flag && recheck_now[pick_index];
+  wire priority_pick = (use_flag && !pick_recheck) || use_force;
+  wire pick_found = use_flag || use_force || oldest_valid;
   wire [`GD_CHAIN_W-1:0] pick_chain;
 
   generate
@@ -298,8 +323,12 @@ module gd_obs #(
     end
   endgenerate
 
+  // A request cancelled in the cycle of the decision holds the pick back, so that a chain that
+  // lost its request is not taken in its class ahead of the others.
   wire               pick_go = (state_reg == STATE_IDLE) && (fresh_reg == {FRESH_W{1'b0}}) &&
-                               pick_found && elig_now[pick_index];
+                               pick_found && elig_now[pick_index] &&
+                               (!use_flag || flag_now[pick_index]) &&
+                               (!use_force || force_now[pick_index]);
 
   // capture window
   wire settle_done = settle_reg == {`GD_SETTLE_W{1'b0}};
@@ -331,32 +360,36 @@ module gd_obs #(
   integer chain;
 
   always @(*) begin
-    state_next       = state_reg;
-    sel_next         = sel_reg;
-    chain_next       = chain_reg;
-    en_next          = en_reg;
-    settle_next      = settle_reg;
-    count_next       = count_reg;
-    cdelay_next      = cdelay_reg;
-    share_count_next = share_count_reg;
-    in_flight_next   = in_flight_reg & ~release_now;
-    faulted_next     = faulted_reg & ~clear_now;
-    flag_hold_next   = flag_req;
-    force_hold_next  = force_req;
-    ovr_count_next   = ovr_count_reg;
-    rank_next        = rank_reg;
-    retry_next       = retry_reg;
-    priority_next    = priority_reg;
-    taken_flag_next  = taken_flag_reg && !sel_cancel;
-    taken_force_next = taken_force_reg && !sel_cancel;
-    age_renew_next   = 1'b0;
-    cap_abort_next   = 1'b0;
-    pick_next        = 1'b0;
-    abort_next       = 1'b0;
-    ovr_fault_next   = 1'b0;
-    renew_next       = 1'b0;
-    renew_ovr_next   = 1'b0;
-    event_chain_next = event_chain_reg;
+    state_next         = state_reg;
+    sel_next           = sel_reg;
+    chain_next         = chain_reg;
+    en_next            = en_reg;
+    settle_next        = settle_reg;
+    count_next         = count_reg;
+    cdelay_next        = cdelay_reg;
+    share_count_next   = share_count_reg;
+    in_flight_next     = in_flight_reg & ~release_now;
+    faulted_next       = faulted_reg & ~clear_now;
+    flag_hold_next     = flag_req;
+    recheck_hold_next  = recheck_req;
+    captured_next      = captured_reg & ~release_now & ~recheck_in;
+    force_hold_next    = force_req;
+    ovr_count_next     = ovr_count_reg;
+    rank_next          = rank_reg;
+    retry_next         = retry_reg;
+    priority_next      = priority_reg;
+    recheck_pick_next  = recheck_pick_reg;
+    taken_flag_next    = taken_flag_reg && !sel_cancel;
+    taken_recheck_next = taken_recheck_reg && !sel_cancel;
+    taken_force_next   = taken_force_reg && !sel_cancel;
+    age_renew_next     = 1'b0;
+    cap_abort_next     = 1'b0;
+    pick_next          = 1'b0;
+    abort_next         = 1'b0;
+    ovr_fault_next     = 1'b0;
+    renew_next         = 1'b0;
+    renew_ovr_next     = 1'b0;
+    event_chain_next   = event_chain_reg;
 
     for (chain = 0; chain < COUNT; chain = chain + 1) begin
       if (clear_now[chain]) begin
@@ -387,25 +420,31 @@ module gd_obs #(
     case (state_reg)
       STATE_IDLE: begin
         if (pick_go) begin
-          state_next                  = STATE_SWITCH;
-          sel_next                    = pick_index;
-          chain_next                  = pick_chain;
-          in_flight_next[pick_index]  = 1'b1;
-          flag_hold_next[pick_index]  = 1'b0;
-          force_hold_next[pick_index] = 1'b0;
-          pick_next                   = 1'b1;
-          event_chain_next            = pick_chain;
-          priority_next               = priority_pick;
-          taken_flag_next             = flag_req[pick_index];
-          taken_force_next            = force_req[pick_index];
+          state_next                    = STATE_SWITCH;
+          sel_next                      = pick_index;
+          chain_next                    = pick_chain;
+          in_flight_next[pick_index]    = 1'b1;
+          flag_hold_next[pick_index]    = 1'b0;
+          recheck_hold_next[pick_index] = 1'b0;
+          force_hold_next[pick_index]   = 1'b0;
+          captured_next[pick_index]     = 1'b0;
+          pick_next                     = 1'b1;
+          event_chain_next              = pick_chain;
+          priority_next                 = priority_pick;
+          recheck_pick_next             = pick_recheck;
+          taken_flag_next               = flag_req[pick_index];
+          taken_recheck_next            = recheck_req[pick_index];
+          taken_force_next              = force_req[pick_index];
         end
       end
 
-      // a retry of an aborted chain earns no share credit
+      // a retry of an aborted chain earns no share credit, and a verdict recheck neither uses nor
+      // earns any
       STATE_SWITCH: begin
         if (priority_reg) begin
           share_count_next = {SHARE_W{1'b0}};
-        end else if ((sel_retry == {RETRY_W{1'b0}}) && (share_count_reg != SHARE_MAX)) begin
+        end else if (!recheck_pick_reg && (sel_retry == {RETRY_W{1'b0}}) &&
+                     (share_count_reg != SHARE_MAX)) begin
           share_count_next = share_count_reg + 1'b1;
         end
         state_next  = STATE_SETTLE;
@@ -444,15 +483,18 @@ module gd_obs #(
               ovr_count_next[sel_reg*OVR_W+:OVR_W] = {OVR_W{1'b0}};
               faulted_next[sel_reg]                = 1'b1;
               flag_hold_next[sel_reg]              = 1'b0;
+              recheck_hold_next[sel_reg]           = 1'b0;
               force_hold_next[sel_reg]             = 1'b0;
               ovr_fault_next                       = 1'b1;
             end else begin
               ovr_count_next[sel_reg*OVR_W+:OVR_W] = sel_ovr_inc;
             end
 
-            // an aborted pick gives back the requests it ended, unless it faults the chain
+            // An aborted pick gives back the requests it ended, unless it faults the chain. A
+            // verdict recheck comes back as a flag that needs credit, because its right was used.
             if (!(ovr_abort && sel_fault)) begin
-              flag_hold_next[sel_reg]  = flag_req[sel_reg] | (taken_flag_reg && !sel_cancel);
+              flag_hold_next[sel_reg]  = flag_req[sel_reg] |
+                  ((taken_flag_reg || taken_recheck_reg) && !sel_cancel);
               force_hold_next[sel_reg] = force_req[sel_reg] | (taken_force_reg && !sel_cancel);
             end
           end else if (cap_last) begin
@@ -463,11 +505,12 @@ module gd_obs #(
 
       STATE_TAIL: begin
         if (s_cap_done) begin
-          state_next                           = STATE_IDLE;
-          en_next                              = 1'b0;
+          state_next = STATE_IDLE;
+          captured_next[sel_reg]               = !recheck_pick_reg && in_flight_reg[sel_reg] && !release_now[sel_reg];
+          en_next = 1'b0;
           ovr_count_next[sel_reg*OVR_W+:OVR_W] = {OVR_W{1'b0}};
           retry_next[sel_reg*RETRY_W+:RETRY_W] = {RETRY_W{1'b0}};
-          age_renew_next                       = 1'b1;
+          age_renew_next = 1'b1;
         end
       end
 
@@ -480,67 +523,77 @@ module gd_obs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg       <= STATE_IDLE;
-      sel_reg         <= {LOCAL_W{1'b0}};
-      chain_reg       <= BASE_CHAIN;
-      en_reg          <= 1'b0;
-      settle_reg      <= {`GD_SETTLE_W{1'b0}};
-      count_reg       <= {COUNT_W{1'b0}};
-      cdelay_reg      <= {`GD_CDELAY_W{1'b0}};
-      fresh_reg       <= FRESH_LOAD;
-      share_count_reg <= SHARE_MAX;
-      in_flight_reg   <= {COUNT{1'b0}};
-      faulted_reg     <= {COUNT{1'b0}};
-      flag_hold_reg   <= {COUNT{1'b0}};
-      force_hold_reg  <= {COUNT{1'b0}};
-      ovr_count_reg   <= {(COUNT * OVR_W) {1'b0}};
-      rank_reg        <= RANK_RESET;
-      retry_reg       <= {(COUNT * RETRY_W) {1'b0}};
-      priority_reg    <= 1'b0;
-      taken_flag_reg  <= 1'b0;
-      taken_force_reg <= 1'b0;
-      age_renew_reg   <= 1'b0;
-      cand_elig_reg   <= {COUNT{1'b0}};
-      cand_flag_reg   <= {COUNT{1'b0}};
-      cand_force_reg  <= {COUNT{1'b0}};
-      cap_abort_reg   <= 1'b0;
-      pick_reg        <= 1'b0;
-      abort_reg       <= 1'b0;
-      ovr_fault_reg   <= 1'b0;
-      renew_reg       <= 1'b0;
-      renew_ovr_reg   <= 1'b0;
-      event_chain_reg <= BASE_CHAIN;
+      state_reg         <= STATE_IDLE;
+      sel_reg           <= {LOCAL_W{1'b0}};
+      chain_reg         <= BASE_CHAIN;
+      en_reg            <= 1'b0;
+      settle_reg        <= {`GD_SETTLE_W{1'b0}};
+      count_reg         <= {COUNT_W{1'b0}};
+      cdelay_reg        <= {`GD_CDELAY_W{1'b0}};
+      fresh_reg         <= FRESH_LOAD;
+      share_count_reg   <= SHARE_MAX;
+      in_flight_reg     <= {COUNT{1'b0}};
+      faulted_reg       <= {COUNT{1'b0}};
+      flag_hold_reg     <= {COUNT{1'b0}};
+      recheck_hold_reg  <= {COUNT{1'b0}};
+      captured_reg      <= {COUNT{1'b0}};
+      force_hold_reg    <= {COUNT{1'b0}};
+      ovr_count_reg     <= {(COUNT * OVR_W) {1'b0}};
+      rank_reg          <= RANK_RESET;
+      retry_reg         <= {(COUNT * RETRY_W) {1'b0}};
+      priority_reg      <= 1'b0;
+      recheck_pick_reg  <= 1'b0;
+      taken_flag_reg    <= 1'b0;
+      taken_recheck_reg <= 1'b0;
+      taken_force_reg   <= 1'b0;
+      age_renew_reg     <= 1'b0;
+      cand_elig_reg     <= {COUNT{1'b0}};
+      cand_flag_reg     <= {COUNT{1'b0}};
+      cand_recheck_reg  <= {COUNT{1'b0}};
+      cand_force_reg    <= {COUNT{1'b0}};
+      cap_abort_reg     <= 1'b0;
+      pick_reg          <= 1'b0;
+      abort_reg         <= 1'b0;
+      ovr_fault_reg     <= 1'b0;
+      renew_reg         <= 1'b0;
+      renew_ovr_reg     <= 1'b0;
+      event_chain_reg   <= BASE_CHAIN;
     end else begin
-      state_reg       <= state_next;
-      sel_reg         <= sel_next;
-      chain_reg       <= chain_next;
-      en_reg          <= en_next;
-      settle_reg      <= settle_next;
-      count_reg       <= count_next;
-      cdelay_reg      <= cdelay_next;
-      fresh_reg       <= fresh_next;
-      share_count_reg <= share_count_next;
-      in_flight_reg   <= in_flight_next;
-      faulted_reg     <= faulted_next;
-      flag_hold_reg   <= flag_hold_next;
-      force_hold_reg  <= force_hold_next;
-      ovr_count_reg   <= ovr_count_next;
-      rank_reg        <= rank_next;
-      retry_reg       <= retry_next;
-      priority_reg    <= priority_next;
-      taken_flag_reg  <= taken_flag_next;
-      taken_force_reg <= taken_force_next;
-      age_renew_reg   <= age_renew_next;
-      cand_elig_reg   <= elig_now;
-      cand_flag_reg   <= flag_now;
-      cand_force_reg  <= force_now;
-      cap_abort_reg   <= cap_abort_next;
-      pick_reg        <= pick_next;
-      abort_reg       <= abort_next;
-      ovr_fault_reg   <= ovr_fault_next;
-      renew_reg       <= renew_next;
-      renew_ovr_reg   <= renew_ovr_next;
-      event_chain_reg <= event_chain_next;
+      state_reg         <= state_next;
+      sel_reg           <= sel_next;
+      chain_reg         <= chain_next;
+      en_reg            <= en_next;
+      settle_reg        <= settle_next;
+      count_reg         <= count_next;
+      cdelay_reg        <= cdelay_next;
+      fresh_reg         <= fresh_next;
+      share_count_reg   <= share_count_next;
+      in_flight_reg     <= in_flight_next;
+      faulted_reg       <= faulted_next;
+      flag_hold_reg     <= flag_hold_next;
+      recheck_hold_reg  <= recheck_hold_next;
+      captured_reg      <= captured_next;
+      force_hold_reg    <= force_hold_next;
+      ovr_count_reg     <= ovr_count_next;
+      rank_reg          <= rank_next;
+      retry_reg         <= retry_next;
+      priority_reg      <= priority_next;
+      recheck_pick_reg  <= recheck_pick_next;
+      taken_flag_reg    <= taken_flag_next;
+      taken_recheck_reg <= taken_recheck_next;
+      taken_force_reg   <= taken_force_next;
+      age_renew_reg     <= age_renew_next;
+      cand_elig_reg     <= elig_now;
+      cand_flag_reg     <= flag_now;
+      cand_recheck_reg  <= recheck_now;
+      cand_force_reg    <= force_now;
+      cap_abort_reg     <= cap_abort_next;
+      pick_reg          <= pick_next;
+      abort_reg         <= abort_next;
+      ovr_fault_reg     <= ovr_fault_next;
+      renew_reg         <= renew_next;
+      renew_ovr_reg     <= renew_ovr_next;
+      event_chain_reg   <= event_chain_next;
     end
   end
 

@@ -213,6 +213,7 @@ module gd_top_loop #(
   // computed. One that comes earlier leaves the capture stale, and the guard ends it then.
   reg [N-1:0] decided_reg;
   reg [N-1:0] decided_hit;
+  reg [N-1:0] refused_hit;
   reg [N-1:0] loop_release_reg;
   integer dec_index;
   integer dec_obs;
@@ -220,14 +221,15 @@ module gd_top_loop #(
 
   always @(*) begin
     for (dec_index = 0; dec_index < N; dec_index = dec_index + 1) begin
-      decided_hit[dec_index] = s_res_valid && s_res_chain == dec_index[CHAIN_W-1:0] &&
-          s_res_code == `GD_RES_UPDATED;
+      refused_hit[dec_index] = 1'b0;
       for (dec_obs = 0; dec_obs < NUM_OBS; dec_obs = dec_obs + 1) begin
         if (s_vrd_ack[dec_obs] && !s_vrd_go[dec_obs] &&
             m_vrd_chain[CHAIN_W*dec_obs+:CHAIN_W] == dec_index[CHAIN_W-1:0]) begin
-          decided_hit[dec_index] = 1'b1;
+          refused_hit[dec_index] = 1'b1;
         end
       end
+      decided_hit[dec_index] = refused_hit[dec_index] ||
+          (s_res_valid && s_res_chain == dec_index[CHAIN_W-1:0] && s_res_code == `GD_RES_UPDATED);
     end
   end
 
@@ -262,17 +264,25 @@ module gd_top_loop #(
   // taken effect, so a chain released with its rollback still pending is not rechecked on the set
   // about to be replaced.
   reg [N-1:0] rollback_seen_reg;
-  wire [N-1:0] recheck_vec;
+  reg [N-1:0] refused_seen_reg;
+  wire [N-1:0] flag_vec;
+  wire [N-1:0] verdict_vec;
 
   always @(posedge clk) begin
     if (!reset_n) begin
       rollback_seen_reg <= {N{1'b0}};
+      refused_seen_reg  <= {N{1'b0}};
     end else begin
       rollback_seen_reg <= s_rollback_done;
+      refused_seen_reg  <= refused_hit;
     end
   end
 
-  assign recheck_vec = s_guard_flag & (m_in_flight | rollback_seen_reg);
+  // The guard flags a failed verdict in the cycle after its answer. A flag that comes with a
+  // rollback taking effect is that rollback's, even when a failed verdict falls in the same cycle,
+  // because the verdict judged the set that the rollback removes.
+  assign verdict_vec = s_guard_flag & m_in_flight & refused_seen_reg & ~rollback_seen_reg;
+  assign flag_vec = s_guard_flag & (m_in_flight | rollback_seen_reg) & ~verdict_vec;
 
   wire [N*NUM_OBS-1:0] in_flight_part;
   wire [N*NUM_OBS-1:0] faulted_part;
@@ -386,7 +396,8 @@ module gd_top_loop #(
           .s_settle          (s_obs_settle),
           .s_cdelay          (s_obs_cdelay),
           .s_elig            (elig_reg),
-          .s_flag            (recheck_vec),
+          .s_flag            (flag_vec),
+          .s_recheck         (verdict_vec),
           .s_force           (force_vec),
           .s_release         (loop_release_reg),
           .s_clear_fault     (s_fault_clear),

@@ -25,6 +25,7 @@ module tb_gd_obs #(
   logic [           7:0] cdelay;
   logic [NUM_CHAINS-1:0] elig;
   logic [NUM_CHAINS-1:0] flag;
+  logic [NUM_CHAINS-1:0] recheck;
   logic [NUM_CHAINS-1:0] force_pick;
   logic [NUM_CHAINS-1:0] release_chain;
   logic [NUM_CHAINS-1:0] clear_fault;
@@ -67,6 +68,7 @@ module tb_gd_obs #(
       .s_cdelay          (cdelay),
       .s_elig            (elig & ~paused),
       .s_flag            (flag),
+      .s_recheck         (recheck),
       .s_force           (force_pick),
       .s_release         (release_chain),
       .s_clear_fault     (clear_fault),
@@ -135,35 +137,43 @@ module tb_gd_obs #(
   end
 
   // scheduler model with ages as pick order, in flight, faults, overrange counts and the share credit
-  int                    stamp           [COUNT];
-  bit                    model_flight    [COUNT];
-  bit                    model_fault     [COUNT];
-  int                    ovr_count       [COUNT];
-  int                    retries         [COUNT];
+  int                    stamp            [COUNT];
+  bit                    model_flight     [COUNT];
+  bit                    model_fault      [COUNT];
+  int                    ovr_count        [COUNT];
+  int                    retries          [COUNT];
   int                    sequence_number;
   int                    share_count;
   int                    picks_total;
   int                    priority_picks;
+  int                    verdict_total;
   int                    done_total;
   int                    abort_total;
   int                    fault_total;
   int                    renew_total;
   int                    renew_ovr_total;
-  int                    pick_log        [    $];
+  int                    pick_log         [    $];
 
   // requests held by the scheduler, as of the last cycle seen, before the pick or fault of that
   // cycle shows
   logic [NUM_CHAINS-1:0] held_flag;
+  logic [NUM_CHAINS-1:0] held_recheck;
   logic [NUM_CHAINS-1:0] held_force;
 
-  // requests that the current pick ended, given back if it aborts
+  // chains in flight whose capture completed on a pick that was not a verdict recheck
+  logic [NUM_CHAINS-1:0] captured;
+
+  // requests that the current pick ended, given back if it aborts, and its class
   bit                    taken_flag;
+  bit                    taken_recheck;
   bit                    taken_force;
+  bit                    pick_was_recheck;
 
   // a pick seen in one cycle was decided in the cycle before, so it is judged on those inputs
   logic                  enable_prev;
   logic [NUM_CHAINS-1:0] elig_prev;
   logic [NUM_CHAINS-1:0] flag_prev;
+  logic [NUM_CHAINS-1:0] recheck_prev;
   logic [NUM_CHAINS-1:0] force_prev;
   logic [           4:0] share_prev;
 
@@ -177,17 +187,27 @@ module tb_gd_obs #(
         !model_fault[local_index];
   endfunction
 
-  function automatic int expected_pick(input bit use_prev, output bit priority_class);
+  function automatic int expected_pick(input bit use_prev, output bit priority_class,
+                                       output bit recheck_class);
     int limit;
     int best;
     logic [NUM_CHAINS-1:0] flags;
+    logic [NUM_CHAINS-1:0] rechecks;
     logic [NUM_CHAINS-1:0] forces;
     logic [4:0] share_value;
-    flags = use_prev ? flag_prev : (held_flag | flag) & ~cancel;
+    flags = use_prev ? flag_prev : (held_flag | flag | (recheck & ~captured)) & ~cancel;
+    rechecks = use_prev ? recheck_prev : (held_recheck | (recheck & captured)) & ~cancel;
     forces = use_prev ? force_prev : (held_force | force_pick) & ~cancel;
     share_value = use_prev ? share_prev : share;
     limit = (share_value == 0) ? 1 : int'(share_value);
     priority_class = 1'b0;
+    recheck_class = 1'b0;
+    for (int i = 0; i < COUNT; i++) begin
+      if (candidate(i, use_prev) && rechecks[BASE+i]) begin
+        recheck_class = 1'b1;
+        return i;
+      end
+    end
     if (share_count >= limit) begin
       for (int i = 0; i < COUNT; i++) begin
         if (candidate(i, use_prev) && flags[BASE+i]) begin
@@ -246,14 +266,21 @@ module tb_gd_obs #(
   always @(posedge clk) begin
     bit overrange;
     bit priority_class;
+    bit recheck_class;
     int expect_local;
+    logic [NUM_CHAINS-1:0] captured_before;
+    captured_before = captured;
     if (!rst_n) begin
       sw_state = SW_IDLE;
       idle_ready = 0;
       held_flag = '0;
+      held_recheck = '0;
       held_force = '0;
+      captured = '0;
       taken_flag = 1'b0;
+      taken_recheck = 1'b0;
       taken_force = 1'b0;
+      pick_was_recheck = 1'b0;
       current = 0;
 
       // a synchronous reset clears the enable from the first edge on
@@ -262,7 +289,7 @@ module tb_gd_obs #(
     end else begin
       // events seen at the outputs
       if (pick) begin
-        expect_local = expected_pick(1'b1, priority_class);
+        expect_local = expected_pick(1'b1, priority_class, recheck_class);
         if (sw_state != SW_IDLE) fail("pick while the switch is busy");
         if (expect_local < 0) begin
           fail($sformatf("pick of %0d with no eligible chain", event_chain));
@@ -274,11 +301,19 @@ module tb_gd_obs #(
         current = int'(event_chain) - BASE;
         model_flight[current] = 1'b1;
         taken_flag = flag_prev[event_chain];
+        taken_recheck = recheck_prev[event_chain];
         taken_force = force_prev[event_chain];
+        pick_was_recheck = recheck_class;
         held_flag[event_chain] = 1'b0;
+        held_recheck[event_chain] = 1'b0;
         held_force[event_chain] = 1'b0;
-        // a retry of an aborted chain earns no share credit
-        if (priority_class) begin
+        captured[event_chain] = 1'b0;
+        captured_before[event_chain] = 1'b0;
+        // a retry of an aborted chain earns no share credit, a verdict recheck neither uses nor
+        // earns any
+        if (recheck_class) begin
+          verdict_total++;
+        end else if (priority_class) begin
           share_count = 0;
           priority_picks++;
         end else if (share_count < 31 && retries[current] == 0) begin
@@ -346,6 +381,7 @@ module tb_gd_obs #(
             ovr_count[current] = 0;
             model_fault[current] = 1'b1;
             taken_flag = 1'b0;
+            taken_recheck = 1'b0;
             taken_force = 1'b0;
             if (!ovr_fault) fail("overrange limit reached without a fault");
             fault_total++;
@@ -357,10 +393,12 @@ module tb_gd_obs #(
           if (ovr_fault) fail("fault on an abort that was not an overrange");
         end
         if (model_fault[current]) begin
-          held_flag[BASE+current]  = 1'b0;
-          held_force[BASE+current] = 1'b0;
+          held_flag[BASE+current]    = 1'b0;
+          held_recheck[BASE+current] = 1'b0;
+          held_force[BASE+current]   = 1'b0;
         end
-        held_flag[BASE+current] |= taken_flag;
+        // a verdict recheck comes back as a flag that needs credit
+        held_flag[BASE+current] |= taken_flag | taken_recheck;
         held_force[BASE+current] |= taken_force;
         sw_state = SW_IDLE;
       end else if (cap_abort || abort || ovr_fault || renew || renew_ovr) begin
@@ -376,6 +414,7 @@ module tb_gd_obs #(
         end
       end else if (sw_state == SW_TAIL) begin
         if (cap_done) begin
+          captured[BASE+current] = !pick_was_recheck;
           stamp[current] = ++sequence_number;
           ovr_count[current] = 0;
           retries[current] = 0;
@@ -402,18 +441,25 @@ module tb_gd_obs #(
       enable_prev = enable;
       elig_prev   = elig & ~paused;
       if (cancel[BASE+current]) begin
-        taken_flag  = 1'b0;
-        taken_force = 1'b0;
+        taken_flag    = 1'b0;
+        taken_recheck = 1'b0;
+        taken_force   = 1'b0;
       end
-      flag_prev  = (held_flag | flag) & ~cancel;
-      force_prev = (held_force | force_pick) & ~cancel;
-      held_flag  = flag_prev;
-      held_force = force_prev;
-      share_prev = share;
+      flag_prev    = (held_flag | flag | (recheck & ~captured_before)) & ~cancel;
+      recheck_prev = (held_recheck | (recheck & captured_before)) & ~cancel;
+      force_prev   = (held_force | force_pick) & ~cancel;
+      held_flag    = flag_prev;
+      held_recheck = recheck_prev;
+      held_force   = force_prev;
+      captured     = captured & ~(recheck & captured_before);
+      share_prev   = share;
 
       // releases and the clears that the guard has taken act in the next cycle
       for (int i = 0; i < COUNT; i++) begin
-        if (release_chain[BASE+i]) model_flight[i] = 1'b0;
+        if (release_chain[BASE+i]) begin
+          model_flight[i]  = 1'b0;
+          captured[BASE+i] = 1'b0;
+        end
         if (clear_fault[BASE+i]) begin
           model_fault[i] = 1'b0;
           ovr_count[i]   = 0;
@@ -426,9 +472,10 @@ module tb_gd_obs #(
   int waiting;
   always @(posedge clk) begin
     bit priority_class;
+    bit recheck_class;
     if (!rst_n || sw_state != SW_IDLE || obs_en) begin
       waiting <= 0;
-    end else if (expected_pick(1'b0, priority_class) >= 0 && !pick) begin
+    end else if (expected_pick(1'b0, priority_class, recheck_class) >= 0 && !pick) begin
       waiting <= waiting + 1;
       if (waiting == PICK_WAIT) fail("no pick although a chain is eligible");
     end else begin
@@ -436,8 +483,9 @@ module tb_gd_obs #(
     end
   end
 
-  // pick bound over each wait of a chain, P = (1 + T) N + ceil(N / SHARE) with N the chains
-  // eligible in some cycle of the wait and SHARE its smallest setting
+  // pick bound over each wait of a chain, P = (1 + T) N + ceil(N / SHARE) picks that are not
+  // verdict rechecks, with N the chains eligible in some cycle of the wait and SHARE its smallest
+  // setting
   int             bound_picks  [COUNT];
   bit             bound_waiting[COUNT];
   bit [COUNT-1:0] bound_seen   [COUNT];
@@ -460,7 +508,7 @@ module tb_gd_obs #(
         bound_picks[i] = 0;
         bound_seen[i]  = '0;
         bound_share[i] = limit;
-      end else if (pick && event_chain != 6'(BASE + i)) begin
+      end else if (pick && event_chain != 6'(BASE + i) && !u_dut.recheck_pick_reg) begin
         bound_picks[i]++;
       end
       if (rst_n && now_elig[i]) begin
@@ -496,6 +544,37 @@ module tb_gd_obs #(
   int recheck_checks;
   int recheck_worst;
 
+  // a held verdict recheck is picked within P_r = 2 picks while no lower chain holds one
+  int verdict_picks  [COUNT];
+  bit verdict_waiting[COUNT];
+  int verdict_checks;
+
+  always @(posedge clk) begin
+    logic [COUNT-1:0] held;
+    bit lower;
+    bit waits;
+    held = (u_dut.recheck_hold_reg | (recheck[BASE+:COUNT] & u_dut.captured_reg)) &
+        ~cancel[BASE+:COUNT];
+    lower = 1'b0;
+    for (int i = 0; i < COUNT; i++) begin
+      waits = rst_n && held[i] && !lower && enable && elig[BASE+i] && !paused[BASE+i] &&
+          !in_flight[BASE+i] && !faulted[BASE+i];
+      lower |= held[i];
+      if (!verdict_waiting[i]) begin
+        verdict_picks[i] = 0;
+      end else if (pick && event_chain != 6'(BASE + i)) begin
+        verdict_picks[i]++;
+      end
+      if (waits) begin
+        verdict_checks++;
+        if (verdict_picks[i] > 1) begin
+          fail($sformatf("verdict recheck of %0d waits %0d picks", BASE + i, verdict_picks[i]));
+        end
+      end
+      verdict_waiting[i] = waits;
+    end
+  end
+
   always @(posedge clk) begin
     logic [COUNT-1:0] flagged;
     logic [COUNT-1:0] now_elig;
@@ -503,8 +582,9 @@ module tb_gd_obs #(
     bit waits;
     int limit;
     int bound;
-    flagged = (u_dut.flag_hold_reg | flag[BASE+:COUNT]) & ~cancel[BASE+:COUNT];
-    limit   = (share == 0) ? 1 : int'(share);
+    flagged = (u_dut.flag_hold_reg | u_dut.recheck_hold_reg | flag[BASE+:COUNT] |
+               recheck[BASE+:COUNT]) & ~cancel[BASE+:COUNT];
+    limit = (share == 0) ? 1 : int'(share);
     for (int i = 0; i < COUNT; i++) begin
       now_elig[i] = enable && elig[BASE+i] && !paused[BASE+i] && !in_flight[BASE+i] &&
           !faulted[BASE+i];
@@ -520,7 +600,7 @@ module tb_gd_obs #(
         for (int j = 0; j < COUNT; j++) begin
           if (j != i && u_dut.retry_reg[j*RETRY_W+:RETRY_W] != '0) recheck_left[i]++;
         end
-      end else if (pick && event_chain != 6'(BASE + i)) begin
+      end else if (pick && event_chain != 6'(BASE + i) && !u_dut.recheck_pick_reg) begin
         recheck_picks[i]++;
       end
       if (waits) begin
@@ -598,6 +678,21 @@ module tb_gd_obs #(
     flag[chain] = 1'b1;
     step();
     flag[chain] = 1'b0;
+  endtask
+
+  task automatic pulse_recheck(input int chain);
+    recheck[chain] = 1'b1;
+    step();
+    recheck[chain] = 1'b0;
+  endtask
+
+  // one capture of the next pick to its end with the scheduler held off after its start, so
+  // that the chain stays in flight and nothing else is picked
+  task automatic capture_held(output int chain);
+    wait_pick(chain);
+    wait_start();
+    enable = 1'b0;
+    wait_idle();
   endtask
 
   task automatic pulse_force(input int chain);
@@ -770,6 +865,7 @@ module tb_gd_obs #(
     cdelay = 8'd10;
     elig = '0;
     flag = '0;
+    recheck = '0;
     force_pick = '0;
     release_chain = '0;
     clear_fault = '0;
@@ -1101,6 +1197,93 @@ module tb_gd_obs #(
     share = 5'd16;
     restart_all();
 
+    // A verdict recheck on the capture of an oldest pick is picked without share credit and
+    // leaves the credit as it was. One raised on the capture of that recheck needs credit.
+    run_plain(COUNT, 1'b1);
+    share = 5'd1;
+    first = pick_log[$];
+    pulse_flag(first);
+    wait_pick(chain);
+    if (chain != first) fail($sformatf("flagged chain %0d not picked, %0d was", first, chain));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+    share = 5'd2;
+    capture_held(first);
+    abort_before = priority_picks;
+    done_before  = verdict_total;
+    pulse_recheck(first);
+    release_local(first - BASE);
+    enable = 1'b1;
+    wait_pick(chain);
+    if (chain != first)
+      fail($sformatf("verdict recheck of %0d waited for credit, %0d picked", first, chain));
+    wait_start();
+    if (verdict_total != done_before + 1 || priority_picks != abort_before)
+      fail("verdict recheck not taken in its own class");
+    enable = 1'b0;
+    wait_idle();
+    pulse_recheck(first);
+    release_local(first - BASE);
+    enable = 1'b1;
+    run_other(first, "recheck on the capture of a verdict recheck picked without credit");
+    wait_pick(chain);
+    if (chain != first)
+      fail($sformatf("flag of %0d not picked with the credit, %0d picked", first, chain));
+    wait_start();
+    if (priority_picks != abort_before + 1) fail("second recheck not taken as a flagged pick");
+    wait_idle();
+    release_local(chain - BASE);
+
+    // with credit at hand a verdict recheck still goes ahead of a lower chain's rollback flag,
+    // which then takes the credit
+    share = 5'd1;
+    capture_held(first);
+    other = (first == BASE) ? BASE + 1 : BASE;
+    pulse_flag(other);
+    pulse_recheck(first);
+    release_local(first - BASE);
+    enable = 1'b1;
+    wait_pick(chain);
+    if (chain != first)
+      fail($sformatf("verdict recheck of %0d behind a flag, %0d picked", first, chain));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+    wait_pick(chain);
+    if (chain != other)
+      fail($sformatf("rollback flag of %0d not picked with the credit, %0d picked", other, chain));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+
+    // a rollback flag waits for SHARE oldest picks that earn credit
+    share = 5'd2;
+    first = other;
+    pulse_flag(first);
+    run_other(first, "rollback flag picked ahead of the share credit");
+    run_other(first, "rollback flag picked ahead of the share credit");
+    wait_pick(chain);
+    if (chain != first)
+      fail($sformatf("rollback flag of %0d not picked after two credits, %0d picked", first, chain
+           ));
+    wait_start();
+    wait_idle();
+    release_local(chain - BASE);
+
+    // an aborted verdict recheck comes back as a flag that needs credit
+    share = 5'd16;
+    capture_held(first);
+    pulse_recheck(first);
+    release_local(first - BASE);
+    enable = 1'b1;
+    abort_pick("gate", 3, chain);
+    if (chain != first) fail($sformatf("verdict recheck of %0d not picked, %0d was", first, chain));
+    if (u_dut.flag_hold_reg[first-BASE] !== 1'b1 || u_dut.recheck_hold_reg[first-BASE] !== 1'b0)
+      fail("aborted verdict recheck not given back as a flag");
+    run_other(first, "aborted verdict recheck picked again without credit");
+    restart_all();
+
     // random aborts, flags, forces, cancels, shares and pauses under the pick bound
     for (int n = 0; n < RANDOM_PICKS; n++) begin
       cancel = '0;
@@ -1124,6 +1307,7 @@ module tb_gd_obs #(
         force_pick[chain] = 1'b0;
         wait_start();
         wait_idle();
+        if ($urandom_range(2) == 0) pulse_recheck(chain);
         if ($urandom_range(1) == 0) release_local(chain - BASE);
       end
       if ($urandom_range(7) == 0) restart_all();
@@ -1137,6 +1321,7 @@ module tb_gd_obs #(
     restart_all();
     if (bound_checks == 0) fail("pick bound never judged");
     if (recheck_checks == 0) fail("recheck bound never judged");
+    if (verdict_checks == 0) fail("verdict recheck bound never judged");
 
     // disabling the scheduler lets a running capture complete and stops picks
     wait_pick(chain);
@@ -1156,6 +1341,7 @@ module tb_gd_obs #(
 
     release_all();
     step(20);
+    $display("%0d verdict rechecks", verdict_total);
     $display("%0d picks, %0d priority, %0d completed, %0d aborts, %0d faults, %0d renewals",
              picks_total, priority_picks, done_total, abort_total, fault_total, renew_total);
     $display("recheck bound judged %0d times, closest wait %0d picks from the bound",
