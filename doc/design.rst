@@ -643,10 +643,32 @@ cancel of the chain while it is on the switch clears them. The proofs of the
 pick bound take ``s_flag``, ``s_force`` and ``s_cancel`` as free inputs, so
 they hold for any pattern of held requests, and they also prove that the held
 bits follow the requests, picks, aborts, faults and cancels seen at the ports.
-The recheck bound ``P_r`` of the specification follows from the same kinds of
+The flag bound ``P_f`` of the specification follows from the same kinds of
 picks. It is proved at 4 chains by the recheck proofs of ``dv/formal``, and
 ``obs_sched`` checks it on every wait of a flagged chain with no flag on a
 lower chain, in all its runs.
+
+A verdict recheck has a held bit of its own (``recheck_hold_reg``) and goes
+to the flagged tree with key 0, against key 1 for every other flag, so it
+wins that tree whether or not a share credit is at hand. The other flags
+enter the tree only while credit is at hand. ``captured_reg`` marks a chain
+in flight whose capture completed on a pick outside the verdict recheck
+class, and only such a chain turns the recheck input into a verdict recheck.
+The mark ends at the next pick, at the release and when it is used, so every
+verdict recheck pick follows a completed pick of its own chain in another
+class. A recheck input without the mark becomes a flag, and an aborted
+verdict recheck is given back as a flag. A verdict recheck pick leaves the
+share count as it is. A pick is held back in a cycle in which the request of
+its class is cancelled, so the tree never hands a chain that lost its
+request to a class it no longer belongs to. The proofs take
+``s_recheck`` free as well. They count the picks of each class apart and
+prove that the verdict rechecks follow their captures, that a held verdict
+recheck with none below it is picked by the second decision of its wait,
+and that P and ``P_f`` hold over the other picks, with the chains picked for
+a verdict recheck in the wait counted in L. ``gd_top_loop`` passes a guard
+flag on as a verdict recheck when the chain is in flight and its verdict was
+answered without a go in the cycle before, and as a flag otherwise, also
+when a rollback of the chain took effect in that cycle.
 
 The capture memories are one 4,096 by 129 reference array, with the clip hit
 above the four streams, and one 4,096 by 32 observation array. The aligner

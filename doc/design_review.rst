@@ -7,12 +7,13 @@ later reading of the plan. Rows 33 to 38 came from top-level tests written
 from the specification, rows 39 to 45 from the known issues of release 1.0
 and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
-before its design work, and rows from 53 on from the closed-loop runs, from
+before its design work, rows 53 to 66 from the closed-loop runs, from
 comparing the design with the reference model, from readings of the RTL
-and the specification after them and from the layout. Each row gives the
-failing case, its severity, the change made to the plan or the reason for
-none, and the test or run that covers it. A row whose test does not exist
-yet says so.
+and the specification after them and from the layout, and rows 67 and 68
+from a review of the rule for the recheck after a failed verdict. Each row
+gives the failing case, its severity, the change made to the plan or the
+reason for none, and the test or run that covers it. A row whose test does
+not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -783,8 +784,50 @@ listed here with its fix, including one that turned out to lie in the test.
        it at the invalidation. Found by ``safety_settings_storm`` once the
        model took the boundary timing of the specification.
      - low
-     - None yet. The specification now states that an invalidation aborts a
-       build in progress and leaves a queued init or image load to be built
-       after it, which the model follows. The start cycle is still to be
-       stated.
-     - ``safety_settings_storm`` seed 1, listed as failing
+     - The specification (LUT banks) gives the cycle ``w + 5`` in which the
+       banks take the start of an init written in cycle ``w`` with the
+       builder idle, one cycle later at a boundary read, as the design
+       behaves. An invalidation in a boundary read up to that cycle leaves
+       the init queued to be built after it, so an init written from
+       ``t + 116`` for a strobe in cycle ``t`` is built.
+     - ``safety_settings_storm`` seed 1, against a model that follows the
+       start cycle
+   * - 67
+     - Rechecks exempt from share credit let software rollbacks starve other
+       chains. A chain cycles through an update swap, a ``CH_CMD.ROLLBACK``
+       taking effect, a flag and an immediate pick, about 317,000 cycles a
+       turn. With picks every 40,100 cycles at 64 chains, eight such chains
+       keep a flag pending at every decision and the other 56 are never
+       picked.
+     - high
+     - Each held flag keeps its class. Only a verdict recheck, raised by a
+       failed verdict on the completed capture of a pick that was not itself
+       a verdict recheck, is picked without share credit, ahead of the other
+       flags, and it neither uses nor earns credit. Flags of rollbacks by
+       software, a mute or an overrange fault still need credit, and an
+       aborted verdict recheck comes back as such a flag. The specification
+       (Scheduling) states P for the picks outside the verdict rechecks,
+       ``P_r`` = 2 for a verdict recheck and ``P_f`` for the other flags.
+     - the pick and recheck proofs of ``dv/formal`` at 4 chains, both
+       variants and both share settings, with the verdict recheck, the flag
+       and the force free inputs, proved with no expected counterexample,
+       and the same properties in ``gd_obs_sva``. ``obs_sched`` and its
+       builds with directed cases of the rule. A top-level test of repeated
+       software rollbacks on three chains with the fourth picked within the
+       bound, written by verification and not run here
+   * - 68
+     - The two-input revisit figure cannot hold across a failed verdict.
+       Without one the two-input bound is 2.02 M cycles. A failed verdict
+       waits up to one slot for the rollback boundary and another for the
+       swap after the recheck, so with the recheck picked at once the bound is
+       still about 2.22 M, above the target of 2.2 M.
+     - medium
+     - No pick rule removes the second slot. With the verdict recheck picked
+       within two picks, the bound with one failed verdict is
+       ``70 * 40,100 + 128 * 5,375 + 2 * 184,320`` = 3,863,640 cycles with
+       one input, inside 4 M, and ``36 * 54,000 + 2 * 184,320`` =
+       2,312,640 with two, which stays a known issue. The target for
+       intervals without a failed verdict is unchanged.
+     - the 64-chain revisit runs of both variants with a planted failed
+       verdict, the interval of that chain reported beside the bound,
+       written by verification and not run here

@@ -552,7 +552,11 @@ as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
 no rollback is pending, and refused with ``CH_STATUS.RB_REFUSED`` set when
 not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
-it. A second rollback is refused until a swap has made last-good valid again.
+it. An init, image load or adaptive update whose result is cancelled or whose
+build is aborted this way shows ``CH_STATUS.RESULT`` 7 (superseded), and the
+chain of such an update leaves flight. A step's result is not a result of the
+loop and leaves ``RESULT`` as it was (When a step runs). A second rollback is
+refused until a swap has made last-good valid again.
 
 A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
 ``r + 1`` and is answered in that cycle. It is compared with the generation,
@@ -587,6 +591,16 @@ shadow while it is ready, is never made. A build that starts while the shadow
 is ready replaces the waiting result, and the replaced update counts as
 superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
 would start in the cycle of the chain's boundary read waits one cycle.
+
+With the builder idle and no job waiting in its order, the banks take the
+start of an init whose ``CH_CMD`` write completes in cycle ``w`` in cycle
+``w + 5``, or in cycle ``w + 6`` when ``w + 5`` is the chain's boundary read.
+Until then the init waits in the builder's queue, so an invalidation in a
+boundary read up to that cycle leaves it queued and it is built after the
+invalidation. An invalidation in a later boundary read aborts its build. For
+a commit boundary of a strobe in cycle ``t`` that changes the chain's
+``CH_ENV``, an init written in cycle ``t + 116`` or later is therefore built,
+and one written in cycle ``t + 115`` or earlier is aborted.
 
 ``CH_STATUS.SHADOW`` shows the shadow bank alone. An init or image load that
 waits in the builder's queue leaves it as it was, that is, empty, ready with
@@ -1242,7 +1256,11 @@ Outcome where requests meet
      - refused with ``PSLVERR``, the register is unchanged
    * - shadow ready when a rollback of the chain is accepted
      - the ready shadow is dropped at the acceptance, so the boundary applies
-       the rollback and no swap
+       the rollback and no swap. A result of an init, image load or update
+       shows ``CH_STATUS.RESULT`` 7 (superseded) from cycle
+       ``r + 6 + NUM_CHAINS`` at the latest, ``r`` being the cycle in which
+       the request is raised (LUT banks), and the chain of an update leaves
+       flight, as when the rollback is accepted during the build
    * - rollback accepted while the builder writes that chain's shadow
      - the build stops in that cycle and the shadow is empty. An init, image
        load or update shows ``CH_STATUS.RESULT`` 7 (superseded)
@@ -1260,6 +1278,12 @@ Outcome where requests meet
        boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
        generation is dropped
+   * - ``CH_CMD.INIT`` written with the builder idle a few cycles before a
+       boundary read that invalidates the chain's banks
+     - the banks take the init's start in cycle ``w + 5``, or ``w + 6`` if
+       that is the boundary read (LUT banks). An init started after the
+       invalidation is built and swapped in at a later boundary, and one
+       started before it is aborted with ``CH_STATUS.RESULT`` 7
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued. Its build replaces the result, which counts as
        superseded, only if that result is still ready when the init starts.
@@ -1366,8 +1390,8 @@ Outcome where requests meet
    * - ``CH_CMD.CLEAR_FAULT`` write completing in cycle ``w`` near a strobe
        in cycle ``t`` whose counts are above a limit of a chain on probation
      - The counts are checked in cycle ``t + 3`` and the rollback is
-       requested in cycle ``t + 4``. A write with ``w <= t + 1`` is served
-       before the check. It clears the sticky bits of ``CH_STATUS``,
+       requested in cycle ``t + 4``. A write with ``w <= t + 1``, one that
+       completes in the strobe cycle included, is served before the check. It clears the sticky bits of ``CH_STATUS``,
        ``CH_STATUS.FAULTED`` and the overrange count and drops a mute in
        cycle ``w + 2``, and the strobe then mutes the chain in cycle
        ``t + 4``. A write with ``w >= t + 2`` counts as written after the
