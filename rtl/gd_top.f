@@ -32,6 +32,7 @@ rtl/bank/gd_bank.v
 rtl/lutb/gd_basis_map.v
 rtl/lutb/gd_lutb.v
 rtl/lutb/gd_lutb_acc.v
+rtl/lutb/gd_lutb_cancel.v
 rtl/lutb/gd_lutb_eval.v
 rtl/lutb/gd_lutb_lane.v
 rtl/lutb/gd_power_table.v

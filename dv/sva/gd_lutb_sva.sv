@@ -14,6 +14,14 @@ module gd_lutb_sva #(
     input logic                    m_wr_en,
     input logic                    m_bld_done,
     input logic                    m_job_valid,
+    input logic [             5:0] m_job_chain,
+    input logic [             1:0] m_job_kind,
+    input logic                    m_job_ok,
+    input logic                    cancel_take,
+    input logic [  NUM_CHAINS-1:0] s_ch_rb_pending,
+    input logic [  NUM_CHAINS-1:0] s_swap,
+    input logic [  NUM_CHAINS-1:0] s_ch_rollback,
+    input logic [  NUM_CHAINS-1:0] s_ch_env_changed,
     input logic                    s_crd_req,
     input logic                    crd_fifo_ready,
     input logic                    m_crd_valid,
@@ -76,8 +84,73 @@ module gd_lutb_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       (s_bld_started || s_bld_refused || s_bld_stale) |-> asked_reg);
 
+  // a report of a job comes after its build, and a cancelled result can be reported meanwhile
+  logic cancel_report_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cancel_report_reg <= 1'b0;
+    else cancel_report_reg <= cancel_take;
+  end
+
   a_report_after_build :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_job_valid |-> !building_reg);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_job_valid && !cancel_report_reg |-> !building_reg);
+
+  // Results that wait for a boundary, and the ones that a rollback accepted over them cancels.
+  // Each cancel of a result of the loop is reported once, as a failed job of its kind.
+  logic [  NUM_CHAINS-1:0] ready_reg;
+  logic [  NUM_CHAINS-1:0] rb_last_reg;
+  logic [  NUM_CHAINS-1:0] due_reg;
+  logic [2*NUM_CHAINS-1:0] kind_reg;
+  logic [  NUM_CHAINS-1:0] due_rise;
+
+  always_comb begin
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      due_rise[chain] = s_ch_rb_pending[chain] && !rb_last_reg[chain] && ready_reg[chain] &&
+          !s_swap[chain] && kind_reg[2*chain+:2] != 2'd3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_reg   <= '0;
+      rb_last_reg <= '0;
+      due_reg     <= '0;
+      kind_reg    <= '0;
+    end else begin
+      rb_last_reg <= s_ch_rb_pending;
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        if (m_bld_done && m_bld_chain == 6'(chain)) begin
+          ready_reg[chain] <= 1'b1;
+          kind_reg[2*chain+:2] <= job_kind_reg;
+        end else if (s_swap[chain] || s_bld_abort[chain] || s_ch_rollback[chain] ||
+                     s_ch_env_changed[chain] || (s_bld_started && m_bld_chain == 6'(chain))) begin
+          ready_reg[chain] <= 1'b0;
+        end
+        if (due_rise[chain]) begin
+          due_reg[chain] <= 1'b1;
+        end else if (cancel_report_reg && m_job_valid && m_job_chain == 6'(chain)) begin
+          due_reg[chain] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_cancel_reported :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) cancel_report_reg |->
+      m_job_valid && !m_job_ok && m_job_chain < NUM_CHAINS && due_reg[m_job_chain] &&
+      m_job_kind == kind_reg[2*m_job_chain+:2]);
+
+  // every due report comes within the chains ahead of it and one report of a job
+  logic [7:0] due_wait_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || due_reg == '0) due_wait_reg <= '0;
+    else if (due_wait_reg != 8'hff) due_wait_reg <= due_wait_reg + 1'b1;
+  end
+
+  a_cancel_soon :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) due_wait_reg <= 8'(NUM_CHAINS + 2));
 
   // reads have no backpressure, so a request must find room
   a_crd_room :
@@ -123,25 +196,33 @@ endmodule
 bind gd_lutb gd_lutb_sva #(
     .NUM_CHAINS(NUM_CHAINS)
 ) u_gd_lutb_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .m_bld_start   (m_bld_start),
-    .m_bld_chain   (m_bld_chain),
-    .m_bld_gen     (m_bld_gen),
-    .m_bld_check   (m_bld_check),
-    .s_bld_started (s_bld_started),
-    .s_bld_refused (s_bld_refused),
-    .s_bld_stale   (s_bld_stale),
-    .s_bld_abort   (s_bld_abort),
-    .m_wr_en       (m_wr_en),
-    .m_bld_done    (m_bld_done),
-    .m_job_valid   (m_job_valid),
-    .s_crd_req     (s_crd_req),
-    .crd_fifo_ready(crd_fifo_ready),
-    .m_crd_valid   (m_crd_valid),
-    .m_crd_last    (m_crd_last),
-    .m_crd_count   (m_crd_count),
-    .job_kind_reg  (job_kind_reg),
-    .job_gen_reg   (job_gen_reg),
-    .s_ch_gen      (s_ch_gen)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .m_bld_start     (m_bld_start),
+    .m_bld_chain     (m_bld_chain),
+    .m_bld_gen       (m_bld_gen),
+    .m_bld_check     (m_bld_check),
+    .s_bld_started   (s_bld_started),
+    .s_bld_refused   (s_bld_refused),
+    .s_bld_stale     (s_bld_stale),
+    .s_bld_abort     (s_bld_abort),
+    .m_wr_en         (m_wr_en),
+    .m_bld_done      (m_bld_done),
+    .m_job_valid     (m_job_valid),
+    .m_job_chain     (m_job_chain),
+    .m_job_kind      (m_job_kind),
+    .m_job_ok        (m_job_ok),
+    .cancel_take     (cancel_take),
+    .s_ch_rb_pending (s_ch_rb_pending),
+    .s_swap          (s_swap),
+    .s_ch_rollback   (s_ch_rollback),
+    .s_ch_env_changed(s_ch_env_changed),
+    .s_crd_req       (s_crd_req),
+    .crd_fifo_ready  (crd_fifo_ready),
+    .m_crd_valid     (m_crd_valid),
+    .m_crd_last      (m_crd_last),
+    .m_crd_count     (m_crd_count),
+    .job_kind_reg    (job_kind_reg),
+    .job_gen_reg     (job_gen_reg),
+    .s_ch_gen        (s_ch_gen)
 );

@@ -474,6 +474,31 @@ module gd_lutb #(
     end
   end
 
+  // builds of every chain that wait for a boundary, and the results that an accepted rollback
+  // cancels among them
+  reg  [ NUM_CHAINS-1:0] ready_reg;
+  wire                   cancel_valid;
+  wire [`GD_CHAIN_W-1:0] cancel_chain;
+  wire [            1:0] cancel_kind;
+  wire                   cancel_take = cancel_valid && job_state_reg != JOB_REPORT;
+
+  gd_lutb_cancel #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_cancel (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_ready     (ready_reg),
+      .s_done      (m_bld_done),
+      .s_done_chain(job_chain_reg),
+      .s_done_kind (job_kind_reg),
+      .s_rb_pending(s_ch_rb_pending),
+      .s_swap      (s_swap),
+      .m_valid     (cancel_valid),
+      .m_chain     (cancel_chain),
+      .m_kind      (cancel_kind),
+      .s_take      (cancel_take)
+  );
+
   // job sequence
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -652,6 +677,14 @@ module gd_lutb #(
 
         default: job_state_reg <= JOB_IDLE;
       endcase
+
+      // a cancelled result is reported in a cycle with no report of a job
+      if (cancel_take) begin
+        job_valid_reg    <= 1'b1;
+        report_chain_reg <= cancel_chain;
+        report_kind_reg  <= cancel_kind;
+        report_ok_reg    <= 1'b0;
+      end
     end
   end
 
@@ -711,8 +744,7 @@ module gd_lutb #(
     end
   endfunction
 
-  // builds of every chain that wait for a boundary, and queued inits of every chain
-  reg [NUM_CHAINS-1:0] ready_reg;
+  // queued inits of every chain
   reg [3*NUM_CHAINS-1:0] init_count_reg;
   reg [NUM_CHAINS-1:0] ch_busy;
   reg [TEMP_W*NUM_CHAINS-1:0] active_temp;

@@ -6,6 +6,7 @@ rtl/lutb/gd_power_table.v
 rtl/lutb/gd_basis_map.v
 rtl/lutb/gd_lutb_lane.v
 rtl/lutb/gd_lutb_acc.v
+rtl/lutb/gd_lutb_cancel.v
 rtl/lutb/gd_lutb_eval.v
 rtl/lutb/gd_lutb.v
 dv/sva/gd_lutb_sva.sv

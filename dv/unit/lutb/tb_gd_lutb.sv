@@ -426,9 +426,18 @@ module tb_gd_lutb;
 
   job_t job_log[$];
 
+  // reports of results cancelled by an accepted rollback, kept apart from the reports of jobs
+  job_t cancel_log[$];
+  bit cancel_last;
+
   always @(posedge clk) begin
+    cancel_last <= u_dut.cancel_take;
     if (rst_n && m_job_valid) begin
-      job_log.push_back('{chain: m_job_chain, kind: m_job_kind, ok: m_job_ok});
+      if (cancel_last) begin
+        cancel_log.push_back('{chain: m_job_chain, kind: m_job_kind, ok: m_job_ok});
+      end else begin
+        job_log.push_back('{chain: m_job_chain, kind: m_job_kind, ok: m_job_ok});
+      end
     end
   end
 
@@ -1420,6 +1429,93 @@ module tb_gd_lutb;
   // An init, an image and an update whose builds would start while a rollback of their chain
   // waits are dropped. The image's coefficients are still taken, so its command can end, and
   // no coefficient set changes. After the boundary an image builds as usual.
+  // the accepted rollback raises the pending bit in the cycle after it, as the banks do
+  task automatic accept_rollback(int chain, bit swap_too = 1'b0);
+    @(negedge clk);
+    s_ch_rb_pending[chain] = 1'b1;
+    s_swap[chain] = swap_too;
+    @(negedge clk);
+    s_swap[chain] = 1'b0;
+  endtask
+
+  task automatic apply_rollback(int chain);
+    @(negedge clk);
+    s_ch_rb_pending[chain] = 1'b0;
+    s_ch_rollback[chain]   = 1'b1;
+    @(negedge clk);
+    s_ch_rollback[chain] = 1'b0;
+  endtask
+
+  task automatic expect_cancel(int chain, int kind, int limit, string label);
+    int waited = 0;
+    while (cancel_log.size() == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (cancel_log.size() == 0) begin
+      $error("%s: no report of the cancelled result within %0d cycles", label, limit);
+      errors++;
+      return;
+    end
+    if (cancel_log[0].chain != chain || cancel_log[0].kind != kind || cancel_log[0].ok) begin
+      $error("%s: cancel report chain %0d kind %0d ok %0d, expected chain %0d kind %0d ok 0",
+             label, cancel_log[0].chain, cancel_log[0].kind, cancel_log[0].ok, chain, kind);
+      errors++;
+    end
+    void'(cancel_log.pop_front());
+  endtask
+
+  // a result that waits for its boundary and is cancelled by an accepted rollback is reported
+  // as a failed job of its kind, once, and one swapped in at that boundary is not
+  task automatic test_ready_cancel();
+    int chain = 1;
+    int other = 2;
+    coef_set_t set = random_set(1);
+    logic [7:0] gen_before = s_upd_gen;
+    cancel_log.delete();
+
+    set_roles(chain, 0, 1, 2);
+    s_upd_gen = s_ch_gen[8*chain+:8];
+    upd_count = next_count(chain);
+    run_build(KIND_UPDATE, chain, set, "update cancelled while ready");
+    accept_rollback(chain);
+    expect_cancel(chain, KIND_UPDATE, NUM_CHAINS + 4, "ready update");
+    repeat (20) @(posedge clk);
+    if (cancel_log.size() != 0) begin
+      $error("ready update: cancel reported twice");
+      errors++;
+    end
+    apply_rollback(chain);
+
+    set_roles(chain, 0, 1, 2);
+    run_build(KIND_IMAGE, chain, set, "image swapped at the acceptance");
+    accept_rollback(chain, 1'b1);
+    repeat (NUM_CHAINS + 8) @(posedge clk);
+    if (cancel_log.size() != 0) begin
+      $error("image swapped in at the boundary of the acceptance reported as cancelled");
+      errors++;
+    end
+    apply_rollback(chain);
+
+    // two chains in one cycle, the lower first, and an init keeps its kind
+    set_roles(chain, 0, 1, 2);
+    set_roles(other, 0, 1, 2);
+    run_build(KIND_INIT, other, identity_set(), "init cancelled while ready");
+    run_build(KIND_IMAGE, chain, set, "image cancelled while ready");
+    @(negedge clk);
+    s_ch_rb_pending[chain] = 1'b1;
+    s_ch_rb_pending[other] = 1'b1;
+    expect_cancel(chain, KIND_IMAGE, NUM_CHAINS + 4, "ready image");
+    expect_cancel(other, KIND_INIT, 4, "ready init");
+    apply_rollback(chain);
+    apply_rollback(other);
+    if (job_log.size() != 0) begin
+      $error("%0d job reports with the cancels", job_log.size());
+      errors++;
+    end
+    s_upd_gen = gen_before;
+  endtask
+
   task automatic test_rollback_wait();
     int chain = 2;
     int taken;
@@ -1468,7 +1564,7 @@ module tb_gd_lutb;
     // the rollback takes effect; a later image builds
     @(negedge clk);
     s_ch_rb_pending[chain] = 1'b0;
-    s_ch_gen[8*chain+:8] = s_ch_gen[8*chain+:8] + 8'd1;
+    s_ch_gen[8*chain+:8]   = s_ch_gen[8*chain+:8] + 8'd1;
     set_roles(chain, 2, 1, 0);
     run_build(KIND_IMAGE, chain, after, "image after the rollback");
     swap_chain(chain);
@@ -1568,6 +1664,8 @@ module tb_gd_lutb;
     test_start_window();
     $display("%0d: rollback wait", cycle);
     test_rollback_wait();
+    $display("%0d: ready cancel", cycle);
+    test_ready_cancel();
     $display("%0d: reset in build", cycle);
     test_reset_in_build();
 
