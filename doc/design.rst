@@ -220,6 +220,13 @@ gd_lutb
   a build and reported with ``m_job_ok`` low and on ``m_stale_valid``, which
   ``gd_top_update`` merges into ``m_res_*`` with code 5. A stale step ends
   with step result 3.
+* ``gd_lutb_cancel`` keeps the kind of the last build of each chain. A rise
+  of ``s_ch_rb_pending`` while that build is ready and no swap takes it in
+  the same boundary read means that the accepted rollback cancelled it, and
+  unless a step built it, the cancel is reported on ``m_job_*`` with
+  ``m_job_ok`` low, lowest chain first, in a cycle in which the builder
+  reports no job of its own. The guard then shows ``RESULT`` 7, and the loop
+  releases the chain of an update, as for a build that the acceptance aborts.
 
 gd_obs, gd_cap and gd_align
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
