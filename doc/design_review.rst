@@ -784,14 +784,15 @@ listed here with its fix, including one that turned out to lie in the test.
        it at the invalidation. Found by ``safety_settings_storm`` once the
        model took the boundary timing of the specification.
      - low
-     - The specification (LUT banks) gives the cycle ``w + 5`` in which the
-       banks take the start of an init written in cycle ``w`` with the
-       builder idle, one cycle later at a boundary read, as the design
-       behaves. An invalidation in a boundary read up to that cycle leaves
-       the init queued to be built after it, so an init written from
-       ``t + 116`` for a strobe in cycle ``t`` is built.
-     - ``safety_settings_storm`` seed 1, against a model that follows the
-       start cycle
+     - The specification (LUT banks) states the cycles as the design
+       behaves. The banks are invalidated in cycle ``t + 2`` for the strobe
+       in cycle ``t`` that applies the commit, not at its boundary read, and
+       take the start of an init written in cycle ``w`` with the builder idle
+       in cycle ``w + 5``, one cycle later at a boundary read. An init whose
+       start comes in the cycle of the invalidation or later is built after
+       it, so the init of this case is built.
+     - ``safety_settings_storm`` seed 1, against a model that follows these
+       cycles
    * - 67
      - Rechecks exempt from share credit let software rollbacks starve other
        chains. A chain cycles through an update swap, a ``CH_CMD.ROLLBACK``

@@ -595,12 +595,10 @@ would start in the cycle of the chain's boundary read waits one cycle.
 With the builder idle and no job waiting in its order, the banks take the
 start of an init whose ``CH_CMD`` write completes in cycle ``w`` in cycle
 ``w + 5``, or in cycle ``w + 6`` when ``w + 5`` is the chain's boundary read.
-Until then the init waits in the builder's queue, so an invalidation in a
-boundary read up to that cycle leaves it queued and it is built after the
-invalidation. An invalidation in a later boundary read aborts its build. For
-a commit boundary of a strobe in cycle ``t`` that changes the chain's
-``CH_ENV``, an init written in cycle ``t + 116`` or later is therefore built,
-and one written in cycle ``t + 115`` or earlier is aborted.
+Until then the init waits in the builder's queue. An invalidation in a cycle
+up to and including the one in which the banks take the start therefore
+leaves the init queued, and it is built after the invalidation, while an
+invalidation in a later cycle aborts its build.
 
 ``CH_STATUS.SHADOW`` shows the shadow bank alone. An init or image load that
 waits in the builder's queue leaves it as it was, that is, empty, ready with
@@ -635,7 +633,13 @@ usual, unless its generation is then stale. Steps follow their own rules
 A commit that changes a chain's ``ENV_SHIFT`` or neighbor offsets clears all
 three valid bits of that chain, empties the shadow and drops a pending
 rollback, so the chain stays in DPD bypass until an init or image load builds
-and swaps a new active bank. The invalidation aborts a build of the chain in
+and swaps a new active bank. The banks are invalidated in cycle ``t + 2`` for
+the strobe in cycle ``t`` that applies the commit, ahead of its boundary, and
+the valid bits, ``SHADOW`` and ``BANK_GEN`` of ``CH_STATUS`` change in cycle
+``t + 3``. The chain is already in DPD bypass then, because its ``CH_ENV``
+can be written only with ``DPD_EN`` low in both copies. An init written with
+the builder idle in cycle ``t - 3`` or later is built after the invalidation,
+and one written in cycle ``t - 4`` or earlier is aborted by it. The invalidation aborts a build of the chain in
 progress, of any job. An init or image load that the banks have not yet
 taken waits in the builder's queue and is built after it, while an update or
 step is then dropped as stale at its start.
@@ -1278,12 +1282,13 @@ Outcome where requests meet
        boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
        generation is dropped
-   * - ``CH_CMD.INIT`` written with the builder idle a few cycles before a
-       boundary read that invalidates the chain's banks
-     - the banks take the init's start in cycle ``w + 5``, or ``w + 6`` if
-       that is the boundary read (LUT banks). An init started after the
-       invalidation is built and swapped in at a later boundary, and one
-       started before it is aborted with ``CH_STATUS.RESULT`` 7
+   * - ``CH_CMD.INIT`` written with the builder idle near a commit that
+       invalidates the chain's banks, applied by a strobe in cycle ``t``
+     - the banks are invalidated in cycle ``t + 2`` and take the init's start
+       in cycle ``w + 5`` (LUT banks). An init written in cycle ``t - 3`` or
+       later, including one written in the commit's boundary read window, is
+       built and swapped in at a later boundary. One written in cycle
+       ``t - 4`` or earlier is aborted with ``CH_STATUS.RESULT`` 7
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued. Its build replaces the result, which counts as
        superseded, only if that result is still ready when the init starts.
