@@ -1110,7 +1110,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x030: *field_mask = 0x071f1f03u; return &model.solve_ctrl;
     case 0x034: *field_mask = 0xffffffffu; return &model.solve_min_drive;
     case 0x038: *field_mask = 0xffffffffu; return &model.solve_coef_bound;
-    case 0x040: *field_mask = 0x0000ffffu; return &model.guard_margin;
+    case 0x040: *field_mask = 0x00001fffu; return &model.guard_margin;
     case 0x044: *field_mask = 0xffffffffu; return &model.guard_pwr_limit;
     case 0x048: *field_mask = 0x0000ffffu; return &model.guard_sat_limit;
     case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
@@ -1596,14 +1596,80 @@ int gd_model_guard_count(int chain, int which) {
 
 int gd_model_muted(int chain) { return chains[chain].muted; }
 
-/* verdict on probation: E against the larger of the stored E and GUARD_MARGIN.FLOOR, times
-   MARGIN in Q2.6 */
+/* error metric code */
+
+__extension__ typedef unsigned __int128 wide_t;
+
+static int floor_log2(wide_t v) {
+  int bit = -1;
+  while (v != 0) {
+    v >>= 1;
+    bit++;
+  }
+  return bit;
+}
+
+/* the top 24 bits of v, with the bit below them at 2^23 */
+static uint64_t mantissa24(wide_t v, int msb) {
+  return (uint64_t)(msb >= 23 ? v >> (msb - 23) : v << (23 - msb));
+}
+
+int gd_model_error_code(long long sxx, long long syy, long long syx_re, long long syx_im) {
+  wide_t p, q, d, product;
+  uint64_t re, im, mp, md, r, n, g;
+  int lp, ld, e, x;
+  if (sxx <= 0 || syy <= 0 || (syx_re == 0 && syx_im == 0)) return 0xffff;
+  p = (wide_t)(uint64_t)syy * (uint64_t)sxx;
+  re = (uint64_t)(syx_re < 0 ? -syx_re : syx_re);
+  im = (uint64_t)(syx_im < 0 ? -syx_im : syx_im);
+  q = (wide_t)re * re + (wide_t)im * im;
+  if (q > p) return -1;
+  d = p - q;
+  if (d == 0) return 0x0000;
+
+  lp = floor_log2(p);
+  ld = floor_log2(d);
+  mp = mantissa24(p, lp);
+  md = mantissa24(d, ld);
+  r = ((uint64_t)1 << 47) / mp;
+  product = (wide_t)md * r;
+  if (product >= ((wide_t)1 << 47)) {
+    e = ld - lp;
+    n = (uint64_t)(product >> 36);
+    g = (uint64_t)(product >> 35) & 1u;
+  } else {
+    e = ld - lp - 1;
+    n = (uint64_t)(product >> 35);
+    g = (uint64_t)(product >> 34) & 1u;
+  }
+  n += g;
+  if (n == 4096) {
+    n = 2048;
+    e++;
+  }
+  x = e + 32;
+  if (x > 31) return 0xffff;
+  if (x < 0) return 0x0000;
+  return (x << 11) | (int)(n & 0x7ffu);
+}
+
+/* verdict on probation: value(new) * 64 > value(max(stored, floor code)) * MARGIN, exactly */
 int gd_model_verdict_fails(int e_stored, int e) {
   uint64_t margin = model.guard_margin & 0xffu;
-  uint64_t least = (model.guard_margin >> 8) & 0xffu;
-  uint64_t reference = (uint64_t)(e_stored & 0xffff);
-  if (reference < least) reference = least;
-  return (uint64_t)(e & 0xffff) * 64u > reference * margin;
+  uint32_t floor_code = ((model.guard_margin >> 8) & 0x1fu) << 11;
+  uint32_t reference = (uint32_t)e_stored & 0xffffu;
+  uint32_t code = (uint32_t)e & 0xffffu;
+  uint64_t left, right;
+  int shift;
+  if (reference < floor_code) reference = floor_code;
+  left = (2048u + (code & 0x7ffu)) * 64u;
+  right = (2048u + (reference & 0x7ffu)) * margin;
+  shift = (int)(code >> 11) - (int)(reference >> 11);
+  if (shift >= 0)
+    left <<= shift;
+  else
+    right <<= -shift;
+  return left > right;
 }
 
 void gd_model_defer_rollback(int chain, int on) {

@@ -68,6 +68,7 @@ int gd_model_active_gen(void);
 int gd_model_guard_count(int chain, int which);
 int gd_model_muted(int chain);
 int gd_model_verdict_fails(int e_stored, int e);
+int gd_model_error_code(long long sxx, long long syy, long long syx_re, long long syx_im);
 int gd_model_lut_word(int chain, int role, int branch, int entry, int half);
 int gd_model_rsqrt(int idx);
 int gd_model_power(int order, int entry);

@@ -762,20 +762,74 @@ static void test_clear_at_strobe(void) {
     for (offset = -4; offset <= 6; offset++) clear_trial(premuted, offset);
 }
 
-/* GUARD_MARGIN.FLOOR raises the stored E that the verdict compares with */
+/* CH_ERR codes worked by hand */
+static void test_error_code(void) {
+  check(gd_model_error_code(0, 5, 1, 0) == 0xffff, "Sxx zero", gd_model_error_code(0, 5, 1, 0),
+        0xffff);
+  check(gd_model_error_code(5, 0, 1, 0) == 0xffff, "Syy zero", gd_model_error_code(5, 0, 1, 0),
+        0xffff);
+  check(gd_model_error_code(5, 5, 0, 0) == 0xffff, "Syx zero", gd_model_error_code(5, 5, 0, 0),
+        0xffff);
+  check(gd_model_error_code(25, 25, 25, 0) == 0, "exact copy", gd_model_error_code(25, 25, 25, 0),
+        0);
+  check(gd_model_error_code(25, 25, 0, -25) == 0, "exact copy turned",
+        gd_model_error_code(25, 25, 0, -25), 0);
+
+  /* E = 1/2: e = -1, n = 2^11 */
+  check(gd_model_error_code(2, 1, 1, 0) == 0xf800, "E one half", gd_model_error_code(2, 1, 1, 0),
+        0xf800);
+
+  /* E = 1/3: r = 11184810, q below 2^47, n = 2730 rounded up by bit 34 */
+  check(gd_model_error_code(3, 1, 1, 1) == 0xf2ab, "E one third", gd_model_error_code(3, 1, 1, 1),
+        0xf2ab);
+
+  /* E = 2^-40 is below the range, 447 * 2^-40 is in the lowest exponent (n = 3576) and
+     3342 * 2^-40 in the fourth (n = 3342) */
+  check(gd_model_error_code((1LL << 40) + 1, 1, 1LL << 20, 0) == 0x0000, "below the range",
+        gd_model_error_code((1LL << 40) + 1, 1, 1LL << 20, 0), 0);
+  check(gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 1448) == 0x05f8, "lowest exponent",
+        gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 1448), 0x05f8);
+  check(gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 1447) == 0x1d0e, "exponent 3",
+        gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 1447), 0x1d0e);
+
+  /* n rounded up to 2^12 moves to the next exponent: E = 2^-19 - 2^-40 and 2^-15 - 2^-32 */
+  check(gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 0) == 0x6800, "carry at 2^-19",
+        gd_model_error_code(1LL << 20, 1LL << 20, 1048575, 0), 0x6800);
+  check(gd_model_error_code(1LL << 32, 1, 65535, 0) == 0x8800, "carry at 2^-15",
+        gd_model_error_code(1LL << 32, 1, 65535, 0), 0x8800);
+
+  /* E = 1 - 2^-16 rounds up to 1, beyond the range */
+  check(gd_model_error_code(1LL << 32, 1, 256, 0) == 0xffff, "E rounded to 1",
+        gd_model_error_code(1LL << 32, 1, 256, 0), 0xffff);
+}
+
+/* verdict on codes: value(new) * 64 against value(max(stored, FLOOR code)) * MARGIN */
 static void test_guard_floor(void) {
   start();
-  check(gd_model_verdict_fails(0, 1), "stored 0 fails E 1 with FLOOR 0", 0, 1);
-  write_reg(0x040, 0x160);
-  check(!gd_model_verdict_fails(0, 1), "FLOOR 1 passes E 1", 1, 0);
-  check(gd_model_verdict_fails(0, 2), "FLOOR 1 fails E 2 at 1.5", 0, 1);
-  write_reg(0x040, 0x280);
-  check(!gd_model_verdict_fails(0, 4) && !gd_model_verdict_fails(2, 4), "FLOOR 2 passes E 4", 1, 0);
-  check(gd_model_verdict_fails(2, 5), "FLOOR 2 fails E 5", 0, 1);
-  check(!gd_model_verdict_fails(3, 6) && gd_model_verdict_fails(3, 7), "stored above FLOOR", 0, 0);
+  check(!gd_model_verdict_fails(0, 0x0400), "stored 0 passes 1.5 times its value", 0, 0);
+  check(gd_model_verdict_fails(0, 0x0401), "stored 0 fails one step above 1.5", 0, 1);
+  check(gd_model_verdict_fails(0x3000, 0x3401) && !gd_model_verdict_fails(0x3000, 0x3400),
+        "margin 1.5 at another exponent", 0, 0);
+  check(!gd_model_verdict_fails(0x3000, 0x2fff) && !gd_model_verdict_fails(0x3000, 0x0000),
+        "lower E passes", 0, 0);
+  check(!gd_model_verdict_fails(0x2400, 0x2900) && gd_model_verdict_fails(0x2400, 0x2901),
+        "across an exponent step", 0, 0);
+  write_reg(0x040, 0x0560);
+  check(!gd_model_verdict_fails(0, 0x2c00) && gd_model_verdict_fails(0, 0x2c01),
+        "FLOOR 5 raises a stored 0", 0, 0);
+  check(!gd_model_verdict_fails(0x3000, 0x3400) && gd_model_verdict_fails(0x3000, 0x3401),
+        "stored above FLOOR", 0, 0);
+  write_reg(0x040, 0x0000);
+  check(gd_model_verdict_fails(0, 0) && gd_model_verdict_fails(0xffff, 0),
+        "MARGIN 0 fails every E", 0, 1);
+  write_reg(0x040, 0x0040);
+  check(!gd_model_verdict_fails(0x1234, 0x1234) && gd_model_verdict_fails(0x1234, 0x1235),
+        "MARGIN 1.0", 0, 0);
   write_reg(0x040, 0xffff);
-  check(!gd_model_verdict_fails(0, 0x1fd) && gd_model_verdict_fails(0, 0x3fc),
-        "largest FLOOR and MARGIN", 0, 0);
+  check(!gd_model_verdict_fails(0, 0xffff), "largest FLOOR and MARGIN", 0, 0);
+  write_reg(0x040, 0x1f7f);
+  check(gd_model_verdict_fails(0, 0xffff) && !gd_model_verdict_fails(0, 0xfbfb),
+        "largest FLOOR, MARGIN 0x7f", 0, 0);
 }
 
 /* an init or image requested while a rollback of the chain is pending is dropped */
@@ -1146,6 +1200,7 @@ int gd_model_self_test(void) {
   test_mute_at_swap();
   test_swap_trials();
   test_clear_at_strobe();
+  test_error_code();
   test_guard_floor();
   test_build_behind_rollback();
   test_build_queued_behind_rollback();
