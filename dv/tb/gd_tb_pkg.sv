@@ -53,6 +53,16 @@ package gd_tb_pkg;
   import "DPI-C" function void gd_model_boundary_now(input int chain);
   import "DPI-C" function int gd_model_guard_rollback(input int chain);
   import "DPI-C" function void gd_model_settle_active(input int chain);
+  import "DPI-C" function int gd_model_verdict_fails(
+    input int e_stored,
+    input int e
+  );
+  import "DPI-C" function int gd_model_error_code(
+    input longint sxx,
+    input longint syy,
+    input longint syx_re,
+    input longint syx_im
+  );
   import "DPI-C" function int gd_model_ch_status(
     input  int chain,
     output int mask
@@ -233,6 +243,11 @@ package gd_tb_pkg;
   function automatic void report_error(string text);
     error_count++;
     $error("%s", text);
+  endfunction
+
+  // value of a CH_ERR error code
+  function automatic real error_value(bit [15:0] code);
+    return real'(2048 + int'(code[10:0])) * (2.0 ** (int'(code[15:11]) - 43));
   endfunction
 
   function automatic bit [15:0] chain_reg(int chain, bit [15:0] offset);

@@ -519,7 +519,6 @@ package gd_agree_tests_pkg;
   // a capture of the target with a strobe inside it: a plain boundary, a commit boundary and
   // a swap of the chain's banks
   class gd_agree_capture_aborts extends gd_sched_test;
-    localparam int GuardMargin = 'h60;
     bit [31:0] error_before;
     int completed_before;
 
@@ -627,24 +626,22 @@ package gd_agree_tests_pkg;
       $display("chain %0d: CH_STATUS 0x%08h, CH_ERR 0x%08h before the swap and 0x%08h after it",
                target, status, error_before, error_metric);
       if (observations[15:0] == completed_before + 1) begin
-        bit failed = 64 * int'(error_metric[31:16]) > int'(error_before[15:0]) * GuardMargin;
+        bit failed = gd_model_verdict_fails(int'(error_before[15:0]), int'(error_metric[31:16])) != 0;
         if (failed && (!status[5] || status[22:20] != 3'd6 || error_metric[15:0] != error_before[15:0]))
           report_error($sformatf(
-                       "chain %0d: verdict E %0d above %0d times 0x%0h/64 with CH_STATUS 0x%08h and stored E %0d",
+                       "chain %0d: verdict code 0x%04h fails against stored 0x%04h at the reset GUARD_MARGIN, CH_STATUS 0x%08h and stored code 0x%04h",
                        target,
                        error_metric[31:16],
                        error_before[15:0],
-                       GuardMargin,
                        status,
                        error_metric[15:0]
                        ));
         if (!failed && (status[5] || error_metric[15:0] != error_metric[31:16]))
           report_error($sformatf(
-                       "chain %0d: verdict E %0d within %0d times 0x%0h/64 with CH_STATUS 0x%08h and stored E %0d",
+                       "chain %0d: verdict code 0x%04h passes against stored 0x%04h at the reset GUARD_MARGIN, CH_STATUS 0x%08h and stored code 0x%04h",
                        target,
                        error_metric[31:16],
                        error_before[15:0],
-                       GuardMargin,
                        status,
                        error_metric[15:0]
                        ));
@@ -837,7 +834,7 @@ package gd_agree_tests_pkg;
       bit [127:0] trailer;
       longint start, base;
       int xi[4096], xq[4096], yi[4096], yq[4096], oi[4096], oq[4096];
-      int lag;
+      int lag, expected_code;
       real best, expected, seen;
       set_budget(2000000);
       bring_up();
@@ -915,26 +912,28 @@ package gd_agree_tests_pkg;
         end
       end
 
-      // E at that lag against the actuator input
+      // E at that lag against the actuator input, coded from the exact sums
       begin
-        real syy = 0.0, sxx = 0.0, re = 0.0, im = 0.0;
+        longint syy = 0, sxx = 0, re = 0, im = 0;
         for (int n = WindowStart; n < WindowStart + Window; n++) begin
-          syy += real'(oi[n+lag]) * oi[n+lag] + real'(oq[n+lag]) * oq[n+lag];
-          sxx += real'(xi[n]) * xi[n] + real'(xq[n]) * xq[n];
-          re += real'(oi[n+lag]) * xi[n] + real'(oq[n+lag]) * xq[n];
-          im += real'(oq[n+lag]) * xi[n] - real'(oi[n+lag]) * xq[n];
+          syy += longint'(oi[n+lag]) * oi[n+lag] + longint'(oq[n+lag]) * oq[n+lag];
+          sxx += longint'(xi[n]) * xi[n] + longint'(xq[n]) * xq[n];
+          re += longint'(oi[n+lag]) * xi[n] + longint'(oq[n+lag]) * xq[n];
+          im += longint'(oq[n+lag]) * xi[n] - longint'(oi[n+lag]) * xq[n];
         end
-        expected = syy > 0.0 && sxx > 0.0 ? 1.0 - (re * re + im * im) / (syy * sxx) : 1.0;
+        expected_code = gd_model_error_code(sxx, syy, re, im);
       end
-      seen = real'(error_metric[31:16]) / 65536.0;
-      $display("chain %0d: lag %0d, E %f from the export, CH_ERR 0x%08h (E %f)", target, lag,
-               expected, error_metric, seen);
-      if (seen > expected + Tolerance)
+      expected = error_value(16'(expected_code));
+      seen = error_value(error_metric[31:16]);
+      $display("chain %0d: lag %0d, code 0x%04h (E %g) from the export, CH_ERR 0x%08h (E %g)",
+               target, lag, expected_code, expected, error_metric, seen);
+      if (expected_code < 0 || seen > expected + Tolerance)
         report_error($sformatf(
-                     "chain %0d: CH_ERR 0x%08h reads E %f, the export gives %f at lag %0d",
+                     "chain %0d: CH_ERR 0x%08h reads E %g, the export gives code 0x%04h (E %g) at lag %0d",
                      target,
                      error_metric,
                      seen,
+                     expected_code,
                      expected,
                      lag
                      ));

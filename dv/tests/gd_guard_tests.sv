@@ -3,11 +3,6 @@ package gd_guard_tests_pkg;
   import gd_top_tests_pkg::*;
   import gd_safety_tests_pkg::*;
 
-  import "DPI-C" function int gd_model_verdict_fails(
-    input int e_stored,
-    input int e
-  );
-
   // status of chain 0 against the model and against the bits given
   class gd_guard_test extends gd_safety_test;
     function new(gd_env env, string name);
@@ -183,14 +178,16 @@ package gd_guard_tests_pkg;
     endtask
   endclass
 
-  // GUARD_MARGIN.FLOOR: the register field, then a stored E of 0 and a later E of 1 LSB on
-  // probation, failing with FLOOR 0 and passing with FLOOR 1. The receiver noise that gives E
-  // 1 LSB is found on observations off probation, which store every E.
+  // GUARD_MARGIN.FLOOR: the register field, then a stored code 0x0000 from an exact copy and a
+  // later E from receiver noise on probation, failing with FLOOR 0 and passing with a FLOOR two
+  // exponents above the noise. The noise code is found on observations off probation, which
+  // store every E.
   class gd_guard_floor extends gd_guard_test;
     localparam int Noises[7] = '{16, 20, 24, 28, 32, 36, 40};
     localparam int CopyDelay = 6;
     int noise = -1;
     int copy_noise = -1;
+    bit [4:0] floor_high;
 
     function new(gd_env env);
       super.new(env, "guard_floor");
@@ -224,7 +221,7 @@ package gd_guard_tests_pkg;
     task register_field();
       read_expect(RegGuardMargin, 32'h0000_0060, 32'h0000_ffff, "GUARD_MARGIN reset");
       write(RegGuardMargin, 32'h0000_a5c3);
-      read_expect(RegGuardMargin, 32'h0000_a5c3, 32'h0000_ffff, "GUARD_MARGIN both fields");
+      read_expect(RegGuardMargin, 32'h0000_05c3, 32'h0000_ffff, "GUARD_MARGIN both fields");
       write(RegGuardMargin, 32'h0000_0700, 4'b0010);
       read_expect(RegGuardMargin, 32'h0000_07c3, 32'h0000_ffff, "GUARD_MARGIN.FLOOR byte");
       write(RegGuardMargin, 32'h0000_0011, 4'b0001);
@@ -258,7 +255,7 @@ package gd_guard_tests_pkg;
       stop_and_settle(on_probation && status[5]);
       copy_noise = -1;
       if (!on_probation) read(chain_reg(0, ChErr), error_metric);
-      $display("cycle %0d: noise %0d, CH_ERR stored %0d last %0d, CH_STATUS 0x%08h", vif.cycle,
+      $display("cycle %0d: noise %0d, CH_ERR stored 0x%04h last 0x%04h, CH_STATUS 0x%08h", vif.cycle,
                level, error_metric[15:0], error_metric[31:16], status);
     endtask
 
@@ -305,28 +302,29 @@ package gd_guard_tests_pkg;
 
     task calibrate();
       bit [31:0] error_metric;
-      int ones[$];
 
-      // the clean copy first, which must read E 0
+      // the clean copy first, which must read code 0x0000
       observe(-1, 0, error_metric);
       if (error_metric[31:16] != 0) begin
         exported_metric();
         report_error($sformatf(
-                     "an observation that copies the chain's output reads E %0d, so no stored E of 0 can be set up",
+                     "an observation that copies the chain's output reads code 0x%04h, so no stored code 0x0000 can be set up",
                      error_metric[31:16]
                      ));
         return;
       end
 
-      // the middle of the noises that read E 1, away from the rounding edges of E
+      // the first noise whose code fails against a stored 0x0000 at the reset margin
       foreach (Noises[k]) begin
         observe(Noises[k], 0, error_metric);
-        if (error_metric[31:16] == 1) ones.push_back(Noises[k]);
-        if (error_metric[31:16] > 1) break;
+        if (error_metric[31:16] > 16'h0400) begin
+          noise = Noises[k];
+          floor_high = error_metric[31:27] > 5'd29 ? 5'd31 : error_metric[31:27] + 5'd2;
+          break;
+        end
       end
-      if (ones.size() == 0) report_error("no receiver noise gave an E of 1 LSB");
-      else noise = ones[ones.size()/2];
-      $display("receiver noise %0d chosen for an E of 1 LSB", noise);
+      if (noise < 0) report_error("no receiver noise gave a code above 0x0400");
+      $display("receiver noise %0d chosen, FLOOR %0d for the passing verdict", noise, floor_high);
     endtask
 
     // The set on probation must keep the output a copy of the input, or E measures its
@@ -337,15 +335,18 @@ package gd_guard_tests_pkg;
       install_image(0, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
     endtask
 
-    // a stored E of 0, then a swap on probation and an observation at E 1 LSB
-    task verdict(bit [7:0] floor_value);
+    // a stored code 0x0000, then a swap on probation and an observation with noise
+    task verdict(bit [4:0] floor_value);
       bit [31:0] error_metric, updates;
+      bit [15:0] stored;
       bit fails;
       string where = $sformatf("FLOOR %0d", floor_value);
       observe(-1, 0, error_metric);
+      stored = error_metric[15:0];
       if (error_metric[15:0] != 0)
         report_error($sformatf(
-                     "%s: stored E %0d without noise, expected 0", where, error_metric[15:0]));
+                     "%s: stored code 0x%04h without noise, expected 0x0000", where,
+                     error_metric[15:0]));
       identity_image();
       single_strobe(10);
       env.wait_cycles(250);
@@ -353,29 +354,28 @@ package gd_guard_tests_pkg;
       expect_bits(32'h0000_0d28, 32'h0000_0508, {where, ", on probation"});
       read(chain_reg(0, ChUpdates), updates);
 
-      write(RegGuardMargin, {16'd0, floor_value, 8'h60});
+      write(RegGuardMargin, {19'd0, floor_value, 8'h60});
       observe(noise, 1, error_metric);
-      if (error_metric[31:16] != 1 || error_metric[15:0] > 1)
-        report_error($sformatf(
-                     "%s: CH_ERR 0x%08h, the verdict did not see a stored 0 and an E of 1",
-                     where,
-                     error_metric
-                     ));
-      fails = gd_model_verdict_fails(0, int'(error_metric[31:16])) != 0;
+      fails = gd_model_verdict_fails(int'(stored), int'(error_metric[31:16])) != 0;
       if (fails != (floor_value == 0))
         report_error($sformatf(
-                     "%s: the model's verdict %0d on E %0d", where, fails, error_metric[31:16]));
+                     "%s: CH_ERR 0x%08h, the verdict on it is %s, which the set-up meant to avoid",
+                     where,
+                     error_metric,
+                     fails ? "a failure" : "a pass"
+                     ));
       if (fails) begin
         expect_bits(32'h0000_0838, 32'h0000_0030, {where, ", failed, in flight to the boundary"},
                     0);
-        if (error_metric[15:0] != 0)
+        if (error_metric[15:0] != stored)
           report_error($sformatf(
-                       "%s: stored E %0d after a failed verdict", where, error_metric[15:0]));
+                       "%s: stored code 0x%04h after a failed verdict, 0x%04h before it", where,
+                       error_metric[15:0], stored));
       end else begin
         expect_bits(32'h0000_0828, 32'h0000_0800, {where, ", passed, judged"});
         if (error_metric[15:0] != error_metric[31:16])
           report_error($sformatf(
-                       "%s: stored E %0d after a passed verdict on E %0d",
+                       "%s: stored code 0x%04h after a passed verdict on 0x%04h",
                        where,
                        error_metric[15:0],
                        error_metric[31:16]
@@ -412,7 +412,7 @@ package gd_guard_tests_pkg;
       calibrate();
       if (noise >= 0) begin
         verdict(0);
-        verdict(1);
+        verdict(floor_high);
       end
       check_latency("end");
       finish_checks();

@@ -778,7 +778,6 @@ package loop_case_pkg;
     // a failed verdict rolls the chain back, and its recheck is picked ahead of the oldest chains
     task case_recheck();
       localparam int Chain = 1;
-      localparam int Attempts = 3;
       counts_t earlier, later;
       bit [31:0] value, error;
       int index, recheck, input_index = Chain / Served, others = 0;
@@ -786,64 +785,57 @@ package loop_case_pkg;
       scheduler(1);
       wait_counts(Chain, base[Chain] + 2, 0, 0, earlier);
 
-      // A verdict whose E reads 0 LSB passes even a zero margin, so the case moves on to the
-      // chain's next update when that happens.
-      for (int attempt = 1; attempt <= Attempts; attempt++) begin
+      status(Chain, value);
+      if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
+
+      // The pick is given a settle far longer than an alignment, and the margin goes to zero
+      // inside it once no other chain of the input is in flight on probation, that is,
+      // waiting for its verdict. Only this chain's verdict on the input can then meet the zero
+      // margin, whatever the order of the polls.
+      write_expect(RegObsSettle, LongSettle, 0, "OBS_SETTLE");
+      next_pick(Chain, input_index, picks.size(), index);
+      if (index < 0) return;
+      wait_until(picks[index].rise + Settle);
+      forever begin
+        int busy = 0;
+        for (int c = input_index * Served; c < (input_index + 1) * Served; c++)
+        if (c != Chain) begin
+          status(c, value);
+          if (value[4] && value[3]) busy++;
+        end
+        if (busy == 0 || vif.cycle - picks[index].rise > LongSettle - 8000) break;
+        env.wait_cycles(1000);
+      end
+      if (vif.cycle - picks[index].rise > LongSettle - 8000) begin
+        fail("another chain of the input still waits for its verdict late in the settle");
+        return;
+      end
+      counts(Chain, earlier);
+      write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
+      read(RegGuardMargin, value);
+      if (value[7:0] != 8'h0 || picks[index].fall >= 0) begin
+        fail($sformatf(
+             "GUARD_MARGIN 0x%02h read back with the switch %s",
+             value[7:0],
+             picks[index].fall >= 0 ? "off" : "on"
+             ));
+        return;
+      end
+      wait_fall(index, LongSettle + 200000);
+      write_expect(RegObsSettle, Settle, 0, "OBS_SETTLE");
+
+      // a MARGIN of 0 fails every verdict, which shows RESULT 6
+      do begin
+        env.wait_cycles(200);
         status(Chain, value);
-        if (!value[3]) fail($sformatf("not on probation after an update, CH_STATUS 0x%08h", value));
-
-        // The pick is given a settle far longer than an alignment, and the margin goes to zero
-        // inside it once no other chain of the input is in flight on probation, that is,
-        // waiting for its verdict. Only this chain's verdict on the input can then meet the zero
-        // margin, whatever the order of the polls.
-        write_expect(RegObsSettle, LongSettle, 0, "OBS_SETTLE");
-        next_pick(Chain, input_index, picks.size(), index);
-        if (index < 0) return;
-        wait_until(picks[index].rise + Settle);
-        forever begin
-          int busy = 0;
-          for (int c = input_index * Served; c < (input_index + 1) * Served; c++)
-          if (c != Chain) begin
-            status(c, value);
-            if (value[4] && value[3]) busy++;
-          end
-          if (busy == 0 || vif.cycle - picks[index].rise > LongSettle - 8000) break;
-          env.wait_cycles(1000);
-        end
-        if (vif.cycle - picks[index].rise > LongSettle - 8000) begin
-          fail("another chain of the input still waits for its verdict late in the settle");
-          return;
-        end
-        counts(Chain, earlier);
-        write_expect(RegGuardMargin, 32'h0, 0, "GUARD_MARGIN");
-        read(RegGuardMargin, value);
-        if (value[7:0] != 8'h0 || picks[index].fall >= 0) begin
-          fail($sformatf(
-               "GUARD_MARGIN 0x%02h read back with the switch %s",
-               value[7:0],
-               picks[index].fall >= 0 ? "off" : "on"
-               ));
-          return;
-        end
-        wait_fall(index, LongSettle + 200000);
-        write_expect(RegObsSettle, Settle, 0, "OBS_SETTLE");
-
-        // a failed verdict shows RESULT 6, a passed one ends probation
-        do begin
-          env.wait_cycles(200);
-          status(Chain, value);
-        end while (value[22:20] != 3'd6 && value[3] && vif.cycle - picks[index].fall < 200000);
-        failed = vif.cycle;
-        write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
-        if (value[22:20] == 3'd6) break;
+      end while (value[22:20] != 3'd6 && value[3] && vif.cycle - picks[index].fall < 200000);
+      failed = vif.cycle;
+      write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
+      if (value[22:20] != 3'd6) begin
         read(chain_reg(Chain, ChErr), error);
-        $fdisplay(fd_events, "recheck_passed %0d %0d %0d", attempt, error[15:0], error[31:16]);
-        if (value[3] || error[31:16] != 16'd0 || attempt == Attempts) begin
-          fail($sformatf("verdict did not fail, CH_STATUS 0x%08h, CH_ERR 0x%08h", value, error));
-          return;
-        end
-        $display("verdict at zero margin passed with E of 0 LSB, again on the next update");
-        wait_counts(Chain, earlier.swaps + 1, 0, 0, later);
+        fail($sformatf("verdict at MARGIN 0 did not fail, CH_STATUS 0x%08h, CH_ERR 0x%08h", value,
+                       error));
+        return;
       end
       // the rollback takes effect at the next boundary and ends the flight
       do begin
