@@ -552,7 +552,11 @@ as stale (Guard verdict). Otherwise it is accepted when last-good is valid and
 no rollback is pending, and refused with ``CH_STATUS.RB_REFUSED`` set when
 not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
-it. A second rollback is refused until a swap has made last-good valid again.
+it. An init, image load or adaptive update whose result is cancelled or whose
+build is aborted this way shows ``CH_STATUS.RESULT`` 7 (superseded), and the
+chain of such an update leaves flight. A step's result is not a result of the
+loop and leaves ``RESULT`` as it was (When a step runs). A second rollback is
+refused until a swap has made last-good valid again.
 
 A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
 ``r + 1`` and is answered in that cycle. It is compared with the generation,
@@ -587,6 +591,16 @@ shadow while it is ready, is never made. A build that starts while the shadow
 is ready replaces the waiting result, and the replaced update counts as
 superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
 would start in the cycle of the chain's boundary read waits one cycle.
+
+With the builder idle and no job waiting in its order, the banks take the
+start of an init whose ``CH_CMD`` write completes in cycle ``w`` in cycle
+``w + 5``, or in cycle ``w + 6`` when ``w + 5`` is the chain's boundary read.
+Until then the init waits in the builder's queue, so an invalidation in a
+boundary read up to that cycle leaves it queued and it is built after the
+invalidation. An invalidation in a later boundary read aborts its build. For
+a commit boundary of a strobe in cycle ``t`` that changes the chain's
+``CH_ENV``, an init written in cycle ``t + 116`` or later is therefore built,
+and one written in cycle ``t + 115`` or earlier is aborted.
 
 ``CH_STATUS.SHADOW`` shows the shadow bank alone. An init or image load that
 waits in the builder's queue leaves it as it was, that is, empty, ready with
@@ -733,28 +747,46 @@ before its verdict does not end it, because the capture is then discarded as
 stale at the verdict. An observation input picks among the eligible chains it
 serves:
 
-1. a flagged chain (a rollback took effect, or the guard asked for a recheck),
-2. then a software-forced chain (``CH_CMD.FORCE``),
-3. then the chain with the oldest last observation.
+1. a chain held for a verdict recheck,
+2. then another flagged chain (a rollback took effect, or a verdict recheck
+   that needs share credit),
+3. then a software-forced chain (``CH_CMD.FORCE``),
+4. then the chain with the oldest last observation.
 
-Within a class the lowest chain index wins ties. At most one flagged or forced
-pick is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest pick
-of a chain whose abort count is not zero (a retry) earns no share credit,
-because otherwise a flagged or forced pick could follow every retry.
+Within a class the lowest chain index wins ties. At most one pick of classes
+2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest
+pick of a chain whose abort count is not zero (a retry) earns no share credit,
+because otherwise a flagged or forced pick could follow every retry. A pick of
+class 1 needs no share credit, uses none and earns none.
+
+A failed verdict on a completed capture raises a verdict recheck of class 1
+when the pick of that capture was not itself of class 1. Every pick of class
+1 therefore follows a completed pick of the same chain in another class, so a
+chain gets at most one per pick of its own. A failed verdict on the capture of
+a class 1 pick raises a flag of class 2. Every other flag is of class 2 as
+well, in particular the flag raised when a rollback requested by
+``CH_CMD.ROLLBACK``, by a mute on probation, or by an overrange fault or a
+renewal on probation takes effect, because software could otherwise cycle a
+few chains through rollbacks and keep the other chains from being picked. A
+failed verdict answered in the cycle in which another rollback of the chain
+takes effect judged a set that this rollback removes, and it raises a flag of
+class 2 only.
 
 The recheck flag and the force are requests that the scheduler holds for each
-chain until the chain is picked. It holds the flag that the guard raises at a
-failed verdict, while the chain is in flight, and the one raised when a
-rollback of the chain takes effect. A flag raised outside flight for another
-reason (an overrange fault or a renewal on probation) is not held, so a chain
-whose rollback is still pending is not rechecked on the set about to be
-replaced. A ``CH_CMD.FORCE`` is held from its write, so a force on a chain
-that is in flight or not eligible, or written while ``OBS_CTRL.ENABLE`` is
-low, waits for the chain to become eligible. Any pick of the chain ends both
-of its requests, an oldest pick included, and a capture of that pick that
-aborts gives them back, so an aborted recheck is picked again as a recheck. A
-held request is cancelled when, after it was raised, one of these happens to
-the chain:
+chain until the chain is picked, and a held flag keeps its class. The
+scheduler holds the flag raised at a failed verdict, while the chain is in
+flight, and the one raised when a rollback of the chain takes effect. A chain
+can hold flags of both classes, and is then taken in class 1. A flag raised
+outside flight for another reason (an overrange fault or a renewal on
+probation) is not held, so a chain whose rollback is still pending is not
+rechecked on the set about to be replaced. A ``CH_CMD.FORCE`` is held from
+its write, so a force on a chain that is in flight or not eligible, or written
+while ``OBS_CTRL.ENABLE`` is low, waits for the chain to become eligible. Any
+pick of the chain ends all of its requests, an oldest pick included, and a
+capture of that pick that aborts gives them back, so an aborted recheck is
+picked again as a recheck. A verdict recheck comes back in class 2, and every
+other request in its own class. A held request is cancelled when, after it was
+raised, one of these happens to the chain:
 
 * a commit clears its ``CH_CTRL`` enable, DPD or adaptation bit,
 * the guard mutes it,
@@ -762,11 +794,11 @@ the chain:
 * its active bank becomes invalid (invalidation).
 
 A request raised while the chain is already disabled, muted or faulted is
-held, and the chain is picked for it once it is eligible again. A held request
-does not bypass the share rule. The chain is taken as a flagged or forced pick
-only when a share credit is available, and until then it can still be taken
-as the oldest pick, which ends its requests and earns credit like any oldest
-pick. A held force waits behind every held flag of its input.
+held, and the chain is picked for it once it is eligible again. A held flag of
+class 2 and a held force do not bypass the share rule. The chain is taken in
+class 2 or 3 only when a share credit is available, and until then it can
+still be taken as the oldest pick, which ends its requests and earns credit
+like any oldest pick. A held force waits behind every held flag of its input.
 
 An aborted chain keeps its age for ``T = 2`` consecutive aborts of any cause.
 At its third consecutive abort its age is renewed as if it had been observed,
@@ -777,68 +809,82 @@ count. With N the number of eligible chains that an input serves and
 
    P = (1 + T) * N + ceil(N / R)
 
-picks of becoming eligible, whatever the pattern of aborts and of flagged and
-forced requests. An aborted pick lasts about ``OBS_SETTLE + OBS_CDELAY +
-4096`` cycles at most, and a pick that completes its capture lasts one capture
-plus the alignment and solve of the chain (``t_obs``), so with the downlink
-gate held open a chain is updated within::
+picks of becoming eligible that are not of class 1, whatever the pattern of
+aborts, failed verdicts, rollbacks and flagged and forced requests. The
+picks of class 1 in the same wait are at most the other chains of the input
+that hold a verdict recheck or are in flight with a completed capture of a
+pick not of class 1 when the wait starts, plus the completed picks of other
+chains in the wait that are not of class 1.
 
-   P_full * t_obs + P_abort * (OBS_SETTLE + OBS_CDELAY + 4096) + slot
+An aborted pick lasts about ``OBS_SETTLE + OBS_CDELAY + 4096`` cycles at
+most (``t_abort``), and a pick that completes its capture lasts one capture
+plus the alignment and solve of the chain (``t_obs``). With the downlink gate
+held open and no failed verdict at the input, a chain is updated within::
 
-cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot`` the
-strobe period, because a swap waits for a boundary. With one input, 64 chains
-and the default settings this is at most
+   P_full * t_obs + P_abort * t_abort + slot
+
+cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot``
+the strobe period, because a swap waits for a boundary. With one input, 64
+chains and the default settings this is at most
 ``68 * 40,100 + 128 * 5,375 + 184,320``, about 3.60 M cycles. With two inputs
 the solver is the bottleneck at about 27,000 cycles per chain, retries of one
 input are hidden behind the accumulation of the other, and the bound is
-``68 * 27,000 + 184,320``, about 2.02 M cycles.
+``68 * 27,000 + 184,320``, about 2.02 M cycles. A failed verdict on another
+chain adds at most one full pick, its verdict recheck, to the wait.
 
-A failed verdict in the interval adds the rollback boundary and a second
-pick. The chain stays in flight until its rollback takes effect at the next
-boundary, at most ``slot`` after the verdict, and is then eligible with its
-recheck flag held. Before the flagged pick at most R oldest picks earn credit,
-the L chains of the input whose abort count is not zero when the rollback
-takes effect can be picked without earning any, every chain picked is picked
-at most ``1 + T`` times, and one more chain may be picked by the decision made
-in the cycle the chain became eligible. The recheck is therefore picked
+A failed verdict of the chain in the interval adds the rollback boundary and
+a second pick. The chain stays in flight until its rollback takes effect at
+the next boundary, at most ``slot`` after the verdict, and is then eligible
+with its verdict recheck held. Only the decision made in the cycle in which
+the chain became eligible can still pick another chain, so the recheck is
+picked within::
+
+   P_r = 2
+
+picks of its input after its rollback takes effect, its own included, plus
+one for each chain of a lower index at that input that holds a verdict
+recheck. A held flag of class 2, such as the flag of a rollback requested by
+software or a verdict recheck whose capture aborted, is picked within::
+
+   P_f = min(P, (1 + T) * (R + L + 1) + 1)
+
+picks not of class 1 after the chain becomes eligible with it, with L the
+number of other chains of the input whose abort count is not zero when the
+wait starts or that are picked for a verdict recheck in the wait, as long as
+no chain of a lower index at that input holds a flag of class 2. Each such
+flag can put R more oldest picks ahead of it, and P holds in every case.
+
+With the downlink gate held open, no other failed verdict at the input and a
+recheck whose capture completes, the update that follows is swapped in
 within::
 
-   P_r = min(P, (1 + T) * (R + L + 1) + 1)
+   (P_full + 2) * t_obs + P_abort * t_abort + 2 * slot
 
-picks after its rollback takes effect, as long as no chain of a lower index at
-that input holds a flag. Each such flag, and each abort of the recheck's own
-capture, can put R more oldest picks ahead of the recheck, and P holds in
-every case. With the downlink gate held open the update that follows is
-swapped in within::
-
-   (P_full + F_r) * t_obs + (P_abort + A_r) * t_abort + 2 * slot
-
-cycles of the previous update, with ``t_abort = OBS_SETTLE + OBS_CDELAY +
-4096``, ``F_r = min(P_full, R + L + 2)`` full picks and ``A_r = min(P_abort,
-T * (R + L + 1))`` aborted picks in the wait for the recheck, and one
-``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is
-``2 * 27,000``, because the solver alternates between the inputs, and the
-retries are hidden. At the default settings, with L = 0, the bound is:
+cycles of the previous update, with one full pick for a pick that is under
+way or decided when the chain becomes eligible and one for the recheck, and
+one ``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is ``2 * 27,000``,
+because the solver alternates between the inputs, and the retries are hidden.
+At the default settings the bounds are:
 
 .. list-table::
    :header-rows: 1
 
    * - Chains and inputs
-     - ``P``, ``P_r`` (picks)
-     - Bound (cycles)
+     - ``P``, ``P_r``, ``P_f`` with L = 0 (picks)
+     - Bound with one failed verdict (cycles)
      - Target (cycles)
    * - 64 chains, one input (N = 64)
-     - 196, 52
-     - ``86 * 40,100 + 162 * 5,375 + 2 * 184,320``, 4,687,990
-     - 4,000,000, exceeded
+     - 196, 2, 52
+     - ``70 * 40,100 + 128 * 5,375 + 2 * 184,320``, 3,863,640
+     - 4,000,000
    * - 64 chains, two inputs (N = 32 each)
-     - 98, 52
-     - ``52 * 54,000 + 2 * 184,320``, 3,176,640
+     - 98, 2, 52
+     - ``36 * 54,000 + 2 * 184,320``, 2,312,640
      - 2,200,000, exceeded
 
-Neither build keeps an interval with a failed verdict inside the target in the
-worst case, because the recheck can wait a full share window of R picks at
-``t_obs`` each.
+With two inputs an interval with a failed verdict can exceed the target,
+because the rollback and the swap after the recheck each wait for a
+boundary. The target holds for every interval without a failed verdict.
 
 Switch protocol
 ~~~~~~~~~~~~~~~
@@ -988,11 +1034,12 @@ verdict.
 
 ``FLOOR`` sets the least stored value that the comparison uses,
 ``2^(FLOOR - 32)``. It changes only the comparison and never the stored code.
-A receiver that returns the actuator output exactly gives ``D = 0`` and a
-stored code 0x0000, against which every later ``E`` above
-``2^-32 * MARGIN / 64`` would fail. ``FLOOR`` 0 gives ``c_floor`` 0x0000,
-which is the least code, so the verdict is then the comparison with
-``c_stored`` alone.
+A receiver that returns the actuator output exactly leaves in ``E`` only the
+error of the delay estimate and of the interpolation, far below that of a
+real receiver, and ``D = 0`` gives the stored code 0x0000. Every later ``E``
+through a real receiver would fail against such a stored code without a
+floor. ``FLOOR`` 0 gives ``c_floor`` 0x0000, which is the least code, so the
+verdict is then the comparison with ``c_stored`` alone.
 
 Every judge and every rollback request carries the bank generation that it
 was decided on. For a verdict that is the generation of the capture. For a
@@ -1262,7 +1309,11 @@ Outcome where requests meet
      - refused with ``PSLVERR``, the register is unchanged
    * - shadow ready when a rollback of the chain is accepted
      - the ready shadow is dropped at the acceptance, so the boundary applies
-       the rollback and no swap
+       the rollback and no swap. A result of an init, image load or update
+       shows ``CH_STATUS.RESULT`` 7 (superseded) from cycle
+       ``r + 6 + NUM_CHAINS`` at the latest, ``r`` being the cycle in which
+       the request is raised (LUT banks), and the chain of an update leaves
+       flight, as when the rollback is accepted during the build
    * - rollback accepted while the builder writes that chain's shadow
      - the build stops in that cycle and the shadow is empty. An init, image
        load or update shows ``CH_STATUS.RESULT`` 7 (superseded)
@@ -1280,6 +1331,12 @@ Outcome where requests meet
        boundary read that swaps or rolls back, or of an invalidation
      - taken as arriving after that event, so a request decided on the old
        generation is dropped
+   * - ``CH_CMD.INIT`` written with the builder idle a few cycles before a
+       boundary read that invalidates the chain's banks
+     - the banks take the init's start in cycle ``w + 5``, or ``w + 6`` if
+       that is the boundary read (LUT banks). An init started after the
+       invalidation is built and swapped in at a later boundary, and one
+       started before it is aborted with ``CH_STATUS.RESULT`` 7
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued. Its build replaces the result, which counts as
        superseded, only if that result is still ready when the init starts.
@@ -1386,8 +1443,8 @@ Outcome where requests meet
    * - ``CH_CMD.CLEAR_FAULT`` write completing in cycle ``w`` near a strobe
        in cycle ``t`` whose counts are above a limit of a chain on probation
      - The counts are checked in cycle ``t + 3`` and the rollback is
-       requested in cycle ``t + 4``. A write with ``w <= t + 1`` is served
-       before the check. It clears the sticky bits of ``CH_STATUS``,
+       requested in cycle ``t + 4``. A write with ``w <= t + 1``, one that
+       completes in the strobe cycle included, is served before the check. It clears the sticky bits of ``CH_STATUS``,
        ``CH_STATUS.FAULTED`` and the overrange count and drops a mute in
        cycle ``w + 2``, and the strobe then mutes the chain in cycle
        ``t + 4``. A write with ``w >= t + 2`` counts as written after the
