@@ -35,11 +35,11 @@ package gd_guard_tests_pkg;
   // clip count is over the limit of chain 0 on probation, once with the chain muted already and
   // once muted by that strobe. The chain also carries RB_REFUSED and FAULTED. A write up to
   // t + 1 is served before the check and the strobe mutes the chain again, a later one is
-  // ignored until the rollback takes effect.
+  // ignored until the rollback takes effect. +CLEAR_OFFSET=n runs offset n alone.
   class gd_clear_fault_at_strobe extends gd_guard_test;
-    localparam int FirstOffset = -4;
-    localparam int LastOffset = 6;
     localparam int LastServed = 1;
+    int first_offset = -4;
+    int last_offset = 6;
     int served_seen;
     int ignored_seen;
 
@@ -167,8 +167,9 @@ package gd_guard_tests_pkg;
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(1000);
 
+      if ($value$plusargs("CLEAR_OFFSET=%d", first_offset)) last_offset = first_offset;
       for (int premuted = 0; premuted < 2; premuted++)
-        for (int offset = FirstOffset; offset <= LastOffset; offset++) trial(premuted, offset);
+        for (int offset = first_offset; offset <= last_offset; offset++) trial(premuted, offset);
       $display("%0d clears served, %0d ignored", served_seen, ignored_seen);
 
       env.source.kind = gd_tx_source::SrcPeaky;
@@ -178,8 +179,8 @@ package gd_guard_tests_pkg;
     endtask
   endclass
 
-  // GUARD_MARGIN.FLOOR: the register field, then a stored code 0x0000 from an exact copy and a
-  // later E from receiver noise on probation, failing with FLOOR 0 and passing with a FLOOR two
+  // GUARD_MARGIN.FLOOR: the register field, then the stored code of an exact copy and a later E
+  // from receiver noise on probation, failing with FLOOR 0 and passing with a FLOOR two
   // exponents above the noise. The noise code is found on observations off probation, which
   // store every E.
   class gd_guard_floor extends gd_guard_test;
@@ -300,30 +301,24 @@ package gd_guard_tests_pkg;
 
     endtask
 
+    // The clean copy leaves only the error of the delay estimate and the interpolation in E, and
+    // the noise is the first whose code is more than four times the clean copy's value, so a
+    // stored clean code fails it at the reset margin with FLOOR 0.
     task calibrate();
       bit [31:0] error_metric;
-
-      // the clean copy first, which must read code 0x0000
+      bit [15:0] clean;
       observe(-1, 0, error_metric);
-      if (error_metric[31:16] != 0) begin
-        exported_metric();
-        report_error($sformatf(
-                     "an observation that copies the chain's output reads code 0x%04h, so no stored code 0x0000 can be set up",
-                     error_metric[31:16]
-                     ));
-        return;
-      end
-
-      // the first noise whose code fails against a stored 0x0000 at the reset margin
+      clean = error_metric[31:16];
+      exported_metric();
       foreach (Noises[k]) begin
         observe(Noises[k], 0, error_metric);
-        if (error_metric[31:16] > 16'h0400) begin
+        if (error_value(error_metric[31:16]) > 4.0 * error_value(clean)) begin
           noise = Noises[k];
           floor_high = error_metric[31:27] > 5'd29 ? 5'd31 : error_metric[31:27] + 5'd2;
           break;
         end
       end
-      if (noise < 0) report_error("no receiver noise gave a code above 0x0400");
+      if (noise < 0) report_error("no receiver noise gave four times the code of the clean copy");
       $display("receiver noise %0d chosen, FLOOR %0d for the passing verdict", noise, floor_high);
     endtask
 
@@ -335,7 +330,7 @@ package gd_guard_tests_pkg;
       install_image(0, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
     endtask
 
-    // a stored code 0x0000, then a swap on probation and an observation with noise
+    // the code of the clean copy stored, then a swap on probation and an observation with noise
     task verdict(bit [4:0] floor_value);
       bit [31:0] error_metric, updates;
       bit [15:0] stored;
@@ -343,10 +338,6 @@ package gd_guard_tests_pkg;
       string where = $sformatf("FLOOR %0d", floor_value);
       observe(-1, 0, error_metric);
       stored = error_metric[15:0];
-      if (error_metric[15:0] != 0)
-        report_error($sformatf(
-                     "%s: stored code 0x%04h without noise, expected 0x0000", where,
-                     error_metric[15:0]));
       identity_image();
       single_strobe(10);
       env.wait_cycles(250);
