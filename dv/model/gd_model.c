@@ -53,6 +53,7 @@
 #define GUARD_RAISE_DELAY 4
 #define COMMAND_RAISE_DELAY 2
 #define REQUEST_DELAY 2
+#define INIT_START_DELAY 5
 #define STICKY_CLEAR_DELAY 6
 
 typedef struct {
@@ -106,6 +107,7 @@ typedef struct {
   int init_queued;
   int held;
   int64_t build_order;
+  int64_t start_cycle;
   uint32_t gen;
   int32_t coef[3][NUM_COEF][2];
   int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
@@ -463,11 +465,13 @@ static void enter_builder(bank_t *bank) {
 }
 
 /* The model learns of a build's end only when the test reports it, so a job counts as started
-   once every job ahead of it in the builder's order has been reported built or has left. */
+   once every job ahead of it in the builder's order has been reported built or has left. An
+   init given to an idle builder starts in a fixed cycle. */
 static int builder_started(int c) {
   const bank_t *bank = &chains[c].bank;
   int other;
   if (!in_builder(bank)) return 0;
+  if (model.t < bank->start_cycle) return 0;
   for (other = 0; other < model.n_chains; other++) {
     const bank_t *ahead = &chains[other].bank;
     if (other != c && in_builder(ahead) && ahead->build_order < bank->build_order) return 0;
@@ -533,11 +537,15 @@ static int request_build(int c, const int32_t coef[NUM_COEF][2]) {
   return 0;
 }
 
+/* with the builder idle and no job waiting, the banks take the init's start five cycles after
+   its write, or six when the fifth is the chain's boundary read */
 static void request_init(int c) {
   int32_t identity[NUM_COEF][2];
+  int idle = !builder_others(c) && !in_builder(&chains[c].bank);
   memset(identity, 0, sizeof(identity));
   identity[0][0] = 0x01000000;
   if (request_build(c, (const int32_t(*)[2])identity) < 0) return;
+  if (idle && !chains[c].bank.held) chains[c].bank.start_cycle = model.t + INIT_START_DELAY;
   chains[c].bank.build_init = 1;
   if (!chains[c].bank.held) chains[c].bank.init_queued = 1;
 }
@@ -578,6 +586,7 @@ static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
 
 static void bank_boundary(int c, int env_changed) {
   bank_t *bank = &chains[c].bank;
+  if (model.t == bank->start_cycle) bank->start_cycle++;
   if (chains[c].deferred && !chains[c].snapshot_taken) {
     chains[c].snapshot = *bank;
     chains[c].snapshot_taken = 1;
