@@ -432,6 +432,40 @@ static void test_env_invalidation(void) {
   check((status & 0x3c0) == 0x100, "queued init swapped in", status & 0x3c0, 0x100);
 }
 
+/* an init written in t + 115 on an idle builder starts in t + 120 and is aborted by the
+   invalidation read in t + 121, one written in t + 116 starts in t + 122 and is built */
+static void init_start_trial(int offset, int env, int gen) {
+  int t, status;
+  write_reg(0x1004, env);
+  write_reg(0x008, gen);
+  run(3);
+  t = gd_model_cycle_count();
+  step(1);
+  while (gd_model_cycle_count() < t + offset) step(0);
+  write_reg(0x1008, 0x1);
+  run(200);
+  status = status_of(0);
+  if (offset <= 115) {
+    check((status & 0xc0) == 0, "init aborted by the invalidation", status & 0xc0, 0);
+    check(gd_model_build_ready(0) == -1, "no build of the aborted init", 0, -1);
+  } else {
+    check((status & 0xc0) == 0x40, "init queued across the invalidation", status & 0xc0, 0x40);
+    check(gd_model_build_ready(0) == 0, "init built after the invalidation", 0, 0);
+    step(1);
+    run(200);
+  }
+}
+
+static void test_init_start(void) {
+  start();
+  write_reg(0x1000, 0x5);
+  commit_now(1);
+  init_start_trial(115, 0x00020101, 2);
+  init_start_trial(116, 0x00020301, 3);
+  init_start_trial(110, 0x00020101, 4);
+  init_start_trial(125, 0x00020301, 5);
+}
+
 /* clip limit 0 mutes chain 1 at a strobe; chain 0 takes chain 1 as its neighbor A */
 static void test_guard(void) {
   int coef[40];
@@ -1200,6 +1234,7 @@ int gd_model_self_test(void) {
   test_mute_at_swap();
   test_swap_trials();
   test_clear_at_strobe();
+  test_init_start();
   test_error_code();
   test_guard_floor();
   test_build_behind_rollback();
