@@ -54,6 +54,7 @@
 #define COMMAND_RAISE_DELAY 2
 #define REQUEST_DELAY 2
 #define INIT_START_DELAY 5
+#define INVALIDATE_DELAY 3
 #define STICKY_CLEAR_DELAY 6
 
 typedef struct {
@@ -89,7 +90,6 @@ typedef struct {
 typedef struct {
   int64_t b;
   int commit;
-  int env_changed[GD_MODEL_MAX_CHAINS];
 } bound_t;
 
 typedef struct {
@@ -206,6 +206,8 @@ typedef struct {
   int commit_state;
   int64_t commit_cycle;
   int64_t apply_cycle;
+  int64_t invalidate_cycle;
+  int invalidate[GD_MODEL_MAX_CHAINS];
   uint32_t commit_reg;
   uint32_t active_gen;
   int64_t pending_change;
@@ -584,26 +586,33 @@ static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
   bank->role[ROLE_LG] = old[last_good];
 }
 
-static void bank_boundary(int c, int env_changed) {
+/* The banks are invalidated two cycles after the strobe that applies a CH_ENV commit, and
+   CH_STATUS shows it from the cycle after. */
+static void invalidate_banks(int c) {
+  bank_t *bank = &chains[c].bank;
+
+  /* an init or image that waits behind other chains' builds has no generation and stays
+     queued, as does an init whose start the banks take in the cycle of the invalidation or
+     later, while a build already under way or a ready result is emptied */
+  int queued = bank->shadow == SHADOW_BUILDING && !bank->build_step &&
+               (!builder_started(c) || bank->start_cycle >= model.t - 1);
+  temp_invalidated(c, step_in_shadow(bank));
+  bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
+  bank->shadow = queued ? SHADOW_BUILDING : SHADOW_EMPTY;
+  bank->rb_pending = 0;
+  bank->has_metric = 0;
+  bank->probation = 0;
+  bank->gen = (bank->gen + 1) & 0xff;
+  chains[c].mute_rb_wait = 0;
+  release_held(bank);
+}
+
+static void bank_boundary(int c) {
   bank_t *bank = &chains[c].bank;
   if (model.t == bank->start_cycle) bank->start_cycle++;
   if (chains[c].deferred && !chains[c].snapshot_taken) {
     chains[c].snapshot = *bank;
     chains[c].snapshot_taken = 1;
-  }
-  if (env_changed) {
-    /* an init or image that waits behind other chains' builds has no generation and stays
-       queued, while a build already under way or a ready result is emptied */
-    int queued = bank->shadow == SHADOW_BUILDING && !bank->build_step && !builder_started(c);
-    temp_invalidated(c, step_in_shadow(bank));
-    bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
-    bank->shadow = queued ? SHADOW_BUILDING : SHADOW_EMPTY;
-    bank->rb_pending = 0;
-    bank->has_metric = 0;
-    bank->probation = 0;
-    bank->gen = (bank->gen + 1) & 0xff;
-    chains[c].mute_rb_wait = 0;
-    release_held(bank);
   }
   if (bank->rb_pending) {
     int removed = bank->role[ROLE_ACT];
@@ -665,13 +674,13 @@ static const view_t *view_at(int c, int64_t n) {
 
 /* The boundary read of B is made in B + 89. The bank state shows it from B + 90 and CH_UPDATES
    from B + 91, while the samples up to B - 1 still leave through the old active bank. */
-static void timed_boundary(int c, int env_changed, int64_t b) {
+static void timed_boundary(int c, int64_t b) {
   chain_t *ch = &chains[c];
   bank_t *bank = &ch->bank;
   uint32_t swaps = bank->swaps, rollbacks = bank->rollbacks;
   int probation = bank->probation;
   view_t *next;
-  bank_boundary(c, env_changed);
+  bank_boundary(c);
   ch->swap_uncounted = bank->swaps != swaps;
   ch->rollback_uncounted = bank->rollbacks != rollbacks;
   ch->counted_from = model.t + 1;
@@ -1399,7 +1408,8 @@ static void strobe(void) {
   if (!apply) return;
 
   for (c = 0; c < model.n_chains; c++)
-    bound->env_changed[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+    model.invalidate[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+  model.invalidate_cycle = model.t + INVALIDATE_DELAY;
   grid_changed = ((model.shadow.temp_grid ^ active_copy()->temp_grid) & GRID_FIELDS) != 0;
   for (c = 0; c < model.n_chains; c++) ctrl_before[c] = active_copy()->ch_ctrl[c];
   add_epoch(b);
@@ -1416,7 +1426,7 @@ static void boundaries_at(int64_t n) {
   while (model.n_bounds > 0 && model.bound[0].b <= n) {
     if (model.bound[0].b == n) {
       for (c = 0; c < model.n_chains; c++)
-        timed_boundary(c, model.bound[0].env_changed[c], model.bound[0].b);
+        timed_boundary(c, model.bound[0].b);
       builder_next();
     }
     for (i = 1; i < model.n_bounds; i++) model.bound[i - 1] = model.bound[i];
@@ -1518,6 +1528,11 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     clipper(c, t - 68);
   }
 
+  if (t == model.invalidate_cycle) {
+    for (c = 0; c < model.n_chains; c++)
+      if (model.invalidate[c]) invalidate_banks(c);
+    builder_next();
+  }
   boundaries_at(t - BOUNDARY_DELAY);
   close_request_gens();
   guard_rollback_checks();
@@ -1703,7 +1718,7 @@ int gd_model_resolve_rollback(int chain, int outcome) {
       }
       ch->bank = ch->snapshot;
       if (!request_rollback(chain, ch->bank.gen)) result = -1;
-      bank_boundary(chain, 0);
+      bank_boundary(chain);
       view_now(chain);
       builder_next();
       break;
@@ -1743,7 +1758,7 @@ void gd_model_obs_switch(int select, int enable) {
 /* a boundary of the chain applied now, for a swap or rollback of the loop that the test saw
    after the fact */
 void gd_model_boundary_now(int chain) {
-  bank_boundary(chain, 0);
+  bank_boundary(chain);
   view_now(chain);
   builder_next();
 }

@@ -432,24 +432,25 @@ static void test_env_invalidation(void) {
   check((status & 0x3c0) == 0x100, "queued init swapped in", status & 0x3c0, 0x100);
 }
 
-/* an init written in t + 115 on an idle builder starts in t + 120 and is aborted by the
-   invalidation read in t + 121, one written in t + 116 starts in t + 122 and is built */
+/* An init written on an idle builder in cycle t + d around the strobe in cycle t of a commit
+   that changes CH_ENV: the banks are invalidated in t + 2 and take the init's start in
+   d + 5, so an init from t - 3 on stays queued and is built, and an earlier one is aborted. */
 static void init_start_trial(int offset, int env, int gen) {
-  int t, status;
+  int strobe, status, mask;
   write_reg(0x1004, env);
   write_reg(0x008, gen);
   run(3);
-  t = gd_model_cycle_count();
-  step(1);
-  while (gd_model_cycle_count() < t + offset) step(0);
+  strobe = gd_model_cycle_count() + 10;
+  scheduled_strobe = strobe;
+  while (gd_model_cycle_count() < strobe + offset) step(0);
   write_reg(0x1008, 0x1);
   run(200);
-  status = status_of(0);
-  if (offset <= 115) {
-    check((status & 0xc0) == 0, "init aborted by the invalidation", status & 0xc0, 0);
+  status = gd_model_ch_status(0, &mask);
+  if (offset <= -4) {
+    check((status & 0xc0) == 0 && (mask & 0xc0) == 0xc0, "init aborted by the invalidation",
+          status & 0xc0, 0);
     check(gd_model_build_ready(0) == -1, "no build of the aborted init", 0, -1);
   } else {
-    check((status & 0xc0) == 0x40, "init queued across the invalidation", status & 0xc0, 0x40);
     check(gd_model_build_ready(0) == 0, "init built after the invalidation", 0, 0);
     step(1);
     run(200);
@@ -458,12 +459,13 @@ static void init_start_trial(int offset, int env, int gen) {
 
 static void test_init_start(void) {
   start();
-  write_reg(0x1000, 0x5);
+  write_reg(0x1000, 0x1);
   commit_now(1);
-  init_start_trial(115, 0x00020101, 2);
-  init_start_trial(116, 0x00020301, 3);
-  init_start_trial(110, 0x00020101, 4);
-  init_start_trial(125, 0x00020301, 5);
+  init_start_trial(-6, 0x00020101, 2);
+  init_start_trial(-4, 0x00020301, 3);
+  init_start_trial(-3, 0x00020101, 4);
+  init_start_trial(0, 0x00020301, 5);
+  init_start_trial(2, 0x00020101, 6);
 }
 
 /* clip limit 0 mutes chain 1 at a strobe; chain 0 takes chain 1 as its neighbor A */
