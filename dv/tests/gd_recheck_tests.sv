@@ -3,6 +3,7 @@ package gd_recheck_tests_pkg;
   import gd_top_tests_pkg::*;
   import gd_safety_tests_pkg::*;
   import gd_sched_tests_pkg::*;
+  import gd_corner_tests_pkg::*;
 
   // Three chains of input 0 cycled through an image swap and a CH_CMD.ROLLBACK at every pair of
   // strobes, so a rollback flag of each waits at nearly every decision. The last chain of the
@@ -97,10 +98,185 @@ package gd_recheck_tests_pkg;
     endtask
   endclass
 
+  // An adaptive update built and waiting for its boundary, cancelled by an accepted
+  // CH_CMD.ROLLBACK: RESULT 7 from r + 6 + NUM_CHAINS at the latest, r = w + 2 being the cycle
+  // in which the write of cycle w raises the request, the shadow emptied and the chain out of
+  // flight (LUT banks).
+  class gd_outcome_ready_rollback extends gd_corner_test;
+    localparam int Rounds = 4;
+    localparam int RaiseDelay = 2;
+    localparam int SupersededBy = RaiseDelay + 6 + Chains;
+    int caught;
+
+    function new(gd_env env);
+      super.new(env, "outcome_ready_rollback");
+    endfunction
+
+    task status_at(longint setup_cycle, output bit [31:0] status, output longint setup);
+      gd_apb_item item = new;
+      item.write = 0;
+      item.addr = chain_reg(0, ChStatus);
+      item.start_cycle = setup_cycle;
+      env.apb.transfer(item);
+      status = item.rdata;
+      setup  = item.setup_cycle;
+    endtask
+
+    // an init over a judged bank leaves no stored metric, so the next update goes ahead
+    task init_over_judged();
+      command(0, CmdInit);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "init over a judged bank");
+    endtask
+
+    task round(int index);
+      bit [31:0] status;
+      longint start, written, setup;
+      int completed, aborts;
+      gd_apb_item item = new;
+
+      // a low-drive observation first, so RESULT shows this round's outcome
+      observations(0, completed, aborts);
+      start_observing(32'hffff_ffff);
+      wait_completed(0, completed + 1);
+      stop_observing(0);
+      start = vif.cycle;
+      start_observing(MinDriveReset);
+      do read(chain_reg(0, ChStatus), status); while (!status[4] && vif.cycle - start < 100000);
+      do begin
+        env.wait_cycles(20);
+        read(chain_reg(0, ChStatus), status);
+      end while (status[7:6] != 2'd2 && (status[4] || status[22:20] == ResultLowDrive) &&
+                 vif.cycle - start < 400000);
+      if (status[7:6] != 2'd2) begin
+        report_error($sformatf("round %0d: CH_STATUS 0x%08h, no update ready", index, status));
+        stop_observing(0);
+        return;
+      end
+      if (gd_model_update_ready(0) != 0)
+        report_error($sformatf("round %0d: the model refused the update", index));
+
+      item.write = 1;
+      item.addr  = chain_reg(0, ChCmd);
+      item.data  = CmdRollback;
+      item.strb  = 4'hf;
+      env.apb.transfer(item);
+      written = item.done_cycle;
+      if (item.slverr) report_error($sformatf("round %0d: CH_CMD.ROLLBACK refused", index));
+      status_at(written + SupersededBy, status, setup);
+      $display("round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback", index,
+               status, setup - written);
+      if (status[22:20] != ResultSuperseded || status[7:6] != 2'd0 || !status[5] || status[4])
+        report_error($sformatf(
+                     "round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback, expected RESULT 7, an empty shadow, a pending rollback and no flight",
+                     index,
+                     status,
+                     setup - written
+                     ));
+      else caught++;
+      stop_observing(0);
+      check_status(0, "rollback of a ready update");
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "rolled back");
+      init_over_judged();
+    endtask
+
+    task run();
+      set_up_adapting(5000.0, 3000000);
+      env.source.make_ofdm(200, 5000.0);
+      write_expect(RegSolveCtrl, 32'h0218_0401, 0, "SOLVE_CTRL");
+      start_observing(32'hffff_ffff);
+      wait_completed(0, 1);
+      stop_observing(0);
+      init_over_judged();
+      for (int index = 0; index < Rounds; index++) round(index);
+      $display("%0d of %0d rounds superseded", caught, Rounds);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
+  // CH_CMD.INIT written with the builder idle in cycle t + d around the strobe in cycle t of a
+  // commit that changes the chain's CH_ENV. The banks are invalidated in t + 2 and take the
+  // init's start in t + d + 5, so the init is aborted with RESULT 7 for d up to -4 and built
+  // after the invalidation from -3 on (LUT banks).
+  class gd_outcome_init_invalidation extends gd_safety_test;
+    localparam int FirstOffset = -7;
+    localparam int LastOffset = 2;
+    localparam int LastAborted = -4;
+
+    function new(gd_env env);
+      super.new(env, "outcome_init_invalidation");
+    endfunction
+
+    task trial(int offset, int round);
+      bit [31:0] status;
+      longint strobe;
+      gd_apb_item item = new;
+      string where = $sformatf("init at t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+      bit aborted = offset <= LastAborted;
+      write(chain_reg(0, ChEnv), {11'd0, 5'h1f, 3'd0, 5'(1 + round % 2), 5'd0, 3'd1});
+      commit();
+      strobe = vif.cycle + 60;
+      item.write = 1;
+      item.addr  = chain_reg(0, ChCmd);
+      item.data  = CmdInit;
+      item.strb  = 4'hf;
+      fork
+        strobe_at(strobe);
+        access_at(item, strobe + offset);
+      join
+      while (vif.cycle < strobe + BoundaryAdvance + Latency + 40) @(negedge vif.clk);
+      wait_pending_clear();
+      check_status(0, where);
+      read(chain_reg(0, ChStatus), status);
+      $display("%s: CH_STATUS 0x%08h", where, status);
+      if (aborted && (status[7:6] != 2'd0 || status[22:20] != 3'd7))
+        report_error($sformatf(
+                     "%s: CH_STATUS 0x%08h, expected the init aborted with RESULT 7", where, status));
+      if (!aborted && status[7:6] == 2'd0)
+        report_error($sformatf(
+                     "%s: CH_STATUS 0x%08h, expected the init built after the invalidation",
+                     where,
+                     status
+                     ));
+      if (!aborted && status[7:6] != 2'd0) begin
+        wait_ready(0);
+        single_strobe(10);
+        env.wait_cycles(250);
+        check_status(0, {where, ", swapped in"});
+      end
+    endtask
+
+    task run();
+      set_budget(1000000);
+      bring_up();
+      start_monitors();
+      env.source.kind = gd_tx_source::SrcRandom;
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable);
+      commit_held();
+      for (int offset = FirstOffset; offset <= LastOffset; offset++)
+        trial(offset, offset - FirstOffset);
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_recheck_test(string name, gd_env env);
     case (name)
       "sched_rollback_cycle": begin
         gd_sched_rollback_cycle test = new(env);
+        return test;
+      end
+      "outcome_init_invalidation": begin
+        gd_outcome_init_invalidation test = new(env);
+        return test;
+      end
+      "outcome_ready_rollback": begin
+        gd_outcome_ready_rollback test = new(env);
         return test;
       end
       default: return null;
