@@ -262,9 +262,12 @@ def locate(capture, actuator, hits, chain, pair, name):
 
 
 def read_events(path):
+    """Events of a loop or loop_case run. The loop's windows and captures, the polls, the picks
+    and the failed verdicts with their plant windows."""
     events = {"windows": [], "window_swaps": {}, "switch": [], "poll": [], "env": {},
               "observations": {}, "hold": [], "captures": [], "baseline": {}, "trailers": {},
-              "disabled": set()}
+              "disabled": set(), "picks": [], "status": [], "verdicts": {},
+              "verdict_windows": {}, "verdict_counts": {}, "bad_images": []}
     try:
         lines = pathlib.Path(path).read_text().splitlines()
     except OSError as error:
@@ -272,8 +275,10 @@ def read_events(path):
     for number, line in enumerate(lines, 1):
         words = line.split()
         try:
+            if not words:
+                continue
             kind = words[0]
-            numbers = [int(word) for word in words[2:]]
+            numbers = [int(word) for word in words[2:]] if kind != "worse_image" else []
             if kind == "window":
                 events["windows"].append((words[1], numbers[1]))
             elif kind == "window_swaps":
@@ -294,15 +299,28 @@ def read_events(path):
                 events["observations"][int(words[1])] = tuple(numbers[:2])
             elif kind == "hold":
                 events["hold"].append((int(words[1]), numbers[0]))
-            elif kind in ("solve_ctrl", "slot_period", "sweeps", "clip_level"):
+            elif kind in ("solve_ctrl", "slot_period", "sweeps", "clip_level", "guard_margin"):
                 events[kind] = int(words[1])
-            elif kind not in ("global", "sweep"):
+            elif kind == "status":
+                events["status"].append(tuple(int(word) for word in words[1:6]))
+            elif kind == "pick":
+                events["picks"].append(tuple(int(word) for word in words[1:5]))
+            elif kind == "verdict":
+                verdict, chain, cycle, plant_cycle, stored, last = (int(w) for w in words[1:7])
+                events["verdicts"][verdict] = {"chain": chain, "cycle": cycle,
+                                               "plant_cycle": plant_cycle, "stored": stored,
+                                               "last": last}
+            elif kind == "verdict_window":
+                events["verdict_windows"][words[1]] = (int(words[2]), int(words[3]))
+            elif kind == "verdict_counts":
+                events["verdict_counts"][words[1]] = tuple(int(word) for word in words[2:7])
+            elif kind == "bad_image":
+                events["bad_images"].append((words[1], *numbers[:3]))
+            elif kind not in ("global", "sweep", "result", "recheck", "revisit", "power",
+                              "unmuted", "worse_image"):
                 raise ValueError(f"unknown entry {kind}")
         except (IndexError, ValueError) as error:
             raise CheckError(f"{path}:{number}: {error}") from error
-    for key in ("solve_ctrl", "slot_period", "sweeps"):
-        if key not in events:
-            raise CheckError(f"{path}: no {key}")
     return events
 
 
@@ -447,6 +465,9 @@ def timing(events, chains):
 def load(folder):
     plant = Plant(folder / "plant.txt")
     events = read_events(folder / "loop_events.txt")
+    for key in ("solve_ctrl", "slot_period", "sweeps"):
+        if key not in events:
+            raise CheckError(f"loop_events.txt: no {key}")
     chains = plant.chains
     if sorted(events["env"]) != list(range(chains)) or len(events["baseline"]) != chains:
         raise CheckError("CH_ENV or the identity baseline of some chain is not in the events")

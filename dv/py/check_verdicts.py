@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Failed guard verdicts of a loop_case run: the new and the last-good set on the PA as it was at
-the verdict, from the plant windows dumped before and after each rollback."""
+"""Failed guard verdicts of a loop or loop_case run: the new and the last-good set on the PA as it
+was at the verdict, from the plant windows dumped before and after each rollback. A verdict that
+rolled back a set with a better ACLR than the set it restored fails the run."""
 
 import pathlib
 import sys
@@ -9,47 +10,14 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 from check_loop import (ENVELOPE_MAX, FULL_SCALE, LAGS, SETTLE_SAMPLES, Plant, Window,  # noqa: E402
-                        align, basis, clip, delayed, figure, neighbors)
+                        align, basis, clip, delayed, figure, neighbors, read_events)
+from error_code import code_value  # noqa: E402
 from measure import CheckError, read_table  # noqa: E402
 
-E_SCALE = 2.0 ** 16
 MARGIN_SCALE = 64.0
 DEFAULT_MARGIN = 0x60
 SETTLE = 1024
 IDENTIFIED = 1e-2
-
-
-def read_events(path):
-    events = {"env": {}, "picks": [], "verdicts": {}, "windows": {}, "counts": {}, "status": []}
-    try:
-        lines = pathlib.Path(path).read_text().splitlines()
-    except OSError as error:
-        raise CheckError(f"{path}: {error}") from error
-    for number, line in enumerate(lines, 1):
-        words = line.split()
-        try:
-            if not words:
-                continue
-            if words[0] == "env":
-                events["env"][int(words[1])] = int(words[2])
-            elif words[0] in ("clip_level", "guard_margin"):
-                events[words[0]] = int(words[1])
-            elif words[0] == "status":
-                events["status"].append(tuple(int(word) for word in words[1:6]))
-            elif words[0] == "pick":
-                events["picks"].append(tuple(int(word) for word in words[1:5]))
-            elif words[0] == "verdict":
-                number_, chain, cycle, plant_cycle, stored, last = (int(w) for w in words[1:7])
-                events["verdicts"][number_] = {"chain": chain, "cycle": cycle,
-                                               "plant_cycle": plant_cycle, "stored": stored,
-                                               "last": last}
-            elif words[0] == "verdict_window":
-                events["windows"][words[1]] = (int(words[2]), int(words[3]))
-            elif words[0] == "verdict_counts":
-                events["counts"][words[1]] = tuple(int(word) for word in words[2:7])
-        except (IndexError, ValueError) as error:
-            raise CheckError(f"{path}:{number}: {error}") from error
-    return events
 
 
 def chain_output(plant, dac, cycles, chain, gain=None):
@@ -98,7 +66,7 @@ class Verdict:
         self.fits = {}
         for kind in ("new", "old"):
             name = f"verdict_{number}_{kind}"
-            if name not in events["windows"]:
+            if name not in events["verdict_windows"]:
                 raise CheckError(f"{name}: not dumped")
             window = Window(folder / f"{name}.txt", plant.chains)
             window.actuator = actuator[:, window.index % actuator.shape[1]]
@@ -111,8 +79,11 @@ class Verdict:
                                / np.linalg.norm(applied))
             self.windows[kind] = window
             self.sets[kind] = weights
-        counts = events["counts"].get(f"verdict_{number}_new")
-        self.rolled_in_window = counts is not None and (counts[1] != counts[3])
+        # the rollback must land after the window of the new set, and before the other window
+        counts = events["verdict_counts"].get(f"verdict_{number}_new")
+        later = events["verdict_counts"].get(f"verdict_{number}_old")
+        self.rolled_in_window = counts is None or not counts[1] == counts[3] == counts[4]
+        self.not_rolled = later is None or not later[1] == later[3] > later[4]
         self.limit = limit
 
     def columns(self, window, limit):
@@ -191,19 +162,20 @@ def main():
         print(f"longest time between two swaps seen: {longest[chain]} cycles (chain {chain}), "
               f"polls up to cycle {last}")
     margin = events.get("guard_margin", DEFAULT_MARGIN)
-    print(f"{len(verdicts)} failed verdicts (CH_STATUS.RESULT 6), GUARD_MARGIN 0x{margin:02x}")
+    print(f"{len(verdicts)} failed verdicts (CH_STATUS.RESULT 6), GUARD_MARGIN 0x{margin:04x}")
     if not verdicts:
         print("PASS")
         return 0
     depth = plant.gain_depth
-    print("ACLR in dBc of the new and the last-good set on the PA at the verdict, E of the guard "
-          "in LSB of Q0.16: NumPy on the PA output without the receiver (new set at the verdict, "
-          "last-good set at the verdict and at the capture before, where its metric was stored), "
-          "and CH_ERR as read after the verdict")
-    print("verdict  chain  plant cycle  interval  ACLR new  ACLR old  E new  E old  E old before"
-          "  NumPy ratio  E_last  E_stored  CH_ERR ratio  swept ratio")
+    print("ACLR in dBc of the set rolled back (new) and the set restored (old) on the PA at the "
+          "verdict. E: NumPy on the PA output without the receiver (new set at the verdict, "
+          "last-good set at the verdict and at the capture before, where its metric was "
+          "stored), and the values of the CH_ERR codes as read after the verdict")
+    print("verdict  chain  plant cycle  interval  ACLR new  ACLR old  loss dB  E new     E old     "
+          "E old before  NumPy ratio  E_last    E_stored  CH_ERR ratio  swept ratio")
     worst = 0.0
     needed = 0.0
+    failures = []
     for verdict in verdicts:
         chain = verdict.chain
         window = verdict.windows["new"]
@@ -224,28 +196,34 @@ def main():
         swept_old = [verdict.metric(plant, "old", gain=g) for g in gains]
         swept = max(swept_new) / min(swept_old)
         worst = max(worst, swept)
-        last, kept = verdict.entry["last"], verdict.entry["stored"]
-        if kept:
-            needed = max(needed, last / kept)
+        last = float(code_value(verdict.entry["last"]))
+        kept = float(code_value(verdict.entry["stored"]))
+        needed = max(needed, last / kept)
         ratio = e_new / e_store if e_store == e_store else float("nan")
         print(f"{verdict.number:7d}  {chain:5d}  {window.cycles[0]:11.0f}  {interval:8d}  "
-              f"{aclr_new:8.2f}  {aclr_old:8.2f}  {e_new * E_SCALE:5.2f}  {e_old * E_SCALE:5.2f}"
-              f"  {e_store * E_SCALE:12.2f}  {ratio:11.2f}  {last:6d}  {kept:8d}  "
-              f"{last / kept if kept else float('inf'):12.2f}  {swept:11.2f}")
+              f"{aclr_new:8.2f}  {aclr_old:8.2f}  {aclr_new - aclr_old:7.2f}  {e_new:.2e}  "
+              f"{e_old:.2e}  {e_store:12.2e}  {ratio:11.2f}  {last:.2e}  {kept:.2e}  "
+              f"{last / kept:12.2f}  {swept:11.2f}")
         if verdict.rolled_in_window:
-            print(f"         verdict {verdict.number}: the rollback landed inside the window of "
-                  "the new set")
+            failures.append(f"verdict {verdict.number}: the rollback did not wait for the end of "
+                            "the window of the new set, so the set rolled back is not known")
+        elif verdict.not_rolled:
+            failures.append(f"verdict {verdict.number}: the window of the restored set was not "
+                            "dumped after the rollback alone")
+        elif aclr_new < aclr_old:
+            failures.append(f"verdict {verdict.number}: chain {chain} rolled back a set "
+                            f"{aclr_old - aclr_new:.2f} dB better than the one restored")
     print(f"swept ratio: largest E of the new set over the smallest E of the last-good set with "
           f"the drift gain swept over 1 +- {depth}, largest {worst:.2f}")
-    print(f"largest CH_ERR ratio {needed:.2f} against the margin {margin / MARGIN_SCALE:.3f}")
+    print(f"largest CH_ERR ratio {needed:.2f} against the margin {(margin & 0xff) / MARGIN_SCALE:.3f}")
     bad = [v for v in verdicts if max(v.fits.values()) > IDENTIFIED]
     if bad:
-        print(f"sets not identified to {IDENTIFIED} in verdicts "
-              f"{', '.join(str(v.number) for v in bad)}")
-        print("FAIL")
-        return 1
-    print("PASS")
-    return 0
+        failures.append(f"sets not identified to {IDENTIFIED} in verdicts "
+                        f"{', '.join(str(v.number) for v in bad)}")
+    for failure in failures:
+        print(failure)
+    print("FAIL" if failures else "PASS")
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

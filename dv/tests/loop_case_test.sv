@@ -46,12 +46,12 @@ package loop_case_pkg;
     longint enabled_at = -1;
     longint gate_fall;
     int base[Chains];
-    bit judge_verdicts = 0;
-    int verdicts = 0;
 
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, source, plant);
       name = "loop_case";
+      judge_verdicts = 0;
+      verdict_hold = 0;
       foreach (open_pick[i]) open_pick[i] = -1;
     endfunction
 
@@ -86,9 +86,7 @@ package loop_case_pkg;
     // CH_STATUS and swaps of every chain about every 1,000 cycles, with a change of the result
     // or of CH_UPDATES logged as it is seen
     task watch_status();
-      bit [2:0] results[Chains];
       bit [31:0] seen[Chains];
-      foreach (results[c]) results[c] = 3'd0;
       foreach (seen[c]) seen[c] = 32'd0;
       forever begin
         env.wait_cycles(1000);
@@ -102,12 +100,6 @@ package loop_case_pkg;
           entry.swaps = int'(updates[15:0]);
           entry.rollbacks = int'(updates[31:16]);
           polls.push_back(entry);
-          if (judge_verdicts && entry.status[22:20] == 3'd6 && results[c] != 3'd6)
-            fork
-              automatic int chain = c;
-              automatic bit [31:0] counted = updates;
-              dump_verdict(chain, counted);
-            join_none
           if (entry.status[22:20] != results[c] || updates != seen[c])
             $fdisplay(
                 fd_events,
@@ -118,51 +110,10 @@ package loop_case_pkg;
                 updates[15:0],
                 updates[31:16]
             );
-          results[c] = entry.status[22:20];
+          watch_verdict(c, entry.status, updates);
           seen[c] = updates;
         end
       end
-    endtask
-
-    task plant_dump(string name, int length);
-      while (gd_plant_dump_busy()) env.wait_cycles(100);
-      if (gd_plant_dump(name, length, -1) != 0) begin
-        fail({"plant refused the dump ", name});
-        return;
-      end
-      $fdisplay(fd_events, "verdict_window %s %0d %0d", name, gd_plant_cycle(), length);
-      while (gd_plant_dump_busy()) env.wait_cycles(100);
-    endtask
-
-    // A failed verdict is dumped twice on the plant: before its rollback lands with the new set
-    // still on air, and after it with the last-good set back. The swap and rollback counts around
-    // each window tell whether a boundary fell inside it.
-    task dump_verdict(int chain, bit [31:0] updates);
-      localparam int Length = 8192;
-      int number = verdicts++;
-      bit [31:0] error, at_start, at_end;
-      string  name = $sformatf("verdict_%0d", number);
-      longint start = vif.cycle;
-      read(chain_reg(chain, ChErr), error);
-      $fdisplay(fd_events, "verdict %0d %0d %0d %0d %0d %0d", number, chain, vif.cycle,
-                gd_plant_cycle(), error[15:0], error[31:16]);
-
-      read(chain_reg(chain, ChUpdates), at_start);
-      plant_dump({name, "_new"}, Length);
-      read(chain_reg(chain, ChUpdates), at_end);
-      $fdisplay(fd_events, "verdict_counts %s_new %0d %0d %0d %0d %0d", name, at_start[15:0],
-                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
-
-      do begin
-        env.wait_cycles(1000);
-        read(chain_reg(chain, ChUpdates), at_start);
-      end while (at_start[31:16] == updates[31:16] && vif.cycle - start < 4 * slot_period);
-      env.wait_cycles(1000);
-      read(chain_reg(chain, ChUpdates), at_start);
-      plant_dump({name, "_old"}, Length);
-      read(chain_reg(chain, ChUpdates), at_end);
-      $fdisplay(fd_events, "verdict_counts %s_old %0d %0d %0d %0d %0d", name, at_start[15:0],
-                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
     endtask
 
     task counts(int chain, output counts_t value);
@@ -696,6 +647,130 @@ package loop_case_pkg;
       if (!irq[7]) fail($sformatf("IRQ_STATUS 0x%08h without RENEWED", irq));
     endtask
 
+    // The active set of the chain, copied into table point 7 by CH_CMD.SAVE and read back by a
+    // table export. SAVE needs a judged active set.
+    task active_set(int chain, output int coef_i[40], output int coef_q[40]);
+      localparam int Point = 7;
+      localparam bit [31:0] Base = 32'h0f00_0000;
+      localparam int Beats = 161;
+      longint line = longint'(Base >> 4);
+      bit [31:0] value, previous;
+      longint start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        status(chain, value);
+      end while (!value[11] && vif.cycle - start < 400000);
+      if (!value[11]) fail($sformatf("chain %0d: active set never judged, CH_STATUS 0x%08h", chain,
+                                     value));
+      gd_model_set_judged(chain);
+      write_expect(chain_reg(chain, ChCmd), CmdSave | 32'(Point << 8), 0, "CH_CMD.SAVE");
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(200);
+        read(chain_reg(chain, ChTemp), value);
+      end while (!value[24+Point] && vif.cycle - start < 20000);
+      if (!value[24+Point])
+        fail($sformatf("chain %0d: point %0d not valid after SAVE, CH_TEMP 0x%08h", chain, Point,
+                       value));
+      for (int k = 0; k < Beats; k++) env.axi.mem.delete(line + k);
+      read(RegDmaStatus, previous);
+      write(RegDmaAddr, Base);
+      write(RegDmaLen, Beats * 16);
+      write_expect(RegDmaCmd, {18'd0, 6'(chain), 5'd0, 3'd5}, 0, "table export");
+      start = vif.cycle;
+      do read(RegDmaStatus, value);
+      while ((value[31:24] == previous[31:24] || value[8]) && vif.cycle - start < 100000);
+      if (value[31:24] == previous[31:24] || value[16] || !env.axi.mem.exists(line + Beats - 1))
+        fail($sformatf("chain %0d: table export, DMA_STATUS 0x%08h", chain, value));
+      for (int m = 0; m < 20; m++) begin
+        bit [127:0] beat = env.axi.mem.exists(line + 20 * Point + m) ? env.axi.mem[line+20*Point+m] : '0;
+        coef_i[2*m] = int'(beat[31:0]);
+        coef_q[2*m] = int'(beat[63:32]);
+        coef_i[2*m+1] = int'(beat[95:64]);
+        coef_q[2*m+1] = int'(beat[127:96]);
+      end
+    endtask
+
+    // A set worse than the chain's own: every coefficient scaled by 1 dB (gain), turned by 10
+    // degrees (phase), or the third order of the main branch scaled by 1.5 (order).
+    task worse_image(int chain, string kind, bit [31:0] address);
+      gd_coef_set worse = new;
+      int coef_i[40], coef_q[40];
+      real gain_i = 1.0, gain_q = 0.0;
+      active_set(chain, coef_i, coef_q);
+      case (kind)
+        "gain": gain_i = 10.0 ** (1.0 / 20.0);
+        "phase": begin
+          gain_i = $cos(10.0 * 3.14159265358979 / 180.0);
+          gain_q = $sin(10.0 * 3.14159265358979 / 180.0);
+        end
+        default: ;
+      endcase
+      for (int k = 0; k < 40; k++) begin
+        real re = real'(coef_i[k]), im = real'(coef_q[k]);
+        if (kind == "order" && k == 2) begin
+          re *= 1.5;
+          im *= 1.5;
+        end
+        worse.coef_i[k] = int'(re * gain_i - im * gain_q);
+        worse.coef_q[k] = int'(re * gain_q + im * gain_i);
+      end
+      $fdisplay(fd_events, "worse_image %0d %s %0d", chain, kind, vif.cycle);
+      load_image_dma(chain, worse, address);
+      model_image(chain, worse);
+      wait_ready(chain);
+    endtask
+
+    // Sets worse than the converged one, loaded as images, each rolled back at the chain's next
+    // observation; check_verdicts.py measures the ACLR of each against the set restored. Updates
+    // are withheld once the chain has converged, so the set in use stays the one judged.
+    task case_bad_images();
+      localparam int Chain = 1;
+      localparam bit [31:0] Address = 32'h0003_0000;
+      string kinds[3] = '{"gain", "phase", "order"};
+      counts_t earlier, swapped, later;
+      bit [31:0] value;
+      judge_verdicts = 1;
+      verdict_hold = 1;
+      scheduler(1);
+      wait_counts(Chain, base[Chain] + 2, 0, 0, earlier);
+      write_expect(RegSolveMinDrive, 32'hffff_ffff, 0, "SOLVE_MIN_DRIVE");
+      foreach (kinds[k]) begin
+        longint start = vif.cycle;
+        do begin
+          env.wait_cycles(1000);
+          status(Chain, value);
+        end while ((!value[11] || value[7:6] != 2'd0) && vif.cycle - start < 600000);
+        scheduler(0);
+        wait_idle(Chain);
+        worse_image(Chain, kinds[k], Address + 32'(k) * 32'h400);
+        counts(Chain, earlier);
+        wait_counts(Chain, earlier.swaps + 1, 0, 0, swapped, 4 * slot_period);
+        status(Chain, value);
+        if (!value[3])
+          fail($sformatf("%s: the worse set is not on probation, CH_STATUS 0x%08h", kinds[k], value));
+        scheduler(1);
+        wait_counts(Chain, 0, swapped.rollbacks + 1, 0, later);
+        $display("%s: swapped after %0d observations, rolled back after %0d", kinds[k],
+                 swapped.completed, later.completed);
+        $fdisplay(fd_events, "bad_image %s %0d %0d %0d", kinds[k], swapped.completed,
+                  later.completed, later.rollbacks - swapped.rollbacks);
+        if (later.rollbacks != swapped.rollbacks + 1 || later.completed != swapped.completed + 1)
+          fail($sformatf(
+               "%s: %0d rollbacks after %0d observations of the worse set, expected one after one",
+               kinds[k],
+               later.rollbacks - swapped.rollbacks,
+               later.completed - swapped.completed
+               ));
+
+        // the recheck on the set restored, whose update is withheld
+        wait_counts(Chain, 0, 0, later.completed + 1, earlier);
+        wait_verdict_dumps();
+      end
+      scheduler(0);
+      if (verdicts != 3) fail($sformatf("%0d failed verdicts, expected 3", verdicts));
+    endtask
+
     // picks of other chains on the input of CHAIN while it waited, eligible, for pick INDEX
     function int waited_picks(int index);
       int chain = picks[index].chain;
@@ -874,6 +949,26 @@ package loop_case_pkg;
 
     // revisit in picks and in cycles against the bounds of the specification, the second one for
     // an interval in which a verdict failed and rolled the chain back
+    // An identity image on a converged chain, on probation with its stored metric, so that the
+    // chain's next verdict fails.
+    task plant_verdict(int chain);
+      gd_coef_set identity = new;
+      counts_t now;
+      bit [31:0] value;
+      longint start;
+      wait_counts(chain, base[chain] + 1, 0, 0, now, 500000 * Chains);
+      start = vif.cycle;
+      do begin
+        env.wait_cycles(500);
+        status(chain, value);
+      end while ((!value[11] || value[7:6] != 2'd0) && vif.cycle - start < 500000 * Chains);
+      identity.identity();
+      load_image_dma(chain, identity, 32'h0004_0000);
+      model_image(chain, identity);
+      $fdisplay(fd_events, "worse_image %0d identity %0d", chain, vif.cycle);
+      $display("cycle %0d: identity image loaded on chain %0d", vif.cycle, chain);
+    endtask
+
     task case_revisit();
       localparam int TAbort = Settle + CaptureLength;
       counts_t now;
@@ -883,8 +978,14 @@ package loop_case_pkg;
       int updates = 3;
       int p_full = Served + (Served + Share - 1) / Share;
       int p_abort = Retries * Served;
+      int planted = -1;
       judge_verdicts = 1;
+      void'($value$plusargs("PLANT_VERDICT=%d", planted));
       scheduler(1);
+      if (planted >= 0)
+        fork
+          plant_verdict(planted);
+        join_none
       for (int c = 0; c < Chains; c++)
         wait_counts(c, base[c] + updates, 0, 0, now, 500000 * Chains);
       scheduler(0);
@@ -904,13 +1005,9 @@ package loop_case_pkg;
         if (now.aborts > 0) aborted[c/Served]++;
       end
       foreach (t_obs[i]) begin
-        int f_r = Share + aborted[i] + 2;
-        int a_r = Retries * (Share + aborted[i] + 1);
-        if (f_r > p_full) f_r = p_full;
-        if (a_r > p_abort) a_r = p_abort;
         bound_cycles[i] = p_full * t_obs[i] + p_abort * (TAbort + delay_setting) + slot_period
             + 1000;
-        bound_failed[i] = (p_full + f_r) * t_obs[i] + (p_abort + a_r) * (TAbort + delay_setting)
+        bound_failed[i] = (p_full + 2) * t_obs[i] + p_abort * (TAbort + delay_setting)
             + 2 * slot_period + 1000;
       end
 
@@ -955,6 +1052,11 @@ package loop_case_pkg;
                  count ? on_total / count : 0, on_max, seen - base[c], rolled, gap, limit, worst);
         $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
                   seen - base[c], gap, limit, worst, rolled);
+        if (c == planted) begin
+          $display("chain %0d: planted failed verdict, longest interval %0d cycles, bound %0d",
+                   c, gap, bound_failed[input_index]);
+          if (rolled == 0) fail($sformatf("chain %0d: the planted set was not rolled back", c));
+        end
         if (worst > pick_bound())
           fail($sformatf(
                "chain %0d: %0d picks of others while eligible, bound %0d", c, worst, pick_bound()));
@@ -990,6 +1092,7 @@ package loop_case_pkg;
         "starved": case_starved();
         "revisit": case_revisit();
         "recheck": case_recheck();
+        "bad_images": case_bad_images();
         default: fail("no such case");
       endcase
       void'(gd_plant_finish());

@@ -44,8 +44,18 @@ package loop_pkg;
     int dumped[Chains];
     int rollbacks[Chains];
 
+    // failed verdicts: each dumps a plant window with the new set and one with the set restored
+    bit judge_verdicts = 1;
+    bit verdict_hold = 1;
+    int verdicts;
+    int verdicts_dumped;
+    bit [2:0] results[Chains];
+    int verdict_rollbacks[Chains];
+    semaphore plant_lock = new(1);
+
     function new(gd_env env, gd_sample_source source, gd_plant_link plant);
       super.new(env, "loop");
+      foreach (verdict_rollbacks[c]) verdict_rollbacks[c] = -1;
       this.source = source;
       this.plant  = plant;
     endfunction
@@ -66,7 +76,83 @@ package loop_pkg;
         rollbacks[c] = int'(updates[31:16]);
         $fdisplay(fd_events, "poll %0d %0d %0d %0d %0d %0d", vif.cycle, c, status, updates,
                   observations, error);
+        watch_verdict(c, status, updates);
       end
+    endtask
+
+    // RESULT 6 newly seen, or seen again with a rollback pending that no earlier failed verdict
+    // of the chain was seen with
+    task watch_verdict(int chain, bit [31:0] status, bit [31:0] updates);
+      if (judge_verdicts && status[22:20] == 3'd6 &&
+          (results[chain] != 3'd6 || status[5] && int'(updates[31:16]) != verdict_rollbacks[chain]))
+      begin
+        verdict_rollbacks[chain] = int'(updates[31:16]);
+        fork
+          automatic int failed_chain = chain;
+          automatic bit [31:0] counted = updates;
+          dump_verdict(failed_chain, counted);
+        join_none
+      end
+      results[chain] = status[22:20];
+    endtask
+
+    task plant_dump(string name, int length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+      if (gd_plant_dump(name, length, -1) != 0) begin
+        report_error({"plant refused the dump ", name});
+        return;
+      end
+      $fdisplay(fd_events, "verdict_window %s %0d %0d", name, gd_plant_cycle(), length);
+      while (gd_plant_dump_busy()) env.wait_cycles(100);
+    endtask
+
+    // A failed verdict is dumped twice on the plant: before its rollback lands with the new set
+    // still on air, and after it with the last-good set back. With verdict_hold the strobes are
+    // held for the first window, so the rollback cannot land inside it. The swap and rollback
+    // counts around each window tell whether a boundary fell inside it.
+    task dump_verdict(int chain, bit [31:0] updates);
+      localparam int Length = 8192;
+      int number = verdicts++;
+      bit [31:0] error, at_start, at_end;
+      string  name = $sformatf("verdict_%0d", number);
+      longint start = vif.cycle;
+      bit held = 0;
+      plant_lock.get();
+      if (verdict_hold) begin
+        env.radio.hold();
+        held = 1;
+      end
+      read(chain_reg(chain, ChErr), error);
+      $fdisplay(fd_events, "verdict %0d %0d %0d %0d %0d %0d", number, chain, vif.cycle,
+                gd_plant_cycle(), error[15:0], error[31:16]);
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_new"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_new %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
+      if (held) env.radio.start(100);
+      plant_lock.put();
+
+      do begin
+        env.wait_cycles(1000);
+        read(chain_reg(chain, ChUpdates), at_start);
+      end while (at_start[31:16] == updates[31:16] && vif.cycle - start < 4 * slot_period + Length);
+      env.wait_cycles(1000);
+      plant_lock.get();
+      read(chain_reg(chain, ChUpdates), at_start);
+      plant_dump({name, "_old"}, Length);
+      read(chain_reg(chain, ChUpdates), at_end);
+      $fdisplay(fd_events, "verdict_counts %s_old %0d %0d %0d %0d %0d", name, at_start[15:0],
+                at_start[31:16], at_end[15:0], at_end[31:16], updates[31:16]);
+      plant_lock.put();
+      verdicts_dumped++;
+    endtask
+
+    task wait_verdict_dumps(longint limit = 400000);
+      longint start = vif.cycle;
+      while (verdicts_dumped < verdicts && vif.cycle - start < limit) env.wait_cycles(500);
+      if (verdicts_dumped < verdicts)
+        report_error($sformatf("%0d of %0d failed verdicts dumped", verdicts_dumped, verdicts));
     endtask
 
     function int fewest_swaps();
@@ -79,7 +165,9 @@ package loop_pkg;
     // through before the window opens.
     task dump_window(string name);
       int held[Chains];
-      longint hold_start = vif.cycle;
+      longint hold_start;
+      plant_lock.get();
+      hold_start = vif.cycle;
       env.radio.hold();
       env.wait_cycles(400);
       poll();
@@ -99,6 +187,7 @@ package loop_pkg;
       dumped = held;
       env.radio.start(100);
       $fdisplay(fd_events, "hold %0d %0d", hold_start, vif.cycle + 100);
+      plant_lock.put();
     endtask
 
     function bit [31:0] chain_ctrl(int chain);
@@ -283,6 +372,8 @@ package loop_pkg;
       if (window_gap > 0 && swaps != dumped) dump_window($sformatf("loop_update%0d", ++windows));
       if (sweep < sweeps)
         report_error($sformatf("sweep %0d not complete after %0d cycles", sweep + 1, vif.cycle));
+      wait_verdict_dumps();
+      $display("%0d failed verdicts", verdicts);
       exporting = 0;
       export_lock.get();
 
