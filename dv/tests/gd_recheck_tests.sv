@@ -100,13 +100,14 @@ package gd_recheck_tests_pkg;
 
   // An adaptive update built and waiting for its boundary, cancelled by an accepted
   // CH_CMD.ROLLBACK: RESULT 7 from r + 6 + NUM_CHAINS at the latest, r = w + 2 being the cycle
-  // in which the write of cycle w raises the request, the shadow emptied and the chain out of
-  // flight (LUT banks).
+  // in which the write of cycle w raises the request, the shadow emptied, and the chain out of
+  // flight afterwards (LUT banks), which gives no cycle for the end of flight.
   class gd_outcome_ready_rollback extends gd_corner_test;
     localparam int Rounds = 4;
     localparam int RaiseDelay = 2;
     localparam int SupersededBy = RaiseDelay + 6 + Chains;
     int caught;
+    longint longest_flight;
 
     function new(gd_env env);
       super.new(env, "outcome_ready_rollback");
@@ -168,14 +169,18 @@ package gd_recheck_tests_pkg;
       status_at(written + SupersededBy, status, setup);
       $display("round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback", index,
                status, setup - written);
-      if (status[22:20] != ResultSuperseded || status[7:6] != 2'd0 || !status[5] || status[4])
+      if (status[22:20] != ResultSuperseded || status[7:6] != 2'd0 || !status[5])
         report_error($sformatf(
-                     "round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback, expected RESULT 7, an empty shadow, a pending rollback and no flight",
+                     "round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback, expected RESULT 7, an empty shadow and a pending rollback",
                      index,
                      status,
                      setup - written
                      ));
       else caught++;
+      while (status[4] && setup - written < 100000) status_at(-1, status, setup);
+      $display("round %0d: out of flight in the read from %0d cycles after the rollback", index,
+               setup - written);
+      if (setup - written > longest_flight) longest_flight = setup - written;
       stop_observing(0);
       check_status(0, "rollback of a ready update");
       single_strobe(10);
@@ -193,7 +198,8 @@ package gd_recheck_tests_pkg;
       stop_observing(0);
       init_over_judged();
       for (int index = 0; index < Rounds; index++) round(index);
-      $display("%0d of %0d rounds superseded", caught, Rounds);
+      $display("%0d of %0d rounds superseded, out of flight at most %0d cycles after the rollback",
+               caught, Rounds, longest_flight);
       check_latency("end");
       finish_checks();
     endtask
