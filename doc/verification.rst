@@ -307,7 +307,14 @@ The model covers:
   cycle with ``m_tx_valid`` low, while the zero sample still feeds the memory
   taps and the CFR) and the latency of 96 cycles,
 * the register file: reset values, access types, ``PSTRB``, and every
-  refusal that the specification defines.
+  refusal that the specification defines,
+* the error code of ``CH_ERR`` from the exact sums (``gd_model_error_code``,
+  with 128-bit products) and the verdict on two codes under the written
+  ``GUARD_MARGIN`` (``gd_model_verdict_fails``). The model does not see the
+  sums, so the tests call these with the sums of an exported capture or
+  with the codes read from ``CH_ERR``. ``dv/py/error_code.py`` is a second
+  implementation for the scripts, and the two gave the same code on 200,000
+  random sums.
 
 An APB access is taken to see the register state of any cycle from its setup
 cycle to the cycle in which it completes. When that state changes inside the
@@ -342,12 +349,15 @@ from ``t + 123``, while the actuator still reads the samples before B from the
 old active bank. ``PROBATION`` follows in ``t + 123``, and the model changes
 it with the roles and does not compare it for 16 cycles after a change.
 ``IRQ_STATUS.SWAP`` and ``ROLLBACK`` are not modeled. The invalidation by a
-commit that changes ``CH_ENV`` is made in the same boundary read. It empties
-a ready shadow and stops an init or image that is building, while an init or
-image that still waits behind builds of other chains stays queued and is
-built after it. The model takes a job as started once no job of another
-chain is ahead of it, because the specification gives no cycle in which an
-idle builder starts a job that it has just been given. A rollback request
+commit that changes ``CH_ENV`` is made in cycle ``t + 2`` of the applying
+strobe and shows in ``CH_STATUS`` from ``t + 3``. It empties a ready shadow
+and stops an init or image that is building, while an init or image that
+still waits behind builds of other chains stays queued and is built after
+it. An init written in cycle ``w`` to a builder that is idle with no job
+waiting is taken as started in cycle ``w + 5``, or ``w + 6`` when ``w + 5``
+is the chain's boundary read, and an invalidation up to that cycle leaves it
+queued (LUT banks). Any other job is taken as started once no job of another
+chain is ahead of it. A rollback request
 raised in cycle ``r`` is
 answered in ``r + 1``, behind a boundary read of that cycle, so ``RB_PENDING`` and an emptied shadow show from
 ``r + 2``. ``RB_REFUSED`` and ``STALE`` show from ``r + 3``, and the model
@@ -426,8 +436,12 @@ judged it. ``DUE`` is compared only where the model finds the chain not
 eligible, and ``STEP_QUEUED`` only while a step is started. The valid bit of
 a point is not compared while a load or ``SAVE`` of it may still write it.
 
-``dv/model/gd_model_test.c`` is the model's own check: table entries worked
-by hand, a single cancelled peak, the clipper, the blackout edges, the ninth
+``dv/model/gd_model_test.c`` is the model's own check: error codes worked
+by hand (every special case, both branches of the quotient, the rounding
+carry into the next exponent and both ends of the range), the verdict on
+codes at margins 0, 1.0 and 1.5 and with the largest ``FLOOR``, inits
+written from 6 cycles before to 2 cycles after the strobe of an invalidating
+commit (aborted up to ``t - 4``), table entries worked by hand, a single cancelled peak, the clipper, the blackout edges, the ninth
 peak in a window, commit timing, the refusals, interpolation, a memory tap, a
 neighbor tap, the bank role sequence, a mute by the clip limit with its
 neighbor term, a mute on probation, a stale rollback, a rollback handed
@@ -514,13 +528,14 @@ repeated here.
      - outside the model
      - ``agree_capture_aborts``, ``_obs2``
      - passes
-   * - the verdict on the capture after a swap compares ``E`` with the
-       stored ``E`` times ``GUARD_MARGIN``, and a failure keeps the stored
-       ``E`` and shows ``RESULT`` 6 with the rollback pending
+   * - the verdict on the capture after a swap compares the error code with
+       the stored code under ``GUARD_MARGIN``, exactly, and a failure keeps
+       the stored code and shows ``RESULT`` 6 with the rollback pending
      - Guard verdict
      - outside the model
      - ``agree_capture_aborts``, ``_obs2``
-     - passes, the verdict failed on seeds 1 and 2 and passed on seed 3
+     - passes, the verdict on the random image failed on seeds 1 to 3
+       (codes 0xf40b to 0xf9ea against 0x1d5c to 0x4385 stored)
    * - the exported observation samples are consecutive samples of
        ``s_obs_data``, and ``CH_ERR`` shows ``E`` of the exported capture at
        the lag of the largest correlation, or less
@@ -552,11 +567,14 @@ repeated here.
      - ``agree_init_queue``, ``_obs2``
      - passes, with 8 chains
 
-``agree_error_metric`` works out ``E`` in the test from the exported
-capture at the integer lag (-64 to +63) whose correlation with the actuator
-output is largest. The design refines a fractional delay around that lag,
-which the test does not follow, so ``CH_ERR`` may read up to 1/256 above the
-figure and any amount below it. Its first runs found that the stand-in
+``agree_error_metric`` forms the exact sums of the exported capture at the
+integer lag (-64 to +63) whose correlation with the actuator output is
+largest, and codes them with the model's ``gd_model_error_code``. The design
+refines a fractional delay around that lag, which the test does not follow,
+so the value of ``CH_ERR`` may read up to 1/256 above the value of that code
+and any amount below it. On seeds 1 to 3 the export gave 0x0000 (``D = 0``)
+and ``CH_ERR`` read 0x3005 to 0x4305 (1.5e-8 to 8.2e-8), the error of the
+delay estimate and of the interpolation on an exact copy. Its first runs found that the stand-in
 receiver ``gd_obs_receiver`` drove zero in every other block of 128 cycles,
 because its ring index was a signed 8-bit value and the read of a negative
 index returned zero. ``E`` then read 0.49 to 0.54 where an exact copy gives
@@ -753,7 +771,8 @@ receivers while it runs.
    * - ``recheck``
      - chain 1 on probation after two updates, its next pick given an
        ``OBS_SETTLE`` of 60,000, and ``GUARD_MARGIN`` of zero written and read
-       back inside that settle, kept until the verdict fails (``RESULT`` 6)
+       back inside that settle, kept until the verdict, which a ``MARGIN``
+       of 0 fails whatever ``E`` reads (``RESULT`` 6)
      - one rollback, the chain is off probation, no pick of another chain on
        its input starts between the rollback and the chain's next pick, and
        that observation leads to an update
@@ -761,10 +780,27 @@ receivers while it runs.
      - every chain adapting for three updates
      - picks and cycles between updates within the bounds of the
        specification, with ``t_obs`` taken as the longest time from one pick
-       to the next on the input, the bound with a failed verdict for an
+       to the next on the input, the bound with a failed verdict
+       (``(P_full + 2) * t_obs + P_abort * t_abort + 2 * slot``) for an
        interval in which ``CH_UPDATES`` counted a rollback, and a plant
        window of 8,192 cycles before and after the rollback of every failed
-       verdict
+       verdict. With ``+PLANT_VERDICT=c`` an identity image is loaded on
+       chain ``c`` once its first update has been judged, and the chain's
+       longest interval is printed beside the bound with a failed verdict
+       (``loop_case_revisit_verdict``: 277,050 cycles against 377,854 with
+       one input, 154,269 against 515,655 with two)
+   * - ``bad_images``
+     - chain 1 after two updates, with its updates then withheld, gets three
+       images made from its own set, read back by ``CH_CMD.SAVE`` and a
+       table export: every coefficient scaled by 1 dB, turned by 10 degrees,
+       and the third order of the main branch scaled by 1.5, at the reset
+       ``GUARD_MARGIN``
+     - each on probation after its swap and rolled back after exactly one
+       completed observation, three failed verdicts, and in
+       ``check_verdicts.py`` a lower ACLR for every set restored than for
+       the set rolled back. On seed 1 with one input the sets lost 14.8 dB
+       (gain), 0.25 dB (phase) and 15.5 dB (order) of ACLR and their codes
+       read 7.8 to 8.5 times the stored code
 
 Eligibility is taken from ``CH_STATUS.IN_FLIGHT``, polled about every 1,000
 cycles, so a pick count can be low by the picks of one poll interval.
@@ -776,24 +812,30 @@ allows for (an alignment takes well under 60,000 cycles), and the read-back
 must find the switch still on the chain. No other verdict on the input can then
 meet the zero margin, and the outcome does not depend on the order of the
 polls, which differs between the simulator and Verilator. The settle returns
-to 1,024 when the capture ends. A verdict whose ``E`` reads 0 LSB passes even
-a zero margin, which ends probation without ``RESULT`` 6, so the case then
-checks that ``CH_ERR`` shows 0 and repeats on the chain's next update, three
-times at most. With two inputs a chain of the other input can fail too, which
-does not matter, because each input keeps its own share count.
+to 1,024 when the capture ends. With two inputs a chain of the other input
+can fail too, which does not matter, because each input keeps its own share
+count.
 
-In ``revisit`` a poll that finds ``RESULT`` 6 reads ``CH_ERR`` and dumps a
+In the loop tests, ``revisit`` and ``bad_images`` a poll that finds a failed
+verdict (``RESULT`` 6 newly read, or read again with a rollback pending that
+no earlier failed verdict of the chain showed) reads ``CH_ERR`` and dumps a
 plant window while the new set is still on air (``verdict_n_new``), then
 another one 1,000 cycles after the rollback has been counted
-(``verdict_n_old``). The events log the swap and rollback counts around each
-window, so a window that a boundary crossed can be told. For every failed
-verdict ``dv/py/check_verdicts.py RUN_FOLDER`` identifies the two sets from
-the DAC samples of their windows, puts each on the PA of the first window
-with the other chains as dumped, and reports the ACLR and the error metric
-``E`` of both, ``E`` of the last-good set on the PA at the capture before
-(where its stored metric was measured), and the largest ratio of ``E`` of the
-new set to ``E`` of the last-good set with the drift gain swept over its full
-range. It is a report for the analysis and is not a post-check of the test.
+(``verdict_n_old``). The loop tests and ``bad_images`` hold the strobes for
+the first window, so the rollback lands after it, while ``revisit`` leaves
+them running to keep its intervals. The events log the swap and rollback
+counts around each window, so a window that a boundary crossed can be told.
+For every failed verdict ``dv/py/check_verdicts.py RUN_FOLDER`` identifies
+the two sets from the DAC samples of their windows, puts each on the PA of
+the first window with the other chains as dumped, and reports the ACLR and
+the error metric ``E`` of both, ``E`` of the last-good set on the PA at the
+capture before (where its stored metric was measured), the values of the
+stored and the new code, and the largest ratio of ``E`` of the new set to
+``E`` of the last-good set with the drift gain swept over its full range. It
+reads the events with the parser of ``check_loop.py``. It runs after the
+loop tests and ``bad_images``, and fails the run when a verdict rolled back a
+set with a lower ACLR than the set it restored, when a set is not identified,
+or when the windows do not separate the two sets.
 
 ``scripts/guard_margin.py`` derives the ``GUARD_MARGIN`` that the plant's
 drift needs. It learns a set in double precision with four full steps on a
@@ -815,6 +857,13 @@ so the smallest margin that passes every stored value of 1 LSB or more is 2.0
 ``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``. A stored
 value of 0 fails every verdict whose ``E`` is not 0, whatever the margin.
 
+These figures and the six verdicts below were taken with ``E`` in Q0.16.
+``CH_ERR`` now holds the error code with 12 significant bits from the exact
+sums, so ``MARGIN`` is a ratio at every level of ``E``, and the reset value
+of 1.5 covers the drift's 1.17 and twice the relative error of the code. The
+new verdict tests (``bad_images``, the loop tests under ``check_verdicts.py``
+and the planted verdict of ``revisit``) run at the reset value.
+
 Six verdicts failed in ``loop_n64_revisit_obs1`` (chains 4, 10, 25 and 45) and
 ``loop_n64_revisit_obs2`` (chains 38 and 55) of ``make loop64``, run at the
 reset margin before it was raised. Every one had a stored ``E`` of 1 LSB and
@@ -827,7 +876,8 @@ have passed five of the six, and the verdict of chain 10 fails at every margin
 that the 8-bit field holds.
 
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
-full slot. It takes hours and is run outside CI (``make loop64``). The loop
+full slot, and ``revisit`` once more on each build with a failed verdict
+planted on chain 37 (``+PLANT_VERDICT=37``) at the reset ``GUARD_MARGIN``. It takes hours and is run outside CI (``make loop64``). The loop
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
 shadow to be ready before the next, because the builder's init queue holds
 four and refuses a fifth (``top_dpd_init_n8``).
@@ -1496,6 +1546,36 @@ cannot be taken for the chain's own.
      - ``FAULTED``, ``MUTED`` and ``RB_PENDING`` after the clear,
        ``FAULTED``, ``MUTED`` and ``FAULT_LO`` after the rollback, both
        ended by a ``CLEAR_FAULT`` after the rollback
+   * - ``sched_rollback_cycle``, ``sched_rollback_cycle_obs2``
+     - ``OBS_CTRL.SHARE`` of 1, the three lowest chains of input 0 cycled
+       through an image swap and a ``CH_CMD.ROLLBACK`` at every pair of
+       strobes for 24 rounds, the last chain of the input left alone, with
+       8 chains in the two-input build
+     - 24 rollbacks of each cycled chain, the last chain picked at least
+       three times, and every wait of every chain eligible by its
+       ``CH_STATUS`` polls within ``(1 + T) * N + ceil(N / R)`` picks, with
+       at least twice as many waits checked as the input serves chains.
+       Seed 1 saw at most 6 picks against a bound of 16
+   * - ``outcome_ready_rollback``, ``outcome_ready_rollback_obs2``
+     - four rounds of an adaptive update of chain 0 built and shown ready,
+       then ``CH_CMD.ROLLBACK`` with the strobe held
+     - ``RESULT`` superseded, the shadow empty and the rollback pending in a
+       status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write, the
+       chain out of flight afterwards, then the rollback at the boundary. The
+       specification gives no cycle for the end of flight, and the test
+       prints it (44,850 to 89,688 cycles after the write in the one-input
+       build on seeds 1 and 2)
+   * - ``outcome_init_invalidation``
+     - ``CH_CMD.INIT`` with the builder idle, completing in cycle ``t + d``
+       for ``d`` from -7 to 2 around the strobe in cycle ``t`` of a commit
+       that changes the chain's ``CH_ENV``
+     - aborted with ``RESULT`` 7 up to ``d`` of -4, built after the
+       invalidation and swapped in from -3, the model compared at each
+   * - ``clear_fault_in_strobe``, ``clear_fault_in_strobe_obs2``
+     - ``clear_fault_at_strobe`` with the ``CLEAR_FAULT`` alone completing in
+       the strobe cycle, on more seeds
+     - the clear served before the check, the chain muted again by the
+       strobe and its rollback taking effect
    * - ``top_clear_fault_mid_capture``, ``top_clear_fault_mid_capture_obs2``
      - only a random chain and the chain above it adapt. The first is
        faulted on overrange with ``OVR_LIMIT`` of 2, and
@@ -1577,7 +1657,10 @@ cannot be taken for the chain's own.
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR
 bypassed unless the table says otherwise, and every chain adapting from the
-identity set. They do not compare the output samples with the model.
+identity set. They do not compare the output samples with the model. They
+run at the reset ``GUARD_MARGIN``, and ``check_verdicts.py`` follows
+``check_loop.py`` on every one of them, printing the number of failed
+verdicts and failing the run on a verdict that rolled back the better set.
 
 .. list-table:: Loop tests
    :header-rows: 1
