@@ -121,6 +121,27 @@ package gd_corner_tests_pkg;
       scheduler(1);
     endtask
 
+    // An init swapped in over a judged bank makes last-good valid and leaves no stored metric,
+    // so the next observation is not on probation and its update goes ahead.
+    task init_over_judged();
+      command(0, CmdInit);
+      wait_ready(0);
+      single_strobe(10);
+      env.wait_cycles(250);
+      check_status(0, "init over a judged bank");
+    endtask
+
+    // CH_STATUS of chain 0 set up in the cycle given, or at once for -1
+    task status_read_at(longint setup_cycle, output bit [31:0] status, output longint setup);
+      gd_apb_item item = new;
+      item.write = 0;
+      item.addr = chain_reg(0, ChStatus);
+      item.start_cycle = setup_cycle;
+      env.apb.transfer(item);
+      status = item.rdata;
+      setup  = item.setup_cycle;
+    endtask
+
     // scheduler off, chain out of flight
     task stop_observing(int chain);
       bit [31:0] status;
@@ -547,16 +568,6 @@ package gd_corner_tests_pkg;
     function new(gd_env env);
       super.new(env, "corner_rollback_update");
     endfunction
-
-    // An init swapped in over a judged bank makes last-good valid and leaves no stored metric,
-    // so the next observation is not on probation and its update goes ahead.
-    task init_over_judged();
-      command(0, CmdInit);
-      wait_ready(0);
-      single_strobe(10);
-      env.wait_cycles(250);
-      check_status(0, "init over a judged bank");
-    endtask
 
     // A low-drive observation comes first, so that RESULT shows the outcome of this round.
     task round(int index, ref int caught);

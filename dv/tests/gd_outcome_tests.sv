@@ -180,25 +180,6 @@ package gd_outcome_tests_pkg;
       super.new(env, "outcome_rollback_superseded");
     endfunction
 
-    // an init over a judged bank leaves no stored metric, so the next update goes ahead
-    task init_over_judged();
-      command(0, CmdInit);
-      wait_ready(0);
-      single_strobe(10);
-      env.wait_cycles(250);
-      check_status(0, "init over a judged bank");
-    endtask
-
-    task status_at(longint setup_cycle, output bit [31:0] status, output longint setup);
-      gd_apb_item item = new;
-      item.write = 0;
-      item.addr = chain_reg(0, ChStatus);
-      item.start_cycle = setup_cycle;
-      env.apb.transfer(item);
-      status = item.rdata;
-      setup  = item.setup_cycle;
-    endtask
-
     task check_result(bit [31:0] status, longint setup, longint written, int index);
       if (setup - written >= SupersededBy && status[22:20] != ResultSuperseded)
         report_error($sformatf(
@@ -249,14 +230,14 @@ package gd_outcome_tests_pkg;
       if (item.slverr) report_error($sformatf("round %0d: CH_CMD.ROLLBACK refused", index));
       caught++;
       if (index % 2) begin
-        status_at(written + SupersededBy, status, setup);
+        status_read_at(written + SupersededBy, status, setup);
         check_result(status, setup, written, index);
         $display("round %0d: CH_STATUS 0x%08h read %0d cycles after the rollback", index, status,
                  setup - written);
       end else begin
         longint first = -1;
         do begin
-          status_at(-1, status, setup);
+          status_read_at(-1, status, setup);
           check_result(status, setup, written, index);
           if (first < 0 && status[22:20] == ResultSuperseded) first = setup;
         end while (setup - written < SupersededBy + 40);

@@ -113,25 +113,6 @@ package gd_recheck_tests_pkg;
       super.new(env, "outcome_ready_rollback");
     endfunction
 
-    task status_at(longint setup_cycle, output bit [31:0] status, output longint setup);
-      gd_apb_item item = new;
-      item.write = 0;
-      item.addr = chain_reg(0, ChStatus);
-      item.start_cycle = setup_cycle;
-      env.apb.transfer(item);
-      status = item.rdata;
-      setup  = item.setup_cycle;
-    endtask
-
-    // an init over a judged bank leaves no stored metric, so the next update goes ahead
-    task init_over_judged();
-      command(0, CmdInit);
-      wait_ready(0);
-      single_strobe(10);
-      env.wait_cycles(250);
-      check_status(0, "init over a judged bank");
-    endtask
-
     task round(int index);
       bit [31:0] status;
       longint start, written, setup;
@@ -166,7 +147,7 @@ package gd_recheck_tests_pkg;
       env.apb.transfer(item);
       written = item.done_cycle;
       if (item.slverr) report_error($sformatf("round %0d: CH_CMD.ROLLBACK refused", index));
-      status_at(written + SupersededBy, status, setup);
+      status_read_at(written + SupersededBy, status, setup);
       $display("round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback", index,
                status, setup - written);
       if (status[22:20] != ResultSuperseded || status[7:6] != 2'd0 || !status[5])
@@ -177,7 +158,7 @@ package gd_recheck_tests_pkg;
                      setup - written
                      ));
       else caught++;
-      while (status[4] && setup - written < 100000) status_at(-1, status, setup);
+      while (status[4] && setup - written < 100000) status_read_at(-1, status, setup);
       $display("round %0d: out of flight in the read from %0d cycles after the rollback", index,
                setup - written);
       if (setup - written > longest_flight) longest_flight = setup - written;
