@@ -1563,8 +1563,7 @@ cannot be taken for the chain's own.
        status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write, the
        chain out of flight afterwards, then the rollback at the boundary. The
        specification gives no cycle for the end of flight, and the test
-       prints it (44,850 to 89,688 cycles after the write in the one-input
-       build on seeds 1 and 2)
+       prints it (44,850 to 89,688 cycles after the write in both builds)
    * - ``outcome_init_invalidation``
      - ``CH_CMD.INIT`` with the builder idle, completing in cycle ``t + d``
        for ``d`` from -7 to 2 around the strobe in cycle ``t`` of a commit
