@@ -691,7 +691,9 @@ package gd_tb_pkg;
           if (mode == 1 && vif.m_obs_en_s[input_index] === 1'b1)
             // the ring index is taken unsigned, because a signed cast read past the ring
             // and gave zero in every second block of 128 cycles
-            data[32*input_index+:32] = scaled(ring[(vif.cycle-delay+1)&255][32*chain+:32]);
+            data[32*input_index+:32] = scaled(
+                ring[(vif.cycle-delay+1)&255][32*chain+:32]
+            );
         end
         vif.s_obs_data = data;
       end

@@ -626,7 +626,9 @@ package gd_agree_tests_pkg;
       $display("chain %0d: CH_STATUS 0x%08h, CH_ERR 0x%08h before the swap and 0x%08h after it",
                target, status, error_before, error_metric);
       if (observations[15:0] == completed_before + 1) begin
-        bit failed = gd_model_verdict_fails(int'(error_before[15:0]), int'(error_metric[31:16])) != 0;
+        bit failed = gd_model_verdict_fails(
+            int'(error_before[15:0]), int'(error_metric[31:16])
+        ) != 0;
         if (failed && (!status[5] || status[22:20] != 3'd6 || error_metric[15:0] != error_before[15:0]))
           report_error($sformatf(
                        "chain %0d: verdict code 0x%04h fails against stored 0x%04h at the reset GUARD_MARGIN, CH_STATUS 0x%08h and stored code 0x%04h",
@@ -837,11 +839,7 @@ package gd_agree_tests_pkg;
       int lag, expected_code;
       real best, expected, seen;
       set_budget(2000000);
-      bring_up();
-      start_monitors();
-      observed_traffic();
-      settle = 64;
-      capture_delay = 4;
+      observed_bring_up(0);
       target = $urandom_range(0, Chains - 1);
       $display("chain %0d on input %0d", target, input_of(target));
       for (int c = 0; c < Chains; c++)

@@ -38,8 +38,8 @@ package gd_guard_tests_pkg;
   // ignored until the rollback takes effect. +CLEAR_OFFSET=n runs offset n alone.
   class gd_clear_fault_at_strobe extends gd_guard_test;
     localparam int LastServed = 1;
-    int first_offset = -4;
-    int last_offset = 6;
+    int first_offset  = -4;
+    int last_offset   = 6;
     int served_seen;
     int ignored_seen;
 
@@ -150,12 +150,7 @@ package gd_guard_tests_pkg;
 
     task run();
       set_budget(2000000);
-      bring_up();
-      start_monitors();
-      gd_model_guard_checks(GuardFaults);
-      observed_traffic();
-      settle = 64;
-      capture_delay = 4;
+      observed_bring_up(1);
       write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
       for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
       write(RegClipLevel, 32'h0800);
@@ -256,8 +251,8 @@ package gd_guard_tests_pkg;
       stop_and_settle(on_probation && status[5]);
       copy_noise = -1;
       if (!on_probation) read(chain_reg(0, ChErr), error_metric);
-      $display("cycle %0d: noise %0d, CH_ERR stored 0x%04h last 0x%04h, CH_STATUS 0x%08h", vif.cycle,
-               level, error_metric[15:0], error_metric[31:16], status);
+      $display("cycle %0d: noise %0d, CH_ERR stored 0x%04h last 0x%04h, CH_STATUS 0x%08h",
+               vif.cycle, level, error_metric[15:0], error_metric[31:16], status);
     endtask
 
     // E of the last capture of input 0 as the DMA exports it, at the best of the 128 lags
@@ -360,8 +355,11 @@ package gd_guard_tests_pkg;
                     0);
         if (error_metric[15:0] != stored)
           report_error($sformatf(
-                       "%s: stored code 0x%04h after a failed verdict, 0x%04h before it", where,
-                       error_metric[15:0], stored));
+                       "%s: stored code 0x%04h after a failed verdict, 0x%04h before it",
+                       where,
+                       error_metric[15:0],
+                       stored
+                       ));
       end else begin
         expect_bits(32'h0000_0828, 32'h0000_0800, {where, ", passed, judged"});
         if (error_metric[15:0] != error_metric[31:16])
@@ -383,12 +381,7 @@ package gd_guard_tests_pkg;
 
     task run();
       set_budget(3000000);
-      bring_up();
-      start_monitors();
-      gd_model_guard_checks(GuardFaults);
-      observed_traffic();
-      settle = 64;
-      capture_delay = 4;
+      observed_bring_up(1);
       fork
         copy_receiver();
       join_none

@@ -84,12 +84,12 @@ package gd_recheck_tests_pkg;
         $display("chain %0d: %0d picks, %0d swaps, %0d rollbacks", c, monitor.picks[c],
                  updates[15:0], updates[31:16]);
         if (c < Cyclers && updates[31:16] < 16'(rounds))
-          report_error($sformatf(
-                       "chain %0d: %0d rollbacks in %0d rounds", c, updates[31:16], rounds));
+          report_error($sformatf("chain %0d: %0d rollbacks in %0d rounds", c, updates[31:16], rounds
+                       ));
       end
       if (picks_before < 3)
-        report_error($sformatf("chain %0d picked %0d times while the others cycled", victim,
-                               picks_before));
+        report_error($sformatf(
+                     "chain %0d picked %0d times while the others cycled", victim, picks_before));
       if (monitor.revisit.checked < 2 * Served)
         report_error($sformatf(
                      "only %0d waits checked against the revisit bound", monitor.revisit.checked));
@@ -203,15 +203,17 @@ package gd_recheck_tests_pkg;
       bit [31:0] status;
       longint strobe;
       gd_apb_item item = new;
-      string where = $sformatf("init at t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+      string where = $sformatf(
+          "init at t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset
+      );
       bit aborted = offset <= LastAborted;
       write(chain_reg(0, ChEnv), {11'd0, 5'h1f, 3'd0, 5'(1 + round % 2), 5'd0, 3'd1});
       commit();
       strobe = vif.cycle + 60;
       item.write = 1;
-      item.addr  = chain_reg(0, ChCmd);
-      item.data  = CmdInit;
-      item.strb  = 4'hf;
+      item.addr = chain_reg(0, ChCmd);
+      item.data = CmdInit;
+      item.strb = 4'hf;
       fork
         strobe_at(strobe);
         access_at(item, strobe + offset);
@@ -223,13 +225,12 @@ package gd_recheck_tests_pkg;
       $display("%s: CH_STATUS 0x%08h", where, status);
       if (aborted && (status[7:6] != 2'd0 || status[22:20] != 3'd7))
         report_error($sformatf(
-                     "%s: CH_STATUS 0x%08h, expected the init aborted with RESULT 7", where, status));
-      if (!aborted && status[7:6] == 2'd0)
-        report_error($sformatf(
-                     "%s: CH_STATUS 0x%08h, expected the init built after the invalidation",
-                     where,
-                     status
+                     "%s: CH_STATUS 0x%08h, expected the init aborted with RESULT 7", where, status
                      ));
+      if (!aborted && status[7:6] == 2'd0)
+        report_error(
+            $sformatf(
+            "%s: CH_STATUS 0x%08h, expected the init built after the invalidation", where, status));
       if (!aborted && status[7:6] != 2'd0) begin
         wait_ready(0);
         single_strobe(10);

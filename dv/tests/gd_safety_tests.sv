@@ -255,6 +255,16 @@ package gd_safety_tests_pkg;
       join_none
     endtask
 
+    // reset, monitors, OFDM traffic copied into the observation inputs and a short settle
+    task observed_bring_up(bit guard_faults);
+      bring_up();
+      start_monitors();
+      if (guard_faults) gd_model_guard_checks(GuardFaults);
+      observed_traffic();
+      settle = 64;
+      capture_delay = 4;
+    endtask
+
     // a strobe in the cycle given, with the radio held around it
     task strobe_at(longint cycle);
       if (cycle < vif.cycle + 3) begin

@@ -660,8 +660,8 @@ package loop_case_pkg;
         env.wait_cycles(200);
         status(chain, value);
       end while (!value[11] && vif.cycle - start < 400000);
-      if (!value[11]) fail($sformatf("chain %0d: active set never judged, CH_STATUS 0x%08h", chain,
-                                     value));
+      if (!value[11])
+        fail($sformatf("chain %0d: active set never judged, CH_STATUS 0x%08h", chain, value));
       gd_model_set_judged(chain);
       write_expect(chain_reg(chain, ChCmd), CmdSave | 32'(Point << 8), 0, "CH_CMD.SAVE");
       start = vif.cycle;
@@ -670,22 +670,25 @@ package loop_case_pkg;
         read(chain_reg(chain, ChTemp), value);
       end while (!value[24+Point] && vif.cycle - start < 20000);
       if (!value[24+Point])
-        fail($sformatf("chain %0d: point %0d not valid after SAVE, CH_TEMP 0x%08h", chain, Point,
-                       value));
+        fail($sformatf(
+             "chain %0d: point %0d not valid after SAVE, CH_TEMP 0x%08h", chain, Point, value));
       for (int k = 0; k < Beats; k++) env.axi.mem.delete(line + k);
       read(RegDmaStatus, previous);
       write(RegDmaAddr, Base);
       write(RegDmaLen, Beats * 16);
       write_expect(RegDmaCmd, {18'd0, 6'(chain), 5'd0, 3'd5}, 0, "table export");
       start = vif.cycle;
-      do read(RegDmaStatus, value);
+      do
+        read(RegDmaStatus, value);
       while ((value[31:24] == previous[31:24] || value[8]) && vif.cycle - start < 100000);
       if (value[31:24] == previous[31:24] || value[16] || !env.axi.mem.exists(line + Beats - 1))
         fail($sformatf("chain %0d: table export, DMA_STATUS 0x%08h", chain, value));
       for (int m = 0; m < 20; m++) begin
-        bit [127:0] beat = env.axi.mem.exists(line + 20 * Point + m) ? env.axi.mem[line+20*Point+m] : '0;
-        coef_i[2*m] = int'(beat[31:0]);
-        coef_q[2*m] = int'(beat[63:32]);
+        bit [127:0] beat = env.axi.mem.exists(
+            line + 20 * Point + m
+        ) ? env.axi.mem[line+20*Point+m] : '0;
+        coef_i[2*m]   = int'(beat[31:0]);
+        coef_q[2*m]   = int'(beat[63:32]);
         coef_i[2*m+1] = int'(beat[95:64]);
         coef_q[2*m+1] = int'(beat[127:96]);
       end
@@ -699,7 +702,7 @@ package loop_case_pkg;
       real gain_i = 1.0, gain_q = 0.0;
       active_set(chain, coef_i, coef_q);
       case (kind)
-        "gain": gain_i = 10.0 ** (1.0 / 20.0);
+        "gain":  gain_i = 10.0 ** (1.0 / 20.0);
         "phase": begin
           gain_i = $cos(10.0 * 3.14159265358979 / 180.0);
           gain_q = $sin(10.0 * 3.14159265358979 / 180.0);
@@ -731,7 +734,7 @@ package loop_case_pkg;
       counts_t earlier, swapped, later;
       bit [31:0] value;
       judge_verdicts = 1;
-      verdict_hold = 1;
+      verdict_hold   = 1;
       scheduler(1);
       wait_counts(Chain, base[Chain] + 2, 0, 0, earlier);
       write_expect(RegSolveMinDrive, 32'hffff_ffff, 0, "SOLVE_MIN_DRIVE");
@@ -748,7 +751,8 @@ package loop_case_pkg;
         wait_counts(Chain, earlier.swaps + 1, 0, 0, swapped, 4 * slot_period);
         status(Chain, value);
         if (!value[3])
-          fail($sformatf("%s: the worse set is not on probation, CH_STATUS 0x%08h", kinds[k], value));
+          fail($sformatf("%s: the worse set is not on probation, CH_STATUS 0x%08h", kinds[k], value
+               ));
         scheduler(1);
         wait_counts(Chain, 0, swapped.rollbacks + 1, 0, later);
         $display("%s: swapped after %0d observations, rolled back after %0d", kinds[k],
@@ -908,8 +912,8 @@ package loop_case_pkg;
       write_expect(RegGuardMargin, guard_margin, 0, "GUARD_MARGIN");
       if (value[22:20] != 3'd6) begin
         read(chain_reg(Chain, ChErr), error);
-        fail($sformatf("verdict at MARGIN 0 did not fail, CH_STATUS 0x%08h, CH_ERR 0x%08h", value,
-                       error));
+        fail($sformatf(
+             "verdict at MARGIN 0 did not fail, CH_STATUS 0x%08h, CH_ERR 0x%08h", value, error));
         return;
       end
       // the rollback takes effect at the next boundary and ends the flight
@@ -1053,8 +1057,8 @@ package loop_case_pkg;
         $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
                   seen - base[c], gap, limit, worst, rolled);
         if (c == planted) begin
-          $display("chain %0d: planted failed verdict, longest interval %0d cycles, bound %0d",
-                   c, gap, bound_failed[input_index]);
+          $display("chain %0d: planted failed verdict, longest interval %0d cycles, bound %0d", c,
+                   gap, bound_failed[input_index]);
           if (rolled == 0) fail($sformatf("chain %0d: the planted set was not rolled back", c));
         end
         if (worst > pick_bound())

@@ -114,7 +114,7 @@ package loop_pkg;
       localparam int Length = 8192;
       int number = verdicts++;
       bit [31:0] error, at_start, at_end;
-      string  name = $sformatf("verdict_%0d", number);
+      string name = $sformatf("verdict_%0d", number);
       longint start = vif.cycle;
       bit held = 0;
       plant_lock.get();
