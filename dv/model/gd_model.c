@@ -53,6 +53,8 @@
 #define GUARD_RAISE_DELAY 4
 #define COMMAND_RAISE_DELAY 2
 #define REQUEST_DELAY 2
+#define INIT_START_DELAY 5
+#define INVALIDATE_DELAY 3
 #define STICKY_CLEAR_DELAY 6
 
 typedef struct {
@@ -88,7 +90,6 @@ typedef struct {
 typedef struct {
   int64_t b;
   int commit;
-  int env_changed[GD_MODEL_MAX_CHAINS];
 } bound_t;
 
 typedef struct {
@@ -106,6 +107,7 @@ typedef struct {
   int init_queued;
   int held;
   int64_t build_order;
+  int64_t start_cycle;
   uint32_t gen;
   int32_t coef[3][NUM_COEF][2];
   int16_t lut[3][NUM_BRANCH][LUT_ENTRIES][4];
@@ -204,6 +206,8 @@ typedef struct {
   int commit_state;
   int64_t commit_cycle;
   int64_t apply_cycle;
+  int64_t invalidate_cycle;
+  int invalidate[GD_MODEL_MAX_CHAINS];
   uint32_t commit_reg;
   uint32_t active_gen;
   int64_t pending_change;
@@ -463,11 +467,13 @@ static void enter_builder(bank_t *bank) {
 }
 
 /* The model learns of a build's end only when the test reports it, so a job counts as started
-   once every job ahead of it in the builder's order has been reported built or has left. */
+   once every job ahead of it in the builder's order has been reported built or has left. An
+   init given to an idle builder starts in a fixed cycle. */
 static int builder_started(int c) {
   const bank_t *bank = &chains[c].bank;
   int other;
   if (!in_builder(bank)) return 0;
+  if (model.t < bank->start_cycle) return 0;
   for (other = 0; other < model.n_chains; other++) {
     const bank_t *ahead = &chains[other].bank;
     if (other != c && in_builder(ahead) && ahead->build_order < bank->build_order) return 0;
@@ -533,11 +539,15 @@ static int request_build(int c, const int32_t coef[NUM_COEF][2]) {
   return 0;
 }
 
+/* with the builder idle and no job waiting, the banks take the init's start five cycles after
+   its write, or six when the fifth is the chain's boundary read */
 static void request_init(int c) {
   int32_t identity[NUM_COEF][2];
+  int idle = !builder_others(c) && !in_builder(&chains[c].bank);
   memset(identity, 0, sizeof(identity));
   identity[0][0] = 0x01000000;
   if (request_build(c, (const int32_t(*)[2])identity) < 0) return;
+  if (idle && !chains[c].bank.held) chains[c].bank.start_cycle = model.t + INIT_START_DELAY;
   chains[c].bank.build_init = 1;
   if (!chains[c].bank.held) chains[c].bank.init_queued = 1;
 }
@@ -576,25 +586,33 @@ static void rotate_roles(bank_t *bank, int active, int shadow, int last_good) {
   bank->role[ROLE_LG] = old[last_good];
 }
 
-static void bank_boundary(int c, int env_changed) {
+/* The banks are invalidated two cycles after the strobe that applies a CH_ENV commit, and
+   CH_STATUS shows it from the cycle after. */
+static void invalidate_banks(int c) {
   bank_t *bank = &chains[c].bank;
+
+  /* an init or image that waits behind other chains' builds has no generation and stays
+     queued, as does an init whose start the banks take in the cycle of the invalidation or
+     later, while a build already under way or a ready result is emptied */
+  int queued = bank->shadow == SHADOW_BUILDING && !bank->build_step &&
+               (!builder_started(c) || bank->start_cycle >= model.t - 1);
+  temp_invalidated(c, step_in_shadow(bank));
+  bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
+  bank->shadow = queued ? SHADOW_BUILDING : SHADOW_EMPTY;
+  bank->rb_pending = 0;
+  bank->has_metric = 0;
+  bank->probation = 0;
+  bank->gen = (bank->gen + 1) & 0xff;
+  chains[c].mute_rb_wait = 0;
+  release_held(bank);
+}
+
+static void bank_boundary(int c) {
+  bank_t *bank = &chains[c].bank;
+  if (model.t == bank->start_cycle) bank->start_cycle++;
   if (chains[c].deferred && !chains[c].snapshot_taken) {
     chains[c].snapshot = *bank;
     chains[c].snapshot_taken = 1;
-  }
-  if (env_changed) {
-    /* an init or image that waits behind other chains' builds has no generation and stays
-       queued, while a build already under way or a ready result is emptied */
-    int queued = bank->shadow == SHADOW_BUILDING && !bank->build_step && !builder_started(c);
-    temp_invalidated(c, step_in_shadow(bank));
-    bank->valid[0] = bank->valid[1] = bank->valid[2] = 0;
-    bank->shadow = queued ? SHADOW_BUILDING : SHADOW_EMPTY;
-    bank->rb_pending = 0;
-    bank->has_metric = 0;
-    bank->probation = 0;
-    bank->gen = (bank->gen + 1) & 0xff;
-    chains[c].mute_rb_wait = 0;
-    release_held(bank);
   }
   if (bank->rb_pending) {
     int removed = bank->role[ROLE_ACT];
@@ -656,13 +674,13 @@ static const view_t *view_at(int c, int64_t n) {
 
 /* The boundary read of B is made in B + 89. The bank state shows it from B + 90 and CH_UPDATES
    from B + 91, while the samples up to B - 1 still leave through the old active bank. */
-static void timed_boundary(int c, int env_changed, int64_t b) {
+static void timed_boundary(int c, int64_t b) {
   chain_t *ch = &chains[c];
   bank_t *bank = &ch->bank;
   uint32_t swaps = bank->swaps, rollbacks = bank->rollbacks;
   int probation = bank->probation;
   view_t *next;
-  bank_boundary(c, env_changed);
+  bank_boundary(c);
   ch->swap_uncounted = bank->swaps != swaps;
   ch->rollback_uncounted = bank->rollbacks != rollbacks;
   ch->counted_from = model.t + 1;
@@ -1110,7 +1128,7 @@ static uint32_t *global_rw(uint32_t addr, uint32_t *field_mask) {
     case 0x030: *field_mask = 0x071f1f03u; return &model.solve_ctrl;
     case 0x034: *field_mask = 0xffffffffu; return &model.solve_min_drive;
     case 0x038: *field_mask = 0xffffffffu; return &model.solve_coef_bound;
-    case 0x040: *field_mask = 0x0000ffffu; return &model.guard_margin;
+    case 0x040: *field_mask = 0x00001fffu; return &model.guard_margin;
     case 0x044: *field_mask = 0xffffffffu; return &model.guard_pwr_limit;
     case 0x048: *field_mask = 0x0000ffffu; return &model.guard_sat_limit;
     case 0x04c: *field_mask = 0x0000ffffu; return &model.guard_clip_limit;
@@ -1390,7 +1408,8 @@ static void strobe(void) {
   if (!apply) return;
 
   for (c = 0; c < model.n_chains; c++)
-    bound->env_changed[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+    model.invalidate[c] = ((model.shadow.ch_env[c] ^ active_copy()->ch_env[c]) & ENV_FIELDS) != 0;
+  model.invalidate_cycle = model.t + INVALIDATE_DELAY;
   grid_changed = ((model.shadow.temp_grid ^ active_copy()->temp_grid) & GRID_FIELDS) != 0;
   for (c = 0; c < model.n_chains; c++) ctrl_before[c] = active_copy()->ch_ctrl[c];
   add_epoch(b);
@@ -1407,7 +1426,7 @@ static void boundaries_at(int64_t n) {
   while (model.n_bounds > 0 && model.bound[0].b <= n) {
     if (model.bound[0].b == n) {
       for (c = 0; c < model.n_chains; c++)
-        timed_boundary(c, model.bound[0].env_changed[c], model.bound[0].b);
+        timed_boundary(c, model.bound[0].b);
       builder_next();
     }
     for (i = 1; i < model.n_bounds; i++) model.bound[i - 1] = model.bound[i];
@@ -1509,6 +1528,11 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     clipper(c, t - 68);
   }
 
+  if (t == model.invalidate_cycle) {
+    for (c = 0; c < model.n_chains; c++)
+      if (model.invalidate[c]) invalidate_banks(c);
+    builder_next();
+  }
   boundaries_at(t - BOUNDARY_DELAY);
   close_request_gens();
   guard_rollback_checks();
@@ -1596,14 +1620,80 @@ int gd_model_guard_count(int chain, int which) {
 
 int gd_model_muted(int chain) { return chains[chain].muted; }
 
-/* verdict on probation: E against the larger of the stored E and GUARD_MARGIN.FLOOR, times
-   MARGIN in Q2.6 */
+/* error metric code */
+
+__extension__ typedef unsigned __int128 wide_t;
+
+static int floor_log2(wide_t v) {
+  int bit = -1;
+  while (v != 0) {
+    v >>= 1;
+    bit++;
+  }
+  return bit;
+}
+
+/* the top 24 bits of v, with the bit below them at 2^23 */
+static uint64_t mantissa24(wide_t v, int msb) {
+  return (uint64_t)(msb >= 23 ? v >> (msb - 23) : v << (23 - msb));
+}
+
+int gd_model_error_code(long long sxx, long long syy, long long syx_re, long long syx_im) {
+  wide_t p, q, d, product;
+  uint64_t re, im, mp, md, r, n, g;
+  int lp, ld, e, x;
+  if (sxx <= 0 || syy <= 0 || (syx_re == 0 && syx_im == 0)) return 0xffff;
+  p = (wide_t)(uint64_t)syy * (uint64_t)sxx;
+  re = (uint64_t)(syx_re < 0 ? -syx_re : syx_re);
+  im = (uint64_t)(syx_im < 0 ? -syx_im : syx_im);
+  q = (wide_t)re * re + (wide_t)im * im;
+  if (q > p) return -1;
+  d = p - q;
+  if (d == 0) return 0x0000;
+
+  lp = floor_log2(p);
+  ld = floor_log2(d);
+  mp = mantissa24(p, lp);
+  md = mantissa24(d, ld);
+  r = ((uint64_t)1 << 47) / mp;
+  product = (wide_t)md * r;
+  if (product >= ((wide_t)1 << 47)) {
+    e = ld - lp;
+    n = (uint64_t)(product >> 36);
+    g = (uint64_t)(product >> 35) & 1u;
+  } else {
+    e = ld - lp - 1;
+    n = (uint64_t)(product >> 35);
+    g = (uint64_t)(product >> 34) & 1u;
+  }
+  n += g;
+  if (n == 4096) {
+    n = 2048;
+    e++;
+  }
+  x = e + 32;
+  if (x > 31) return 0xffff;
+  if (x < 0) return 0x0000;
+  return (x << 11) | (int)(n & 0x7ffu);
+}
+
+/* verdict on probation: value(new) * 64 > value(max(stored, floor code)) * MARGIN, exactly */
 int gd_model_verdict_fails(int e_stored, int e) {
   uint64_t margin = model.guard_margin & 0xffu;
-  uint64_t least = (model.guard_margin >> 8) & 0xffu;
-  uint64_t reference = (uint64_t)(e_stored & 0xffff);
-  if (reference < least) reference = least;
-  return (uint64_t)(e & 0xffff) * 64u > reference * margin;
+  uint32_t floor_code = ((model.guard_margin >> 8) & 0x1fu) << 11;
+  uint32_t reference = (uint32_t)e_stored & 0xffffu;
+  uint32_t code = (uint32_t)e & 0xffffu;
+  uint64_t left, right;
+  int shift;
+  if (reference < floor_code) reference = floor_code;
+  left = (2048u + (code & 0x7ffu)) * 64u;
+  right = (2048u + (reference & 0x7ffu)) * margin;
+  shift = (int)(code >> 11) - (int)(reference >> 11);
+  if (shift >= 0)
+    left <<= shift;
+  else
+    right <<= -shift;
+  return left > right;
 }
 
 void gd_model_defer_rollback(int chain, int on) {
@@ -1628,7 +1718,7 @@ int gd_model_resolve_rollback(int chain, int outcome) {
       }
       ch->bank = ch->snapshot;
       if (!request_rollback(chain, ch->bank.gen)) result = -1;
-      bank_boundary(chain, 0);
+      bank_boundary(chain);
       view_now(chain);
       builder_next();
       break;
@@ -1668,7 +1758,7 @@ void gd_model_obs_switch(int select, int enable) {
 /* a boundary of the chain applied now, for a swap or rollback of the loop that the test saw
    after the fact */
 void gd_model_boundary_now(int chain) {
-  bank_boundary(chain, 0);
+  bank_boundary(chain);
   view_now(chain);
   builder_next();
 }

@@ -53,6 +53,16 @@ package gd_tb_pkg;
   import "DPI-C" function void gd_model_boundary_now(input int chain);
   import "DPI-C" function int gd_model_guard_rollback(input int chain);
   import "DPI-C" function void gd_model_settle_active(input int chain);
+  import "DPI-C" function int gd_model_verdict_fails(
+    input int e_stored,
+    input int e
+  );
+  import "DPI-C" function int gd_model_error_code(
+    input longint sxx,
+    input longint syy,
+    input longint syx_re,
+    input longint syx_im
+  );
   import "DPI-C" function int gd_model_ch_status(
     input  int chain,
     output int mask
@@ -233,6 +243,11 @@ package gd_tb_pkg;
   function automatic void report_error(string text);
     error_count++;
     $error("%s", text);
+  endfunction
+
+  // value of a CH_ERR error code
+  function automatic real error_value(bit [15:0] code);
+    return real'(2048 + int'(code[10:0])) * (2.0 ** (int'(code[15:11]) - 43));
   endfunction
 
   function automatic bit [15:0] chain_reg(int chain, bit [15:0] offset);
@@ -676,7 +691,9 @@ package gd_tb_pkg;
           if (mode == 1 && vif.m_obs_en_s[input_index] === 1'b1)
             // the ring index is taken unsigned, because a signed cast read past the ring
             // and gave zero in every second block of 128 cycles
-            data[32*input_index+:32] = scaled(ring[(vif.cycle-delay+1)&255][32*chain+:32]);
+            data[32*input_index+:32] = scaled(
+                ring[(vif.cycle-delay+1)&255][32*chain+:32]
+            );
         end
         vif.s_obs_data = data;
       end

@@ -3,11 +3,6 @@ package gd_guard_tests_pkg;
   import gd_top_tests_pkg::*;
   import gd_safety_tests_pkg::*;
 
-  import "DPI-C" function int gd_model_verdict_fails(
-    input int e_stored,
-    input int e
-  );
-
   // status of chain 0 against the model and against the bits given
   class gd_guard_test extends gd_safety_test;
     function new(gd_env env, string name);
@@ -40,11 +35,11 @@ package gd_guard_tests_pkg;
   // clip count is over the limit of chain 0 on probation, once with the chain muted already and
   // once muted by that strobe. The chain also carries RB_REFUSED and FAULTED. A write up to
   // t + 1 is served before the check and the strobe mutes the chain again, a later one is
-  // ignored until the rollback takes effect.
+  // ignored until the rollback takes effect. +CLEAR_OFFSET=n runs offset n alone.
   class gd_clear_fault_at_strobe extends gd_guard_test;
-    localparam int FirstOffset = -4;
-    localparam int LastOffset = 6;
     localparam int LastServed = 1;
+    int first_offset  = -4;
+    int last_offset   = 6;
     int served_seen;
     int ignored_seen;
 
@@ -155,12 +150,7 @@ package gd_guard_tests_pkg;
 
     task run();
       set_budget(2000000);
-      bring_up();
-      start_monitors();
-      gd_model_guard_checks(GuardFaults);
-      observed_traffic();
-      settle = 64;
-      capture_delay = 4;
+      observed_bring_up(1);
       write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlCfrEn);
       for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlDpdEn);
       write(RegClipLevel, 32'h0800);
@@ -172,8 +162,9 @@ package gd_guard_tests_pkg;
       env.source.kind = gd_tx_source::SrcPeaky;
       env.wait_cycles(1000);
 
+      if ($value$plusargs("CLEAR_OFFSET=%d", first_offset)) last_offset = first_offset;
       for (int premuted = 0; premuted < 2; premuted++)
-        for (int offset = FirstOffset; offset <= LastOffset; offset++) trial(premuted, offset);
+        for (int offset = first_offset; offset <= last_offset; offset++) trial(premuted, offset);
       $display("%0d clears served, %0d ignored", served_seen, ignored_seen);
 
       env.source.kind = gd_tx_source::SrcPeaky;
@@ -183,14 +174,16 @@ package gd_guard_tests_pkg;
     endtask
   endclass
 
-  // GUARD_MARGIN.FLOOR: the register field, then a stored E of 0 and a later E of 1 LSB on
-  // probation, failing with FLOOR 0 and passing with FLOOR 1. The receiver noise that gives E
-  // 1 LSB is found on observations off probation, which store every E.
+  // GUARD_MARGIN.FLOOR: the register field, then the stored code of an exact copy and a later E
+  // from receiver noise on probation, failing with FLOOR 0 and passing with a FLOOR two
+  // exponents above the noise. The noise code is found on observations off probation, which
+  // store every E.
   class gd_guard_floor extends gd_guard_test;
     localparam int Noises[7] = '{16, 20, 24, 28, 32, 36, 40};
     localparam int CopyDelay = 6;
     int noise = -1;
     int copy_noise = -1;
+    bit [4:0] floor_high;
 
     function new(gd_env env);
       super.new(env, "guard_floor");
@@ -224,7 +217,7 @@ package gd_guard_tests_pkg;
     task register_field();
       read_expect(RegGuardMargin, 32'h0000_0060, 32'h0000_ffff, "GUARD_MARGIN reset");
       write(RegGuardMargin, 32'h0000_a5c3);
-      read_expect(RegGuardMargin, 32'h0000_a5c3, 32'h0000_ffff, "GUARD_MARGIN both fields");
+      read_expect(RegGuardMargin, 32'h0000_05c3, 32'h0000_ffff, "GUARD_MARGIN both fields");
       write(RegGuardMargin, 32'h0000_0700, 4'b0010);
       read_expect(RegGuardMargin, 32'h0000_07c3, 32'h0000_ffff, "GUARD_MARGIN.FLOOR byte");
       write(RegGuardMargin, 32'h0000_0011, 4'b0001);
@@ -258,8 +251,8 @@ package gd_guard_tests_pkg;
       stop_and_settle(on_probation && status[5]);
       copy_noise = -1;
       if (!on_probation) read(chain_reg(0, ChErr), error_metric);
-      $display("cycle %0d: noise %0d, CH_ERR stored %0d last %0d, CH_STATUS 0x%08h", vif.cycle,
-               level, error_metric[15:0], error_metric[31:16], status);
+      $display("cycle %0d: noise %0d, CH_ERR stored 0x%04h last 0x%04h, CH_STATUS 0x%08h",
+               vif.cycle, level, error_metric[15:0], error_metric[31:16], status);
     endtask
 
     // E of the last capture of input 0 as the DMA exports it, at the best of the 128 lags
@@ -303,30 +296,25 @@ package gd_guard_tests_pkg;
 
     endtask
 
+    // The clean copy leaves only the error of the delay estimate and the interpolation in E, and
+    // the noise is the first whose code is more than four times the clean copy's value, so a
+    // stored clean code fails it at the reset margin with FLOOR 0.
     task calibrate();
       bit [31:0] error_metric;
-      int ones[$];
-
-      // the clean copy first, which must read E 0
+      bit [15:0] clean;
       observe(-1, 0, error_metric);
-      if (error_metric[31:16] != 0) begin
-        exported_metric();
-        report_error($sformatf(
-                     "an observation that copies the chain's output reads E %0d, so no stored E of 0 can be set up",
-                     error_metric[31:16]
-                     ));
-        return;
-      end
-
-      // the middle of the noises that read E 1, away from the rounding edges of E
+      clean = error_metric[31:16];
+      exported_metric();
       foreach (Noises[k]) begin
         observe(Noises[k], 0, error_metric);
-        if (error_metric[31:16] == 1) ones.push_back(Noises[k]);
-        if (error_metric[31:16] > 1) break;
+        if (error_value(error_metric[31:16]) > 4.0 * error_value(clean)) begin
+          noise = Noises[k];
+          floor_high = error_metric[31:27] > 5'd29 ? 5'd31 : error_metric[31:27] + 5'd2;
+          break;
+        end
       end
-      if (ones.size() == 0) report_error("no receiver noise gave an E of 1 LSB");
-      else noise = ones[ones.size()/2];
-      $display("receiver noise %0d chosen for an E of 1 LSB", noise);
+      if (noise < 0) report_error("no receiver noise gave four times the code of the clean copy");
+      $display("receiver noise %0d chosen, FLOOR %0d for the passing verdict", noise, floor_high);
     endtask
 
     // The set on probation must keep the output a copy of the input, or E measures its
@@ -337,15 +325,14 @@ package gd_guard_tests_pkg;
       install_image(0, set, 32'h0100_0000 + 32'(image_count % 4000) * 32'h400);
     endtask
 
-    // a stored E of 0, then a swap on probation and an observation at E 1 LSB
-    task verdict(bit [7:0] floor_value);
+    // the code of the clean copy stored, then a swap on probation and an observation with noise
+    task verdict(bit [4:0] floor_value);
       bit [31:0] error_metric, updates;
+      bit [15:0] stored;
       bit fails;
       string where = $sformatf("FLOOR %0d", floor_value);
       observe(-1, 0, error_metric);
-      if (error_metric[15:0] != 0)
-        report_error($sformatf(
-                     "%s: stored E %0d without noise, expected 0", where, error_metric[15:0]));
+      stored = error_metric[15:0];
       identity_image();
       single_strobe(10);
       env.wait_cycles(250);
@@ -353,29 +340,31 @@ package gd_guard_tests_pkg;
       expect_bits(32'h0000_0d28, 32'h0000_0508, {where, ", on probation"});
       read(chain_reg(0, ChUpdates), updates);
 
-      write(RegGuardMargin, {16'd0, floor_value, 8'h60});
+      write(RegGuardMargin, {19'd0, floor_value, 8'h60});
       observe(noise, 1, error_metric);
-      if (error_metric[31:16] != 1 || error_metric[15:0] > 1)
-        report_error($sformatf(
-                     "%s: CH_ERR 0x%08h, the verdict did not see a stored 0 and an E of 1",
-                     where,
-                     error_metric
-                     ));
-      fails = gd_model_verdict_fails(0, int'(error_metric[31:16])) != 0;
+      fails = gd_model_verdict_fails(int'(stored), int'(error_metric[31:16])) != 0;
       if (fails != (floor_value == 0))
         report_error($sformatf(
-                     "%s: the model's verdict %0d on E %0d", where, fails, error_metric[31:16]));
+                     "%s: CH_ERR 0x%08h, the verdict on it is %s, which the set-up meant to avoid",
+                     where,
+                     error_metric,
+                     fails ? "a failure" : "a pass"
+                     ));
       if (fails) begin
         expect_bits(32'h0000_0838, 32'h0000_0030, {where, ", failed, in flight to the boundary"},
                     0);
-        if (error_metric[15:0] != 0)
+        if (error_metric[15:0] != stored)
           report_error($sformatf(
-                       "%s: stored E %0d after a failed verdict", where, error_metric[15:0]));
+                       "%s: stored code 0x%04h after a failed verdict, 0x%04h before it",
+                       where,
+                       error_metric[15:0],
+                       stored
+                       ));
       end else begin
         expect_bits(32'h0000_0828, 32'h0000_0800, {where, ", passed, judged"});
         if (error_metric[15:0] != error_metric[31:16])
           report_error($sformatf(
-                       "%s: stored E %0d after a passed verdict on E %0d",
+                       "%s: stored code 0x%04h after a passed verdict on 0x%04h",
                        where,
                        error_metric[15:0],
                        error_metric[31:16]
@@ -392,12 +381,7 @@ package gd_guard_tests_pkg;
 
     task run();
       set_budget(3000000);
-      bring_up();
-      start_monitors();
-      gd_model_guard_checks(GuardFaults);
-      observed_traffic();
-      settle = 64;
-      capture_delay = 4;
+      observed_bring_up(1);
       fork
         copy_receiver();
       join_none
@@ -412,7 +396,7 @@ package gd_guard_tests_pkg;
       calibrate();
       if (noise >= 0) begin
         verdict(0);
-        verdict(1);
+        verdict(floor_high);
       end
       check_latency("end");
       finish_checks();
