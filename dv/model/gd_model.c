@@ -1,4 +1,5 @@
 #include "gd_model.h"
+#include "gd_model_shape.h"
 #include "gd_model_temp.h"
 
 #include <math.h>
@@ -69,6 +70,8 @@ typedef struct {
   uint32_t ch_env[GD_MODEL_MAX_CHAINS];
   uint32_t temp_grid;
   uint32_t temp_hyst;
+  carriers_t car;
+  int32_t ctap[2][PULSE_TAPS][2];
 } settings_t;
 
 typedef struct {
@@ -82,7 +85,7 @@ typedef struct {
   int64_t n;
   int32_t ci;
   int32_t cq;
-  int32_t h[PULSE_TAPS];
+  int32_t h[PULSE_TAPS][2];
 } claim_t;
 
 typedef struct {
@@ -238,6 +241,8 @@ typedef struct {
   int32_t staged_coef[NUM_COEF][2];
   int expected_out[GD_MODEL_MAX_CHAINS];
   int64_t build_count;
+  int wait_least;
+  int wait_most;
 } model_t;
 
 static model_t model;
@@ -361,6 +366,7 @@ static void reset_settings(settings_t *s) {
   s->clip = 0x7fff;
   s->temp_grid = 0x00070ec0;
   s->temp_hyst = 0x10;
+  shape_reset_carriers(&s->car);
   for (c = 0; c < GD_MODEL_MAX_CHAINS; c++) {
     s->ch_ctrl[c] = 0x1;
     s->ch_env[c] = 0x001f0100;
@@ -398,6 +404,7 @@ static void add_epoch(int64_t b) {
   model.epoch[model.n_epochs].b = b;
   model.epoch[model.n_epochs].commit = 1;
   model.epoch[model.n_epochs].s = model.shadow;
+  shape_active_taps(&model.shadow.car, model.shadow.pulse, model.epoch[model.n_epochs].s.ctap);
   model.n_epochs++;
 }
 
@@ -736,7 +743,8 @@ static void stage_peak(int c, int stage, int64_t n) {
   ch->claim[stage][oldest].n = n;
   ch->claim[stage][oldest].ci = (int32_t)asr((int64_t)x.i * g, 15);
   ch->claim[stage][oldest].cq = (int32_t)asr((int64_t)x.q * g, 15);
-  memcpy(ch->claim[stage][oldest].h, s->pulse[stage], sizeof(s->pulse[stage]));
+  memcpy(ch->claim[stage][oldest].h, s->ctap[stage], sizeof(s->ctap[stage]));
+  shape_energy_add(c, stage, n, ch->claim[stage][oldest].ci, ch->claim[stage][oldest].cq);
 }
 
 static void stage_output(int c, int stage, int64_t m) {
@@ -747,12 +755,16 @@ static void stage_output(int c, int stage, int64_t m) {
   iq_t y;
   for (slot = 0; slot < MAX_CLAIMS; slot++) {
     const claim_t *a = &ch->claim[stage][slot];
-    int64_t j;
+    int64_t j, tap_re, tap_im;
     if (!a->used) continue;
     j = m - a->n;
     if (j < -32 || j > 31) continue;
-    acc_i += (int64_t)a->ci * a->h[j < 0 ? -j : j];
-    acc_q += (int64_t)a->cq * a->h[j < 0 ? -j : j];
+
+    /* taps before the peak are the conjugates of the stored ones */
+    tap_re = a->h[j < 0 ? -j : j][0];
+    tap_im = j < 0 ? -a->h[-j][1] : a->h[j][1];
+    acc_i += (int64_t)a->ci * tap_re - (int64_t)a->cq * tap_im;
+    acc_q += (int64_t)a->ci * tap_im + (int64_t)a->cq * tap_re;
   }
   y.i = sat16(x.i - asr(acc_i + 16384, 15));
   y.q = sat16(x.q - asr(acc_q + 16384, 15));
@@ -1055,6 +1067,9 @@ static void model_reset(void) {
   model.fault_change = t;
   model.power_change = t;
   reset_settings(&model.shadow);
+  shape_active_taps(&model.shadow.car, model.shadow.pulse, model.shadow.ctap);
+  shape_reset(t);
+  shape_energy_reset();
   model.epoch[0].b = INT64_MIN;
   model.epoch[0].commit = 0;
   model.epoch[0].s = model.shadow;
@@ -1131,6 +1146,21 @@ static uint32_t *shadow_global(uint32_t addr, uint32_t *field_mask) {
   return NULL;
 }
 
+static uint32_t *carrier_reg(uint32_t addr, uint32_t *field_mask) {
+  int k = (int)((addr - 0x0a0) >> 4);
+  if (addr == 0x058) {
+    *field_mask = SHAPE_EN;
+    return &model.shadow.car.shape;
+  }
+  if (addr < 0x0a0 || k >= SHAPE_CARRIERS) return NULL;
+  switch (addr & 0xfu) {
+    case 0x0: *field_mask = CAR_CTRL_FIELDS; return &model.shadow.car.ctrl[k];
+    case 0x4: *field_mask = CAR_FREQ_FIELDS; return &model.shadow.car.freq[k];
+    case 0x8: *field_mask = 0xffffffffu; return &model.shadow.car.weight[k];
+    default: return NULL;
+  }
+}
+
 static int32_t *pulse_entry(uint32_t addr) {
   if (addr >= 0x400 && addr <= 0x480) return &model.shadow.pulse[0][(addr - 0x400) >> 2];
   if (addr >= 0x500 && addr <= 0x580) return &model.shadow.pulse[1][(addr - 0x500) >> 2];
@@ -1151,6 +1181,17 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
   *err_expected = 0;
 
   if (addr < 0x1000) {
+    if ((reg = carrier_reg(addr, &field_mask)) != NULL) {
+      uint32_t value = merge_strobes(*reg, wdata, strb) & field_mask;
+      int en_before = (model.shadow.car.shape & SHAPE_EN) != 0;
+      *err_expected = shadow_refusal;
+      refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+      if (!refused) {
+        *reg = value;
+        shape_write(model.t, &model.shadow.car, model.shadow.pulse, en_before);
+      }
+      return;
+    }
     if ((reg = shadow_global(addr, &field_mask)) != NULL) {
       uint32_t value = merge_strobes(*reg, wdata, strb) & field_mask;
       int bad = addr == 0x018 && (((value & 3u) == 3u) || (((value >> 2) & 3u) == 3u));
@@ -1164,13 +1205,22 @@ static void register_write(int64_t setup, uint32_t addr, uint32_t wdata, int str
       uint32_t value = merge_strobes((uint32_t)*pulse & 0xffffu, wdata, strb);
       *err_expected = shadow_refusal;
       refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
-      if (!refused) *pulse = sext(value & 0xffffu, 16);
+      if (!refused) {
+        *pulse = sext(value & 0xffffu, 16);
+        shape_write(model.t, &model.shadow.car, model.shadow.pulse,
+                    (model.shadow.car.shape & SHAPE_EN) != 0);
+      }
       return;
     }
     if (addr == 0x008) {
       uint32_t value = merge_strobes(model.commit_reg, wdata, strb) & 0xffffu;
+      int64_t first, last;
+      shape_commit_window(setup, &first, &last);
+      model.wait_least = (int)(first - setup - 1);
+      model.wait_most = (int)(last - setup - 1);
       *err_expected = shadow_refusal;
       refused = *err_expected == ERR_UNKNOWN ? err_seen : *err_expected;
+      shape_commit_seen(model.t);
       if (!refused) {
         model.commit_reg = value;
         model.commit_state = COMMIT_WAITING;
@@ -1278,6 +1328,18 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
   *rmask = 0;
 
   if (addr < 0x1000) {
+    if ((reg = carrier_reg(addr, &field_mask)) != NULL) {
+      *rdata = *reg & field_mask;
+      *rmask = field_mask;
+      return;
+    }
+    if ((addr & 0xfeffu) >= 0x600 && (addr & 0xfeffu) <= 0x680) {
+      int known_setup, known;
+      *rdata = shape_table_word(setup, (addr >> 8) & 1, (int)((addr & 0xffu) >> 2), &known_setup);
+      *rdata = shape_table_word(model.t, (addr >> 8) & 1, (int)((addr & 0xffu) >> 2), &known);
+      *rmask = known && known_setup ? 0xffffffffu : 0;
+      return;
+    }
     if ((reg = shadow_global(addr, &field_mask)) != NULL || (reg = global_rw(addr, &field_mask)) != NULL) {
       *rdata = *reg & field_mask;
       *rmask = field_mask;
@@ -1296,10 +1358,15 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
         *rmask = 0x3ffu;
         return;
       case 0x008: *rdata = model.commit_reg; *rmask = 0xffffu; return;
-      case 0x00c:
-        *rdata = model.active_gen | ((uint32_t)pending_now() << 16);
+      case 0x00c: {
+        int stale_known_setup, stale_known;
+        int stale_setup = shape_stale(setup, &stale_known_setup);
+        int stale = shape_stale(model.t, &stale_known);
+        *rdata = model.active_gen | ((uint32_t)pending_now() << 16) | ((uint32_t)stale << 17);
         *rmask = (active_changed ? 0 : 0xffffu) | (pending_changed ? 0 : 0x10000u);
+        if (stale_known && stale_known_setup && stale == stale_setup) *rmask |= 0x20000u;
         return;
+      }
       case 0x068: *rdata = 0; *rmask = 0xffffffffu; return;
       case 0x06c: return;
       case 0x070: {
@@ -1337,6 +1404,13 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
       case 0x00: *rdata = model.shadow.ch_ctrl[c]; *rmask = CTRL_FIELDS; return;
       case 0x04: *rdata = model.shadow.ch_env[c]; *rmask = ENV_FIELDS; return;
       case 0x08: *rdata = 0; *rmask = 0xffffffffu; return;
+      case 0x34:
+      case 0x38: {
+        int known;
+        *rdata = shape_energy_read(c, offset == 0x34 ? 0 : 1, setup, model.t, &known);
+        *rmask = known ? 0xffffffffu : 0;
+        return;
+      }
       case 0x20:
         *rdata = chains[c].last_power;
         if ((model.guard_checks & GD_MODEL_GUARD_POWER) && !power_changed) *rmask = 0xffffffffu;
@@ -1379,6 +1453,7 @@ static void strobe(void) {
   int apply = model.commit_state == COMMIT_WAITING && model.commit_cycle < model.t;
 
   guard_strobe();
+  shape_energy_strobe(model.t, b);
   if (model.n_bounds == MAX_BOUNDS) {
     fprintf(stderr, "gd_model: too many boundaries in flight\n");
     return;
@@ -1440,6 +1515,8 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
   *apb_err_expected = ERR_UNKNOWN;
   *apb_rdata_expected = 0;
   *apb_rdata_mask = 0;
+  model.wait_least = 0;
+  model.wait_most = 0;
 
   if (rst) {
     int held_out[GD_MODEL_MAX_CHAINS];
@@ -1520,6 +1597,27 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
 }
 
 int gd_model_output(int chain) { return model.expected_out[chain]; }
+
+int gd_model_apb_wait(int *most) {
+  *most = model.wait_most;
+  return model.wait_least;
+}
+
+int gd_model_cpulse(int stage, int tap) {
+  int32_t taps[2][PULSE_TAPS][2];
+  shape_synthesize(&model.shadow.car, model.shadow.pulse, taps);
+  return (int)(((uint32_t)taps[stage][tap][0] & 0xffffu) | ((uint32_t)taps[stage][tap][1] << 16));
+}
+
+int gd_model_active_cpulse(int stage, int tap) {
+  const settings_t *s = active_copy();
+  return (int)(((uint32_t)s->ctap[stage][tap][0] & 0xffffu) | ((uint32_t)s->ctap[stage][tap][1] << 16));
+}
+
+int gd_model_cancel(int chain, int stage) {
+  int known;
+  return (int)shape_energy_read(chain, stage, model.t, model.t, &known);
+}
 
 int gd_model_cycle_count(void) { return (int)model.t; }
 

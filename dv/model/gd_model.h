@@ -39,6 +39,7 @@ int gd_model_cycle(int rst, int strobe, int valid, int apb_done, int apb_setup_c
                    int apb_write, int apb_addr, int apb_wdata, int apb_strb, int apb_err_seen,
                    int *apb_err_expected, int *apb_rdata_expected, int *apb_rdata_mask);
 int gd_model_output(int chain);
+int gd_model_apb_wait(int *most);
 int gd_model_cycle_count(void);
 
 /* events the model cannot see at the ports */
@@ -71,6 +72,9 @@ int gd_model_verdict_fails(int e_stored, int e);
 int gd_model_lut_word(int chain, int role, int branch, int entry, int half);
 int gd_model_rsqrt(int idx);
 int gd_model_power(int order, int entry);
+int gd_model_cpulse(int stage, int tap);
+int gd_model_active_cpulse(int stage, int tap);
+int gd_model_cancel(int chain, int stage);
 
 /* temperature interpolation */
 void gd_model_temp_input(int valid, int chain, int value);

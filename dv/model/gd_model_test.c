@@ -1125,6 +1125,87 @@ static void test_update_temperature(void) {
         (value >> 12) & 0xfff, 120);
 }
 
+/* pulse synthesis, complex taps in the stage and the cancellation energy */
+static void test_shape(void) {
+  int samples[CHAINS] = {pack(0x6000, 0), 0, 0, 0};
+  int before[CHAINS], at[CHAINS], after[CHAINS], strobe_cycle, j, value;
+  int pulse1[5] = {0x4000, 0x2000, -0x1000, 0x0800, 0x0400};
+  int pulse2[5] = {0x7fff, 0x1234, 0x0100, -0x0200, 0x0010};
+  start();
+  for (j = 0; j < 5; j++) {
+    write_reg(0x400 + 4 * j, pulse1[j] & 0xffff);
+    write_reg(0x500 + 4 * j, pulse2[j] & 0xffff);
+  }
+
+  /* one carrier at offset 0 and weight 1.0 reproduces its prototype */
+  write_reg(0x0a0, 0x01);
+  write_reg(0x058, 1);
+  for (j = 0; j < 5; j++) {
+    check(gd_model_cpulse(0, j) == (pulse1[j] & 0xffff), "stage 1 tap of prototype 0",
+          gd_model_cpulse(0, j), pulse1[j] & 0xffff);
+    check(gd_model_cpulse(1, j) == (pulse1[j] & 0xffff), "stage 2 tap of prototype 0",
+          gd_model_cpulse(1, j), pulse1[j] & 0xffff);
+  }
+  write_reg(0x0a0, 0x11);
+  check(gd_model_cpulse(1, 0) == 0x7fff && gd_model_cpulse(1, 3) == 0xfe00,
+        "stage 2 tap of prototype 1", gd_model_cpulse(1, 3), 0xfe00);
+  check(gd_model_cpulse(0, 5) == 0, "tap beyond the prototype", gd_model_cpulse(0, 5), 0);
+
+  /* a quarter of the sample rate turns every tap by 90 degrees */
+  write_reg(0x0a0, 0x01);
+  write_reg(0x0a4, 0x400000);
+  check(gd_model_cpulse(0, 1) == (0x2000 << 16), "quarter rate tap 1", gd_model_cpulse(0, 1),
+        0x2000 << 16);
+  check(gd_model_cpulse(0, 2) == 0x1000, "quarter rate tap 2", gd_model_cpulse(0, 2), 0x1000);
+  check(gd_model_cpulse(0, 3) == (int)(0xf800u << 16), "quarter rate tap 3", gd_model_cpulse(0, 3),
+        (int)(0xf800u << 16));
+  write_reg(0x0a4, 0xc00000);
+  check(gd_model_cpulse(0, 1) == (int)(0xe000u << 16), "minus a quarter tap 1",
+        gd_model_cpulse(0, 1), (int)(0xe000u << 16));
+
+  /* stage weights: 0.5 on stage 1 floors the product, stage 2 keeps 1.0 */
+  write_reg(0x0a4, 0);
+  write_reg(0x0a8, 0x80004000);
+  value = gd_model_cpulse(0, 2);
+  check(value == 0xf800, "half weight tap 2", value, 0xf800);
+  check(gd_model_cpulse(1, 2) == 0xf000, "stage 2 weight", gd_model_cpulse(1, 2), 0xf000);
+
+  /* two carriers of full weight saturate the peak tap */
+  write_reg(0x400, 0x7fff);
+  write_reg(0x0a8, 0xffffffff);
+  write_reg(0x0b0, 0x01);
+  write_reg(0x0b8, 0xffffffff);
+  check(gd_model_cpulse(0, 0) == 0x7fff, "saturated tap", gd_model_cpulse(0, 0), 0x7fff);
+  write_reg(0x0b0, 0);
+  write_reg(0x0a8, 0x80008000);
+  write_reg(0x400, 0x4000);
+
+  /* a peak through the quarter-rate pulse; the tap before it is the conjugate */
+  write_reg(0x0a4, 0x400000);
+  write_reg(0x010, 0x4000);
+  write_reg(0x1000, 0x3);
+  check(gd_model_active_cpulse(0, 1) == 0, "active table before the commit",
+        gd_model_active_cpulse(0, 1), 0);
+  strobe_cycle = commit_now(1);
+  check(gd_model_active_cpulse(0, 1) == (0x2000 << 16), "active table after the commit",
+        gd_model_active_cpulse(0, 1), 0x2000 << 16);
+  send_at(strobe_cycle + 300, samples, before, at, after);
+  check(low(at[0]) == 20451 && high(at[0]) == 0, "complex peak sample", low(at[0]), 20451);
+  check(low(after[0]) == 0 && high(after[0]) == -2062, "complex tap after", high(after[0]), -2062);
+  check(low(before[0]) == 0 && high(before[0]) == 2062, "complex tap before", high(before[0]), 2062);
+
+  /* c = 8248, so the slot adds 8248^2 >> 16 */
+  check(gd_model_cancel(0, 0) == 0, "energy before the slot ends", gd_model_cancel(0, 0), 0);
+  step(1);
+  run(200);
+  check(gd_model_cancel(0, 0) == 1038, "stage 1 energy", gd_model_cancel(0, 0), 1038);
+  check(gd_model_cancel(0, 1) == 0 && gd_model_cancel(1, 0) == 0, "energy elsewhere",
+        gd_model_cancel(0, 1), 0);
+  step(1);
+  run(200);
+  check(gd_model_cancel(0, 0) == 0, "energy of the next slot", gd_model_cancel(0, 0), 0);
+}
+
 int gd_model_self_test(void) {
   failures = 0;
   checks = 0;
@@ -1152,6 +1233,7 @@ int gd_model_self_test(void) {
   test_temp_interpolation();
   test_temp_steps();
   test_update_temperature();
+  test_shape();
   printf("%d passed, %d failed\n", checks - failures, failures);
   return failures ? 1 : 0;
 }

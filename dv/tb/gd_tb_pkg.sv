@@ -35,6 +35,19 @@ package gd_tb_pkg;
   );
   import "DPI-C" function int gd_model_output(input int chain);
   import "DPI-C" function int gd_model_cycle_count();
+  import "DPI-C" function int gd_model_apb_wait(output int most);
+  import "DPI-C" function int gd_model_cpulse(
+      input int stage,
+      input int tap
+  );
+  import "DPI-C" function int gd_model_active_cpulse(
+      input int stage,
+      input int tap
+  );
+  import "DPI-C" function int gd_model_cancel(
+      input int chain,
+      input int stage
+  );
   import "DPI-C" function int gd_model_build_ready(input int chain);
   import "DPI-C" function void gd_model_coef(
     input int index,
@@ -181,6 +194,14 @@ package gd_tb_pkg;
   localparam bit [15:0] RegTempHyst = 16'h054;
   localparam bit [15:0] RegPulse1 = 16'h400;
   localparam bit [15:0] RegPulse2 = 16'h500;
+  localparam bit [15:0] RegCfrShape = 16'h058;
+  localparam bit [15:0] RegCarCtrl = 16'h0a0;
+  localparam bit [15:0] RegCarFreq = 16'h0a4;
+  localparam bit [15:0] RegCarWeight = 16'h0a8;
+  localparam bit [15:0] RegCpulse1 = 16'h600;
+  localparam bit [15:0] RegCpulse2 = 16'h700;
+  localparam int CarStride = 16'h10;
+  localparam int CommitStale = 17;
 
   // chain registers
   localparam bit [15:0] ChCtrl = 16'h00;
@@ -196,6 +217,8 @@ package gd_tb_pkg;
   localparam bit [15:0] ChObs = 16'h28;
   localparam bit [15:0] ChTemp = 16'h2c;
   localparam bit [15:0] ChTstat = 16'h30;
+  localparam bit [15:0] ChCancel1 = 16'h34;
+  localparam bit [15:0] ChCancel2 = 16'h38;
 
   localparam bit [31:0] CtrlEnable = 32'h1;
   localparam bit [31:0] CtrlCfrEn = 32'h2;
@@ -282,6 +305,7 @@ package gd_tb_pkg;
     virtual gd_tb_if vif;
     semaphore lock;
     int timeout = 32;
+    int commit_timeout = 2000;
     realtime last_sync = -1;
 
     function new(virtual gd_tb_if vif);
@@ -306,6 +330,7 @@ package gd_tb_pkg;
 
     task transfer(gd_apb_item item);
       int waited;
+      int limit = item.addr == RegCommit && item.write ? commit_timeout : timeout;
       lock.get();
       if ($realtime != last_sync) sync();
       if (item.start_cycle >= 0) begin
@@ -332,8 +357,8 @@ package gd_tb_pkg;
       do begin
         sync();
         waited++;
-      end while (!(vif.psel_s && vif.penable_s && vif.pready_s) && waited < timeout);
-      if (waited >= timeout) report_error($sformatf("apb: no PREADY for %s", item.describe()));
+      end while (!(vif.psel_s && vif.penable_s && vif.pready_s) && waited < limit);
+      if (waited >= limit) report_error($sformatf("apb: no PREADY for %s", item.describe()));
       item.rdata = vif.prdata_s;
       item.slverr = vif.pslverr_s;
       item.done_cycle = vif.cycle;
@@ -950,6 +975,7 @@ package gd_tb_pkg;
       bit apb_done;
       int err_expected, rdata_expected, rdata_mask;
       int expected_valid;
+      int wait_least, wait_most;
 
       if (logic_in_reset) release_cycle = k + 1;
       if (vif.psel_s === 1'b1 && vif.penable_s !== 1'b1) apb_setup_cycle = k;
@@ -973,9 +999,10 @@ package gd_tb_pkg;
           rdata_expected,
           rdata_mask
       );
+      wait_least = gd_model_apb_wait(wait_most);
       dac.sample();
 
-      if (apb_done) check_apb(k, err_expected, rdata_expected, rdata_mask);
+      if (apb_done) check_apb(k, err_expected, rdata_expected, rdata_mask, wait_least, wait_most);
 
       if (armed && check_outputs) begin
         compared++;
@@ -1013,7 +1040,9 @@ package gd_tb_pkg;
       if (vif.rst_n_past_s[ResetDelay] === 1'b0) armed = 1;
     endfunction
 
-    function void check_apb(longint k, int err_expected, int rdata_expected, int rdata_mask);
+    // a COMMIT held by a running pulse synthesis may wait as long as the model allows
+    function void check_apb(longint k, int err_expected, int rdata_expected, int rdata_mask,
+                            int wait_least = 0, int wait_most = 0);
       bit [15:0] addr = vif.paddr_s & 16'hfffc;
       longint wait_states = k - access_start() - 1;
       if (apb_unchecked > 0) return;
@@ -1039,11 +1068,16 @@ package gd_tb_pkg;
                      rdata_expected,
                      rdata_mask
                      ));
-      if (addr < 16'h1000 && wait_states != 0)
+      if (addr < 16'h1000 && (wait_states < wait_least || wait_states > wait_most))
         report_error($sformatf(
-                     "cycle %0d: global register 0x%04h took %0d wait states", k, addr, wait_states
+                     "cycle %0d: global register 0x%04h took %0d wait states, expected %0d to %0d",
+                     k,
+                     addr,
+                     wait_states,
+                     wait_least,
+                     wait_most
                      ));
-      if (wait_states > 8)
+      if (addr >= 16'h1000 && wait_states > 8)
         report_error($sformatf(
                      "cycle %0d: register 0x%04h took %0d wait states", k, addr, wait_states));
     endfunction

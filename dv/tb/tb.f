@@ -13,3 +13,4 @@ dv/tb/gd_tb_dut.sv
 dv/tb/tb_top.sv
 dv/model/gd_model.c
 dv/model/gd_model_temp.c
+dv/model/gd_model_shape.c

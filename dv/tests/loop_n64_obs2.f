@@ -6,6 +6,7 @@ dv/tb/gd_tb_pkg.sv
 dv/tests/gd_top_tests.sv
 dv/model/gd_model.c
 dv/model/gd_model_temp.c
+dv/model/gd_model_shape.c
 dv/plant/gd_plant.c
 dv/plant/gd_plant_pkg.sv
 dv/tests/cfr_target_test.sv
