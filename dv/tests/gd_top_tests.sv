@@ -706,7 +706,6 @@ package gd_top_tests_pkg;
       bit [15:0] unmapped[$] = '{
           16'h02c,
           16'h03c,
-          16'h058,
           16'h05c,
           16'h07c,
           16'h088,
