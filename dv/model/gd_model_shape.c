@@ -160,9 +160,9 @@ int shape_stale(int64_t t, int *known) {
 void shape_commit_window(int64_t setup, int64_t *first, int64_t *last) {
   shape_settle(setup);
   *first = *last = setup + 1;
-  if (!synth.running || setup < synth.trigger) return;
-  if (synth.trigger + GD_MODEL_SYNTH_MIN + 1 > *first) *first = synth.trigger + GD_MODEL_SYNTH_MIN + 1;
-  if (synth.trigger + GD_MODEL_SYNTH_MAX + 1 > *last) *last = synth.trigger + GD_MODEL_SYNTH_MAX + 1;
+  if (!synth.running || setup <= synth.trigger) return;
+  if (synth.trigger + GD_MODEL_SYNTH_MIN + 2 > *first) *first = synth.trigger + GD_MODEL_SYNTH_MIN + 2;
+  if (synth.trigger + GD_MODEL_SYNTH_MAX + 2 > *last) *last = synth.trigger + GD_MODEL_SYNTH_MAX + 2;
 }
 
 uint32_t shape_table_word(int64_t t, int stage, int tap, int *known) {
@@ -204,17 +204,17 @@ void shape_energy_strobe(int64_t t, int64_t b) {
   energy.count = next;
 }
 
-static int64_t last_completed(int64_t t) {
-  int64_t k;
+static int64_t last_completed(int stage, int64_t t) {
+  int64_t k, delay = stage == 0 ? GD_MODEL_CANCEL1_DELAY : GD_MODEL_CANCEL2_DELAY;
   for (k = energy.count - 1; k >= 0 && k > energy.count - SLOTS; k--)
-    if (energy.strobe[k % SLOTS] + GD_MODEL_CANCEL_DELAY <= t) return k;
+    if (energy.strobe[k % SLOTS] + delay <= t) return k;
   return -1;
 }
 
 /* CH_CANCEL of a read set up in cycle setup that completes in cycle t */
 uint32_t shape_energy_read(int chain, int stage, int64_t setup, int64_t t, int *known) {
-  int64_t k = last_completed(t);
-  *known = last_completed(setup) == k;
+  int64_t k = last_completed(stage, t);
+  *known = last_completed(stage, setup) == k;
   if (k < 0) return 0;
   return energy.sum[chain][stage][k % SLOTS];
 }

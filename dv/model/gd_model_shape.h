@@ -12,12 +12,14 @@
 #define CAR_FREQ_FIELDS 0xffffffu
 #define SHAPE_EN 0x1u
 
-/* cycles from the write that starts a synthesis to the earliest and latest cycle in which
-   PULSE_STALE can have cleared, and the cycle after a strobe from which CH_CANCEL shows the
-   slot that the strobe completed */
-#define GD_MODEL_SYNTH_MIN 1
-#define GD_MODEL_SYNTH_MAX 400
-#define GD_MODEL_CANCEL_DELAY 80
+/* PULSE_STALE reads 1 from the cycle after the write that starts a synthesis up to this many
+   cycles after it, and a COMMIT set up in that span completes two cycles later */
+#define GD_MODEL_SYNTH_MIN 272
+#define GD_MODEL_SYNTH_MAX 272
+
+/* cycles after a strobe from which CH_CANCEL1 and CH_CANCEL2 show the slot that it ended */
+#define GD_MODEL_CANCEL1_DELAY 42
+#define GD_MODEL_CANCEL2_DELAY 82
 
 /* carrier settings of one copy, shadow or active */
 typedef struct {
