@@ -37,16 +37,16 @@ package gd_tb_pkg;
   import "DPI-C" function int gd_model_cycle_count();
   import "DPI-C" function int gd_model_apb_wait(output int most);
   import "DPI-C" function int gd_model_cpulse(
-      input int stage,
-      input int tap
+    input int stage,
+    input int tap
   );
   import "DPI-C" function int gd_model_active_cpulse(
-      input int stage,
-      input int tap
+    input int stage,
+    input int tap
   );
   import "DPI-C" function int gd_model_cancel(
-      input int chain,
-      input int stage
+    input int chain,
+    input int stage
   );
   import "DPI-C" function int gd_model_build_ready(input int chain);
   import "DPI-C" function void gd_model_coef(
@@ -701,7 +701,9 @@ package gd_tb_pkg;
           if (mode == 1 && vif.m_obs_en_s[input_index] === 1'b1)
             // the ring index is taken unsigned, because a signed cast read past the ring
             // and gave zero in every second block of 128 cycles
-            data[32*input_index+:32] = scaled(ring[(vif.cycle-delay+1)&255][32*chain+:32]);
+            data[32*input_index+:32] = scaled(
+                ring[(vif.cycle-delay+1)&255][32*chain+:32]
+            );
         end
         vif.s_obs_data = data;
       end

@@ -9,6 +9,7 @@ dv/tests/gd_temp_tests.sv
 dv/tests/gd_sched_tests.sv
 dv/tests/gd_agree_tests.sv
 dv/tests/gd_guard_tests.sv
+dv/tests/gd_shape_tests.sv
 dv/tb/gd_tb_dut.sv
 dv/tb/tb_top.sv
 dv/model/gd_model.c

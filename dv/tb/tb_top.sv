@@ -11,6 +11,7 @@ module tb_top;
   import gd_sched_tests_pkg::*;
   import gd_agree_tests_pkg::*;
   import gd_guard_tests_pkg::*;
+  import gd_shape_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -34,6 +35,7 @@ module tb_top;
     if (test == null) test = gd_make_sched_test(name, env);
     if (test == null) test = gd_make_agree_test(name, env);
     if (test == null) test = gd_make_guard_test(name, env);
+    if (test == null) test = gd_make_shape_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();
