@@ -26,7 +26,9 @@ REQUIRED_BINS = [("corner_cg", "corner_cp", name) for name in (
         "rollback_step_started", "init_or_image_step_waiting", "init_or_image_step_started",
         "load_while_due", "table_load_step", "save_step_started", "strobe_step_waiting",
         "strobe_step_started", "commit_step_waiting", "commit_step_started", "reading_at_step_start",
-        "clear_in_point_write")]
+        "clear_in_point_write")] + [
+    ("shape_corner_cg", "shape_corner_cp", name) for name in (
+        "commit_in_strobe", "commit_during_synthesis", "write_while_pending", "restart")]
 
 
 def fill(template, **values):

@@ -753,4 +753,73 @@ module gd_tb_dut (
       reset_cov.sample();
     end
   end
+  // noise-shaped pulse: carriers in use at a commit, and the requests that meet the synthesis
+  localparam int SynthCycles = 272;
+  localparam int ShapeCommitInStrobe = 0;
+  localparam int ShapeCommitHeld = 1;
+  localparam int ShapeWritePending = 2;
+  localparam int ShapeRestart = 3;
+
+  logic shape_en;
+  logic [3:0] carrier_on;
+  longint stale_until;
+  longint apb_setup;
+  int carrier_count;
+  int shape_corner;
+
+  covergroup carrier_cg;
+    count_cp: coverpoint carrier_count {bins count[] = {[0 : 4]};}
+  endgroup
+
+  covergroup shape_corner_cg;
+    shape_corner_cp: coverpoint shape_corner {
+      bins commit_in_strobe = {ShapeCommitInStrobe};
+      bins commit_during_synthesis = {ShapeCommitHeld};
+      bins write_while_pending = {ShapeWritePending};
+      bins restart = {ShapeRestart};
+    }
+  endgroup
+
+  carrier_cg carrier_cov = new;
+  shape_corner_cg shape_corner_cov = new;
+
+  task automatic hit_shape_corner(int which);
+    shape_corner = which;
+    shape_corner_cov.sample();
+  endtask
+
+  wire shape_word = apb_word == 16'h058 || (apb_word >= 16'h0a0 && apb_word < 16'h0e0
+      && apb_word[3:0] != 4'hc) || (apb_word >= 16'h400 && apb_word <= 16'h480)
+      || (apb_word >= 16'h500 && apb_word <= 16'h580);
+  wire shape_en_after = apb_word == 16'h058 ? (tb_if.pstrb[0] ? tb_if.pwdata[0] : shape_en) : shape_en;
+
+  always @(posedge tb_if.clk) begin
+    if (!tb_if.rst_n) begin
+      shape_en <= 1'b0;
+      carrier_on <= '0;
+      stale_until <= -1;
+    end else begin
+      if (tb_if.psel && !tb_if.penable) apb_setup <= tb_if.cycle;
+      if (apb_accepted_write && shape_word) begin
+        shape_en <= shape_en_after;
+        if (shape_en_after) begin
+          if (tb_if.cycle <= stale_until) hit_shape_corner(ShapeRestart);
+          stale_until <= tb_if.cycle + SynthCycles;
+        end else if (apb_word == 16'h058) begin
+          stale_until <= tb_if.cycle;
+        end
+      end
+      if (apb_accepted_write && apb_word >= 16'h0a0 && apb_word < 16'h0e0 && apb_word[3:0] == 4'h0
+          && tb_if.pstrb[0])
+        carrier_on[apb_word[5:4]] <= tb_if.pwdata[0];
+      if (apb_done && tb_if.pwrite && tb_if.pslverr && shape_word && apb_word < 16'h400)
+        hit_shape_corner(ShapeWritePending);
+      if (apb_accepted_write && apb_word == 16'h008 && shape_en) begin
+        carrier_count = $countones(carrier_on);
+        carrier_cov.sample();
+        if (apb_setup <= stale_until) hit_shape_corner(ShapeCommitHeld);
+        if (tb_if.slot_strobe) hit_shape_corner(ShapeCommitInStrobe);
+      end
+    end
+  end
 endmodule
