@@ -6,6 +6,7 @@ module gd_plant_tb;
   import gd_top_tests_pkg::*;
   import gd_plant_pkg::*;
   import cfr_target_pkg::*;
+  import cfr_carriers_pkg::*;
   import loop_pkg::*;
   import loop_case_pkg::*;
   import loop_temp_pkg::*;
@@ -24,6 +25,7 @@ module gd_plant_tb;
     gd_plant_link plant;
     gd_test test;
     cfr_target_test cfr;
+    cfr_carriers_test carriers;
     loop_test loop;
     loop_case_test loop_case;
     loop_temp_test loop_temp;
@@ -37,6 +39,10 @@ module gd_plant_tb;
       "cfr_target": begin
         cfr  = new(env, source, plant);
         test = cfr;
+      end
+      "cfr_carriers": begin
+        carriers = new(env, source, plant);
+        test = carriers;
       end
       "loop": begin
         loop = new(env, source, plant);

@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""100 MHz OFDM test signal at 368.64 Msps for the CFR and DPD tests."""
+"""OFDM test signals at 368.64 Msps for the CFR and DPD tests.
+
+The default is one 100 MHz carrier. The signal nr40x2 holds two 40 MHz carriers
+centred at -60 and +60 MHz with a gap between them.
+"""
 
 import argparse
 import json
@@ -19,10 +23,15 @@ FFT_OFFSET = CYCLIC_PREFIX - TAPER // 2
 CHANNEL_BANDWIDTH = ACTIVE_SUBCARRIERS * SUBCARRIER_SPACING
 FULL_SCALE = 32768.0
 
+# two 40 MHz NR carriers of 106 resource blocks, 2,000 subcarriers (60 MHz) either side
+NR40_SUBCARRIERS = 1272
+NR40_CENTERS = (-2000, 2000)
+NR40_ORDERS = ((64, 256), (4, 16))
 
-def active_bins():
-    half = ACTIVE_SUBCARRIERS // 2
-    return np.arange(-half, ACTIVE_SUBCARRIERS - half)
+
+def active_bins(subcarriers=ACTIVE_SUBCARRIERS, center=0):
+    half = subcarriers // 2
+    return np.arange(-half, subcarriers - half) + center
 
 
 def qam(rng, count, order):
@@ -42,7 +51,24 @@ def symbol_grid(rng):
     return grid
 
 
-def waveform(seed, symbols, chains):
+def two_carrier_grid(rng):
+    # equal power per carrier; the first carries the higher orders
+    grid = np.zeros(FFT_SIZE, complex)
+    for center, choices in zip(NR40_CENTERS, NR40_ORDERS):
+        orders = rng.choice(choices, NR40_SUBCARRIERS // 12)
+        values = np.concatenate([qam(rng, 12, order) for order in orders])
+        grid[active_bins(NR40_SUBCARRIERS, center) % FFT_SIZE] = values
+    return grid
+
+
+def carriers(kind):
+    """Occupied subcarriers and centre bin of every carrier of the signal."""
+    if kind == "nr40x2":
+        return [{"subcarriers": NR40_SUBCARRIERS, "center_bin": center} for center in NR40_CENTERS]
+    return [{"subcarriers": ACTIVE_SUBCARRIERS, "center_bin": 0}]
+
+
+def waveform(seed, symbols, chains, kind="nr100"):
     """Complex baseband of each chain, unit RMS, periodic in SYMBOL_LENGTH * symbols."""
     rng = np.random.default_rng(seed)
     length = symbols * SYMBOL_LENGTH
@@ -51,7 +77,8 @@ def waveform(seed, symbols, chains):
     signal = np.zeros((chains, length), complex)
     for chain in range(chains):
         for symbol in range(symbols):
-            body = np.fft.ifft(symbol_grid(rng)) * np.sqrt(FFT_SIZE)
+            grid = two_carrier_grid(rng) if kind == "nr40x2" else symbol_grid(rng)
+            body = np.fft.ifft(grid) * np.sqrt(FFT_SIZE)
 
             # cyclic prefix and suffix, raised-cosine edges overlapping the neighbors
             extended = np.concatenate([body[-(CYCLIC_PREFIX + TAPER // 2):], body,
@@ -87,10 +114,11 @@ def main():
     parser.add_argument("--symbols", type=int, default=8)
     parser.add_argument("--chains", type=int, default=4)
     parser.add_argument("--rms-dbfs", type=float, default=-15.0)
+    parser.add_argument("--signal", choices=("nr100", "nr40x2"), default="nr100")
     parser.add_argument("--out", type=pathlib.Path, required=True)
     args = parser.parse_args()
 
-    signal = waveform(args.seed, args.symbols, args.chains)
+    signal = waveform(args.seed, args.symbols, args.chains, args.signal)
     i, q = quantize(signal, args.rms_dbfs)
     columns = np.empty((i.shape[1], 2 * args.chains), np.int64)
     columns[:, 0::2] = i.T
@@ -109,6 +137,8 @@ def main():
         "fft_size": FFT_SIZE,
         "cyclic_prefix": CYCLIC_PREFIX,
         "active_subcarriers": ACTIVE_SUBCARRIERS,
+        "signal": args.signal,
+        "carriers": carriers(args.signal),
     }
     args.out.with_suffix(".json").write_text(json.dumps(meta, indent=1) + "\n")
     print(f"{args.out}: {i.shape[1]} samples x {args.chains} chains, "

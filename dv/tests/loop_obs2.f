@@ -10,6 +10,7 @@ dv/model/gd_model_shape.c
 dv/plant/gd_plant.c
 dv/plant/gd_plant_pkg.sv
 dv/tests/cfr_target_test.sv
+dv/tests/cfr_carriers_test.sv
 dv/tests/loop_test.sv
 dv/tests/loop_case_test.sv
 dv/tests/loop_temp_test.sv
