@@ -141,6 +141,13 @@ The other four are hit only by the loop tests through the plant testbench
    * - ``temp_corner_cg``
      - the event
      - the temperature cases below
+   * - ``carrier_cg``
+     - every accepted ``COMMIT`` write with ``CFR_SHAPE.EN`` set in the
+       shadow copy
+     - enabled carriers, 0 to 4
+   * - ``shape_corner_cg``
+     - the event
+     - the shaping cases below
 
 .. list-table:: Corner cases
    :header-rows: 1
@@ -199,6 +206,24 @@ showed it, and count a request only when that read is at most 256 cycles old.
    * - ``clear_in_point_write``
      - a strobe applies a commit that changes ``TEMP_GRID`` within 400 cycles
        of the last beat of a table load
+
+The shaping bins follow the shadow ``CFR_SHAPE.EN`` and a synthesis span of
+272 cycles from the writes that the bus shows. ``make coverage`` requires
+every one of them.
+
+.. list-table:: Shaping cases
+   :header-rows: 1
+
+   * - Bin
+     - Seen when
+   * - ``commit_in_strobe``
+     - a ``COMMIT`` write with ``EN`` set completes in the strobe cycle
+   * - ``commit_during_synthesis``
+     - a ``COMMIT`` write with ``EN`` set was set up while a synthesis ran
+   * - ``write_while_pending``
+     - a write to ``CFR_SHAPE`` or a carrier register is refused
+   * - ``restart``
+     - a write starts a synthesis while another runs
 
 Bound checkers
 --------------
@@ -307,7 +332,23 @@ The model covers:
   cycle with ``m_tx_valid`` low, while the zero sample still feeds the memory
   taps and the CFR) and the latency of 96 cycles,
 * the register file: reset values, access types, ``PSTRB``, and every
-  refusal that the specification defines.
+  refusal that the specification defines,
+* the noise-shaped pulse (``dv/model/gd_model_shape.c``): the carrier
+  registers, the pulse synthesis with its sine table, the complex tables
+  loaded at a commit from the synthesis or from the real pulse tables, the
+  complex allocators with the conjugate taps before the peak, and the
+  cancellation energy of each stage summed by peak index over the slots
+  between boundaries.
+
+The model takes ``PULSE_STALE`` as set from the cycle after a write that
+starts a synthesis to 272 cycles after it, and a ``COMMIT`` set up in that
+span as completing two cycles after its end. The scoreboard compares the wait
+states of every ``COMMIT`` with that, and every other global register must
+answer with none. ``CPULSE1`` and ``CPULSE2`` reads are compared only when no
+synthesis can be running and none was abandoned since the last one ended.
+``CH_CANCEL1`` and ``CH_CANCEL2`` show the slot that a strobe in cycle ``t``
+ended from cycle ``t + 42`` and ``t + 82``, and a read whose access spans
+either change is not compared.
 
 An APB access is taken to see the register state of any cycle from its setup
 cycle to the cycle in which it completes. When that state changes inside the
@@ -653,8 +694,41 @@ the checks reads both and refuses a window in which a temperature changes.
 ``dv/py/ofdm.py`` makes the 100 MHz OFDM test signal (3,276 subcarriers at
 30 kHz, QPSK, 16QAM and 64QAM per resource block, -15 dBFS) at test time.
 ``scripts/design_pulse.py`` designs the cancellation pulse in
-``dv/tests/cases/pulse_ofdm100.hex``. ``dv/py/check_cfr.py`` computes the
+``dv/tests/cases/pulse_ofdm100.hex``, and with ``--subcarriers 1272`` the
+40 MHz prototype in ``dv/tests/cases/pulse_nr40.hex``. ``dv/py/check_cfr.py`` computes the
 0.01 % CCDF peak-to-average ratio and the EVM against the uncut signal.
+
+With ``--signal nr40x2`` the generator makes two 40 MHz carriers (106
+resource blocks, 1,272 subcarriers) centred at -60 and +60 MHz with equal
+power, the first with 64QAM and 256QAM and the second with QPSK and 16QAM,
+so the first is the protected carrier. ``cfr_carriers`` runs it through both
+stages with the two carriers enabled at those offsets, the 40 MHz prototype
+in both pulse tables, stage weights of 0x2aab and 0x5555 (1/3 and 2/3, so the
+first carrier gets a quarter of the second one's noise power), thresholds
+8.6 and 8.0 dB and the clip level 7.4 dB above the rms of the signal.
+``dv/py/check_cfr_carriers.py`` measures, on every chain, the figures below
+and reports the worst. The EVM of a carrier is taken over its own
+subcarriers. The EVM ratio that the weights give is the ratio of the rms
+weights over both stages, 6.02 dB here. The gap noise is the mean power of
+``y - x`` per subcarrier between the carriers, 2 MHz inside their occupied
+edges, against that over the occupied subcarriers of both.
+
+.. list-table:: Two-carrier targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - 0.01 % CCDF peak-to-average ratio
+     - 7.5 dB or less
+   * - EVM of the protected carrier
+     - 2 % or less
+   * - EVM of the other carrier
+     - 4 % or less
+   * - EVM ratio, second to first
+     - within 1 dB of the ratio the weights give
+   * - noise in the gap against the carriers
+     - 15 dB or more below
+
 ``dv/py/check_loop.py`` computes the ACLR at the modeled PA output, exports
 every capture through the DMA, solves each update again in double precision
 with the 40-column basis and the Tikhonov term of ``SOLVE_CTRL.TIKH``, and
@@ -1573,6 +1647,32 @@ cannot be taken for the chain's own.
        poll, every chain observed and updated, the swaps and rollbacks
        followed from ``CH_UPDATES`` so that ``CH_STATUS``, ``CH_TEMP``,
        ``CH_CLIP``, ``CH_OVF`` and ``CH_UPDATES`` match the model at the end
+   * - ``shape_identity``
+     - random pulse tables and a pattern of random samples and peaks sent
+       twice on every chain, once with ``CFR_SHAPE.EN`` low and once with
+       one carrier at offset 0, weight 1.0 and the stage's own prototype, the
+       other carriers disabled with random settings, once per stage with the
+       other stage's threshold at full scale
+     - every output sample of the two passes equal, ``CPULSE`` equal to the
+       pulse table with a zero imaginary part
+   * - ``shape_commit``
+     - peaky traffic with the strobe every 1,100 cycles. Random carriers
+       committed by a ``COMMIT`` completing in the strobe cycle and one cycle
+       before it, a ``CAR_WEIGHT`` write followed by a ``COMMIT`` set up in
+       the next cycle with a strobe 100 cycles later, every shaping register
+       written while pending, a second write 100 cycles into a synthesis and
+       ``CFR_SHAPE`` cleared 50 cycles into one
+     - ``COMMIT`` held to 274 cycles after the write and applied at the
+       strobe after that with the model's pulse, refused writes leave the
+       registers and ``PULSE_STALE`` unchanged, restart and abandon timing
+   * - ``shape_random``, ``shape_random_obs2``
+     - six rounds of random CFR settings and pulses, 0 to 4 carriers with
+       random offsets, weights and prototypes and ``CFR_SHAPE.EN`` mostly
+       set, committed under peaky traffic with the strobe every 1,500 cycles
+     - every carrier count, the shape switched on and off by commits with
+       every output sample compared, ``CPULSE`` against the model,
+       ``CH_CANCEL1`` and ``CH_CANCEL2`` of every chain read around the
+       cycles in which they change
 
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR
