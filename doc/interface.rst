@@ -269,7 +269,9 @@ the first three cycles of a reset, in which ``m_tx_valid`` is already low and
      - 96
 
 The actuator reads its LUTs from the clipper's envelope, which is ready three
-cycles before the clipped sample, so the two overlap.
+cycles before the clipped sample, so the two overlap. The latency is the same
+with ``CFR_SHAPE.EN`` high or low, because the complex pulse product takes
+the cycles of the real one.
 
 Slot boundary and commit
 ------------------------
@@ -349,22 +351,53 @@ Allocators and pulse
 Each stage of each chain has 8 allocators. A peak at ``n`` claims the free
 allocator of lowest index. An allocator claimed by a peak at ``n`` is free
 again for a peak at ``n + 64`` or later. The claimed pulse contributes to the
-samples ``n - 32`` to ``n + 31``. Its tap for sample ``m`` is ``h(m - n)``
-with ``h(j) = H[|j|]``, where ``H[0..32]`` is the stage's pulse table (signed
-16-bit, ``H[0]`` is the peak tap). When every allocator is busy the peak is
+samples ``n - 32`` to ``n + 31``. When every allocator is busy the peak is
 not cancelled and the chain's overflow count (``CH_OVF``) increments.
+
+The stage's active pulse table holds 33 complex taps ``h(j)``, ``j = 0..32``,
+each with a signed 16-bit real part ``h_re`` and a signed 16-bit imaginary
+part ``h_im`` (complex Q1.15). With ``CFR_SHAPE.EN`` low the table is
+``h(j) = (H[j], 0)``, where ``H[0..32]`` is the stage's pulse table
+(``H[0]`` is the peak tap). The tap of a pulse claimed by the peak at ``n``
+for sample ``m = n + j`` is::
+
+   t(j) = h(j)          for j = 0..31
+   t(j) = conj(h(-j))   for j = -32..-1
+
+With ``c = (c_i, c_q)`` the cancellation amplitude of the peak, the stage
+output is::
+
+   acc_i(m) = sum over live pulses of c_i * t_re - c_q * t_im
+   acc_q(m) = sum over live pulses of c_i * t_im + c_q * t_re
+   y_i(m)   = sat16(x_i(m) - ((acc_i(m) + 2^14) >> 15))
+   y_q(m)   = sat16(x_q(m) - ((acc_q(m) + 2^14) >> 15))
+
+The sums are exact. Note that ``t_im`` of a negative ``j`` can be +32768.
+With every imaginary tap 0 this is the real pulse ``h(j) = H[|j|]``, and
+every output is identical to that of a build without the complex tables.
 
 At a commit boundary B, a peak at ``n`` with ``B - 31 <= n <= B + 31`` claims
 no allocator and is not counted as an overflow, because its pulse would span
 samples on both sides of B. The pulse table follows the commit boundary by the
 peak index, so a pulse is generated entirely from one table.
 
-The stage output is::
+Cancellation energy
+~~~~~~~~~~~~~~~~~~~
 
-   acc_i(m) = sum over live pulses a of c_i(a) * h_a(m)
-   y_i(m)   = sat16(x_i(m) - ((acc_i(m) + 2^14) >> 15))
+Each stage ``s`` of each chain sums the energy of the peaks that claim an
+allocator over a slot. Every peak that claims one adds
+``(c_i^2 + c_q^2) >> 16`` to a 32-bit sum that saturates at ``2^32 - 1``.
+The slot of a boundary B holds the peaks at ``n`` with ``B_prev <= n < B``,
+where ``B_prev`` is the boundary before it, and the first slot after reset
+starts with the first sample. Peaks that claim nothing (blackout at a commit
+boundary, overflow, ``CH_CTRL.CFR_EN`` low) add nothing.
 
-and the same for Q.
+``CH_CANCEL1`` and ``CH_CANCEL2`` read the sum of stage 1 and 2 for the most
+recent slot that has ended at the stage, and read 0 until the first slot has
+ended. For a strobe in cycle ``t``, the sums of the slot ending at its B
+replace the previous ones in cycle ``t + 42`` (stage 1) and ``t + 82``
+(stage 2). A read whose setup phase is in cycle ``t + 82`` or later returns
+both new sums.
 
 Hard clipper
 ~~~~~~~~~~~~
@@ -1717,8 +1750,10 @@ coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
 commands ignore ``DMA_LEN``, and a capture command naming an input that the
 build does not have exports input 0. A metrics export writes one beat per
-chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. Write responses other than
-OKAY abort the command in the same way.
+chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. The beat is full, so the
+cancellation energy sums are not exported and are read from ``CH_CANCEL1``
+and ``CH_CANCEL2``. Write responses other than OKAY abort the command in the
+same way.
 
 A table load reads 320 bytes in the image format into a staging buffer and,
 when every beat has arrived with OKAY, writes them into point POINT of chain

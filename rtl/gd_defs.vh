@@ -43,6 +43,9 @@
 `define GD_PULSE_STORED 33
 `define GD_PULSE_W 16
 `define GD_PULSE_BITS 528
+`define GD_CPULSE_BITS 1056
+`define GD_CANCEL_RD_LAT 4
+`define GD_SHAPE_TAG_W 4
 `define GD_WIN_1 2'd0
 `define GD_WIN_3 2'd1
 `define GD_WIN_5 2'd2
