@@ -20,6 +20,7 @@ rtl/regs/gd_regs_temp_read.v
 rtl/cfr/gd_cfr.v
 rtl/cfr/gd_cfr_alloc.v
 rtl/cfr/gd_cfr_clip.v
+rtl/cfr/gd_cfr_energy.v
 rtl/cfr/gd_cfr_peak.v
 rtl/cfr/gd_cfr_pulse.v
 rtl/cfr/gd_cfr_stage.v
@@ -81,6 +82,7 @@ rtl/dma/gd_dma_table.v
 rtl/dma/gd_dma_wr.v
 rtl/top/gd_top.v
 rtl/top/gd_top_array.v
+rtl/top/gd_top_cancel.v
 rtl/top/gd_top_loop.v
 rtl/top/gd_top_capmux.v
 rtl/top/gd_top_control.v

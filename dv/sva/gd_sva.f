@@ -1,6 +1,7 @@
 -f dv/sva/gd_lib_sva.f
 dv/sva/gd_regs_sva.sv
 dv/sva/gd_cfr_sva.sv
+dv/sva/gd_cfr_energy_sva.sv
 dv/sva/gd_act_sva.sv
 dv/sva/gd_bank_monitor.sv
 dv/sva/gd_chain_gen_monitor.sv
@@ -16,3 +17,4 @@ dv/sva/gd_solve_sva.sv
 dv/sva/gd_guard_sva.sv
 dv/sva/gd_dma_sva.sv
 dv/sva/gd_top_array_sva.sv
+dv/sva/gd_top_cancel_sva.sv

@@ -7,13 +7,13 @@ module gd_cfr_pulse (
     // commit mark as it enters the first stage
     input wire s_commit,
 
-    // active tables
-    input wire [`GD_PULSE_BITS-1:0] s_pulse1,
-    input wire [`GD_PULSE_BITS-1:0] s_pulse2,
+    // active complex tables
+    input wire [`GD_CPULSE_BITS-1:0] s_pulse1,
+    input wire [`GD_CPULSE_BITS-1:0] s_pulse2,
 
-    // working tables of both stages, shared by a group of chains
-    output wire [`GD_PULSE_BITS-1:0] m_pulse1,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse2
+    // working complex tables of both stages, shared by a group of chains
+    output wire [`GD_CPULSE_BITS-1:0] m_pulse1,
+    output wire [`GD_CPULSE_BITS-1:0] m_pulse2
 );
 
   localparam FILL_W = 3;
@@ -23,10 +23,10 @@ module gd_cfr_pulse (
   localparam PHASE_PULSE1 = 36;
   localparam PHASE_PULSE2 = `GD_LAT_CFR_STAGE + PHASE_PULSE1;
 
-  reg [        FILL_W-1:0] fill_reg;
-  reg [    PHASE_PULSE2:1] mark_reg;
-  reg [`GD_PULSE_BITS-1:0] pulse1_reg;
-  reg [`GD_PULSE_BITS-1:0] pulse2_reg;
+  reg [         FILL_W-1:0] fill_reg;
+  reg [     PHASE_PULSE2:1] mark_reg;
+  reg [`GD_CPULSE_BITS-1:0] pulse1_reg;
+  reg [`GD_CPULSE_BITS-1:0] pulse2_reg;
 
   // cycles since reset, saturating
   always @(posedge clk) begin

@@ -4,10 +4,11 @@ module gd_cfr_stage (
     input wire clk,
     input wire rst_n,
 
-    // stage input, with B-31 and B of a commit boundary marked
+    // stage input, with B-31 and B of a commit boundary and B of every boundary marked
     input wire [`GD_IQ_W-1:0] s_data,
     input wire                s_notice,
     input wire                s_commit,
+    input wire                s_bnd,
 
     // active settings of this stage
     input wire        s_cfr_en,
@@ -15,15 +16,19 @@ module gd_cfr_stage (
     input wire [ 1:0] s_win,
 
     // working pulse table
-    input wire [`GD_PULSE_BITS-1:0] s_pulse,
+    input wire [`GD_CPULSE_BITS-1:0] s_pulse,
 
     // stage output GD_LAT_CFR_STAGE cycles later, with the marks moved along
     output wire [`GD_IQ_W-1:0] m_data,
     output wire                m_notice,
     output wire                m_commit,
+    output wire                m_bnd,
 
     // overflow of the peak at depth 5, one cycle later
-    output wire m_ovf
+    output wire m_ovf,
+
+    // cancellation energy of the last slot that has ended
+    output wire [31:0] m_cancel
 );
 
   localparam SAMPLE_W = `GD_SAMPLE_W;
@@ -39,6 +44,7 @@ module gd_cfr_stage (
   // cycles after s_data at which each step sees its sample
   localparam [FILL_W-1:0] DEPTH_MAIN = 6'd39;
   localparam MAIN_DELAY = 34;
+  localparam CLAIM_DEPTH = 5;
 
   // commit phases, counted from the marked sample at s_data
   localparam [PHASE_W-1:0] PHASE_SETTINGS = 7'd3;
@@ -61,9 +67,10 @@ module gd_cfr_stage (
   wire [            `GD_IQ_W-1:0] amp;
   wire [            `GD_IQ_W-1:0] main_data;
   wire [           NUM_ALLOC-1:0] busy;
-  wire [2*`GD_IQ_W*NUM_ALLOC-1:0] product;
-  wire [SAMPLE_W*2*NUM_ALLOC-1:0] product_i;
-  wire [SAMPLE_W*2*NUM_ALLOC-1:0] product_q;
+  wire [4*`GD_IQ_W*NUM_ALLOC-1:0] product;
+  wire [4*SAMPLE_W*NUM_ALLOC-1:0] product_i;
+  wire [4*SAMPLE_W*NUM_ALLOC-1:0] product_q;
+  wire                            bnd_claim;
 
   // cycles since reset, saturating
   always @(posedge clk) begin
@@ -165,13 +172,47 @@ module gd_cfr_stage (
           .s_amp    (amp),
           .s_pulse  (s_pulse),
           .m_busy   (busy[alloc]),
-          .m_product(product[alloc*2*`GD_IQ_W+:2*`GD_IQ_W])
+          .m_product(product[alloc*4*`GD_IQ_W+:4*`GD_IQ_W])
       );
 
-      assign product_i[alloc*2*SAMPLE_W+:2*SAMPLE_W] = product[alloc*2*`GD_IQ_W+:`GD_IQ_W];
-      assign product_q[alloc*2*SAMPLE_W+:2*SAMPLE_W] = product[alloc*2*`GD_IQ_W+`GD_IQ_W+:`GD_IQ_W];
+      // c_i t_re and c_q t_im for I, c_i t_im and c_q t_re for Q
+      assign product_i[alloc*4*SAMPLE_W+:4*SAMPLE_W] = product[alloc*4*`GD_IQ_W+:2*`GD_IQ_W];
+      assign product_q[alloc*4*SAMPLE_W+:4*SAMPLE_W] = product[alloc*4*`GD_IQ_W+2*`GD_IQ_W+:2*`GD_IQ_W];
     end
   endgenerate
+
+  // boundary mark beside the samples
+  gd_delay #(
+      .WIDTH(1),
+      .DELAY(CLAIM_DEPTH),
+      .RESET(1)
+  ) u_bnd_claim (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (s_bnd),
+      .q    (bnd_claim)
+  );
+
+  gd_delay #(
+      .WIDTH(1),
+      .DELAY(`GD_LAT_CFR_STAGE - CLAIM_DEPTH),
+      .RESET(1)
+  ) u_bnd_out (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (bnd_claim),
+      .q    (m_bnd)
+  );
+
+  // cancellation energy of the claimed peaks
+  gd_cfr_energy u_energy (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_claim(|claim),
+      .s_bnd  (bnd_claim),
+      .s_amp  (amp),
+      .m_sum  (m_cancel)
+  );
 
   // main path, long enough to cover the pulse precursor and the lookahead
   gd_delay #(
@@ -192,7 +233,9 @@ module gd_cfr_stage (
   wire output_live = fill_reg >= FILL_FLUSHED;
   wire [`GD_IQ_W-1:0] main_gated = main_live ? main_data : {`GD_IQ_W{1'b0}};
 
-  gd_cfr_sum u_sum_i (
+  gd_cfr_sum #(
+      .ADD_SECOND(1)
+  ) u_sum_i (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_live   (output_live),
@@ -201,7 +244,9 @@ module gd_cfr_stage (
       .m_data   (m_data[SAMPLE_W-1:0])
   );
 
-  gd_cfr_sum u_sum_q (
+  gd_cfr_sum #(
+      .ADD_SECOND(0)
+  ) u_sum_q (
       .clk      (clk),
       .rst_n    (rst_n),
       .s_live   (output_live),

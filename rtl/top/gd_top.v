@@ -135,6 +135,22 @@ module gd_top #(
   wire [15:0] clip_level;
   wire [`GD_PULSE_BITS-1:0] pulse1;
   wire [`GD_PULSE_BITS-1:0] pulse2;
+  wire [`GD_CPULSE_BITS-1:0] cpulse1;
+  wire [`GD_CPULSE_BITS-1:0] cpulse2;
+  // read port of the cancellation energy, not yet served by the register file
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CHAIN_W-1:0] cancel_chain = {CHAIN_W{1'b0}};
+
+  // real tables as complex taps with zero imaginary parts
+  genvar pulse_tap;
+  generate
+    for (pulse_tap = 0; pulse_tap < `GD_PULSE_STORED; pulse_tap = pulse_tap + 1) begin : g_cpulse
+      assign cpulse1[32*pulse_tap+:32] = {16'd0, pulse1[`GD_PULSE_W*pulse_tap+:`GD_PULSE_W]};
+      assign cpulse2[32*pulse_tap+:32] = {16'd0, pulse2[`GD_PULSE_W*pulse_tap+:`GD_PULSE_W]};
+    end
+  endgenerate
   wire [N-1:0] ch_enable;
   wire [N-1:0] ch_cfr_en;
   wire [N-1:0] ch_dpd_en;
@@ -227,8 +243,8 @@ module gd_top #(
       .s_cfr_win1      (cfr_win1),
       .s_cfr_win2      (cfr_win2),
       .s_clip_level    (clip_level),
-      .s_pulse1        (pulse1),
-      .s_pulse2        (pulse2),
+      .s_cpulse1       (cpulse1),
+      .s_cpulse2       (cpulse2),
       .s_ch_enable     (ch_enable),
       .s_ch_cfr_en     (ch_cfr_en),
       .s_ch_dpd_en     (ch_dpd_en),
@@ -277,7 +293,9 @@ module gd_top #(
       .m_clip_hit      (clip_hit),
       .m_ovf           (ovf),
       .m_sat_hit       (sat_hit),
-      .m_pwr           (pwr)
+      .m_pwr           (pwr),
+      .s_cancel_chain  (cancel_chain),
+      .m_cancel        (cancel)
   );
 
   // observation loop

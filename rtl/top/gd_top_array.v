@@ -17,13 +17,13 @@ module gd_top_array #(
     input wire s_commit,
 
     // active cfr settings
-    input wire [              15:0] s_cfr_thr1,
-    input wire [              15:0] s_cfr_thr2,
-    input wire [               1:0] s_cfr_win1,
-    input wire [               1:0] s_cfr_win2,
-    input wire [              15:0] s_clip_level,
-    input wire [`GD_PULSE_BITS-1:0] s_pulse1,
-    input wire [`GD_PULSE_BITS-1:0] s_pulse2,
+    input wire [               15:0] s_cfr_thr1,
+    input wire [               15:0] s_cfr_thr2,
+    input wire [                1:0] s_cfr_win1,
+    input wire [                1:0] s_cfr_win2,
+    input wire [               15:0] s_clip_level,
+    input wire [`GD_CPULSE_BITS-1:0] s_cpulse1,
+    input wire [`GD_CPULSE_BITS-1:0] s_cpulse2,
 
     // active chain settings
     input wire [  NUM_CHAINS-1:0] s_ch_enable,
@@ -82,7 +82,11 @@ module gd_top_array #(
     output wire [NUM_CHAINS-1:0] m_clip_hit,
     output wire [2*NUM_CHAINS-1:0] m_ovf,
     output wire [NUM_CHAINS-1:0] m_sat_hit,
-    output wire [16*NUM_CHAINS-1:0] m_pwr
+    output wire [16*NUM_CHAINS-1:0] m_pwr,
+
+    // cancellation energy read port
+    input  wire [`GD_CHAIN_W-1:0] s_cancel_chain,
+    output wire [           63:0] m_cancel
 );
 
   localparam N = NUM_CHAINS;
@@ -108,7 +112,8 @@ module gd_top_array #(
   localparam FLAG_BND_ENV = 3;
   localparam FLAG_COMMIT_ENV = 4;
   localparam FLAG_COMMIT_ACT = 5;
-  localparam NUM_FLAGS = 6;
+  localparam FLAG_BND_CFR = 6;
+  localparam NUM_FLAGS = 7;
 
   // last stage of the reset tree, one for the shared registers, one per group and one per chain
   wire reset_n;
@@ -236,6 +241,7 @@ module gd_top_array #(
   assign flags_early[FLAG_BND_ENV]    = bnd_env_early;
   assign flags_early[FLAG_COMMIT_ENV] = commit_env_early;
   assign flags_early[FLAG_COMMIT_ACT] = commit_act_early;
+  assign flags_early[FLAG_BND_CFR]    = bnd_cfr_early;
 
   // per group copies of the flags, the cfr settings and the builder writes
   reg [NUM_FLAGS-1:0] flags_reg[0:NUM_GROUPS-1];
@@ -265,9 +271,9 @@ module gd_top_array #(
   assign commit_env = flags_reg[0][FLAG_COMMIT_ENV];
   assign commit_act = flags_reg[0][FLAG_COMMIT_ACT];
 
-  // working pulse tables, one copy per group
-  wire [`GD_PULSE_BITS*NUM_GROUPS-1:0] pulse1_work;
-  wire [`GD_PULSE_BITS*NUM_GROUPS-1:0] pulse2_work;
+  // working complex pulse tables, one copy per group
+  wire [`GD_CPULSE_BITS*NUM_GROUPS-1:0] pulse1_work;
+  wire [`GD_CPULSE_BITS*NUM_GROUPS-1:0] pulse2_work;
 
   genvar group;
   generate
@@ -282,10 +288,10 @@ module gd_top_array #(
           .clk     (clk),
           .rst_n   (group_reset_n[group]),
           .s_commit(flags_reg[group][FLAG_COMMIT_CFR]),
-          .s_pulse1(s_pulse1),
-          .s_pulse2(s_pulse2),
-          .m_pulse1(pulse1_work[`GD_PULSE_BITS*group+:`GD_PULSE_BITS]),
-          .m_pulse2(pulse2_work[`GD_PULSE_BITS*group+:`GD_PULSE_BITS])
+          .s_pulse1(s_cpulse1),
+          .s_pulse2(s_cpulse2),
+          .m_pulse1(pulse1_work[`GD_CPULSE_BITS*group+:`GD_CPULSE_BITS]),
+          .m_pulse2(pulse2_work[`GD_CPULSE_BITS*group+:`GD_CPULSE_BITS])
       );
     end
   endgenerate
@@ -326,6 +332,7 @@ module gd_top_array #(
   wire [IQ*N-1:0] cfr_data;
   wire [`GD_ENV_W*N-1:0] cfr_env;
   wire [N-1:0] clip_hit;
+  wire [64*N-1:0] cancel_sum;
   wire [N-1:0] live_nbr = enable_nbr & ~s_mute;
 
   reg [IQ*N-1:0] own_reg;
@@ -369,18 +376,20 @@ module gd_top_array #(
           .s_data         (in_data_reg[IQ*chain+:IQ]),
           .s_commit       (flags[FLAG_COMMIT_CFR]),
           .s_commit_notice(flags[FLAG_NOTICE]),
+          .s_bnd          (flags[FLAG_BND_CFR]),
           .s_cfr_en       (cfr_en_reg[chain]),
           .s_thr1         (cfr_set[15:0]),
           .s_thr2         (cfr_set[31:16]),
           .s_win1         (cfr_set[33:32]),
           .s_win2         (cfr_set[35:34]),
           .s_clip_level   (cfr_set[51:36]),
-          .s_pulse1       (pulse1_work[`GD_PULSE_BITS*GROUP+:`GD_PULSE_BITS]),
-          .s_pulse2       (pulse2_work[`GD_PULSE_BITS*GROUP+:`GD_PULSE_BITS]),
+          .s_pulse1       (pulse1_work[`GD_CPULSE_BITS*GROUP+:`GD_CPULSE_BITS]),
+          .s_pulse2       (pulse2_work[`GD_CPULSE_BITS*GROUP+:`GD_CPULSE_BITS]),
           .m_data         (cfr_data[IQ*chain+:IQ]),
           .m_env          (cfr_env[`GD_ENV_W*chain+:`GD_ENV_W]),
           .m_clip_hit     (clip_hit[chain]),
-          .m_ovf          (m_ovf[2*chain+:2])
+          .m_ovf          (m_ovf[2*chain+:2]),
+          .m_cancel       (cancel_sum[64*chain+:64])
       );
 
       // neighbor transport, one-hot select over the chains within reach
@@ -570,5 +579,16 @@ module gd_top_array #(
   assign m_act_b       = nbr_b_reg;
   assign m_act_y       = act_data;
   assign m_act_clip    = own_clip_reg;
+
+  // cancellation energy read port
+  gd_top_cancel #(
+      .NUM_CHAINS(N)
+  ) u_cancel (
+      .clk    (clk),
+      .rst_n  (reset_n),
+      .s_sum  (cancel_sum),
+      .s_chain(s_cancel_chain),
+      .m_sum  (m_cancel)
+  );
 
 endmodule

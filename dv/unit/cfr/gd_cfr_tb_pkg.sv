@@ -12,6 +12,10 @@ package gd_cfr_tb_pkg;
   localparam int PULSE_RANDOM = 1;
   localparam int PULSE_EXTREME = 2;
   localparam int PULSE_CENTER = 3;
+  localparam int PULSE_SHAPED = 4;
+  localparam int PULSE_COMPLEX = 5;
+  localparam int PULSE_IMAG_EXTREME = 6;
+  localparam longint ENERGY_MAX = 64'hffff_ffff;
 
   // xorshift, so every simulator draws the same stimulus for a seed
   class cfr_random;
@@ -55,6 +59,7 @@ package gd_cfr_tb_pkg;
     int win[2];
     int clip;
     int pulse[2][TAPS];
+    int pulse_im[2][TAPS];
 
     function cfr_settings copy();
       cfr_settings other;
@@ -64,25 +69,70 @@ package gd_cfr_tb_pkg;
       for (int stage = 0; stage < 2; stage++) begin
         other.thr[stage] = thr[stage];
         other.win[stage] = win[stage];
-        for (int tap = 0; tap < TAPS; tap++) other.pulse[stage][tap] = pulse[stage][tap];
+        for (int tap = 0; tap < TAPS; tap++) begin
+          other.pulse[stage][tap] = pulse[stage][tap];
+          other.pulse_im[stage][tap] = pulse_im[stage][tap];
+        end
       end
       return other;
+    endfunction
+
+    static function int clamp16(real value);
+      longint rounded = longint'($floor(value + 0.5));
+      if (rounded > 32767) return 32767;
+      if (rounded < -32768) return -32768;
+      return int'(rounded);
     endfunction
 
     function void make_pulse(cfr_random rng, int stage, int kind);
       real amplitude = real'(rng.range(12000, 32767));
       real width = real'(rng.range(8, 40)) / 100.0;
+      real turn = real'(rng.range(-500, 500)) / 1000.0;
       for (int tap = 0; tap < TAPS; tap++) begin
         real arg = 3.14159265358979 * width * tap;
         real sinc = (tap == 0) ? 1.0 : $sin(arg) / arg;
         real window = 0.5 + 0.5 * $cos(3.14159265358979 * tap / 33.0);
+        real phase = 2.0 * 3.14159265358979 * turn * tap;
+        pulse_im[stage][tap] = 0;
         case (kind)
           PULSE_SINC: pulse[stage][tap] = int'($floor(amplitude * sinc * window + 0.5));
           PULSE_RANDOM: pulse[stage][tap] = rng.range(-32768, 32767);
           PULSE_EXTREME: pulse[stage][tap] = (rng.range(0, 1) != 0) ? 32767 : -32768;
+          // one carrier away from the center, as the shape synthesis would give
+          PULSE_SHAPED: begin
+            pulse[stage][tap] = clamp16(amplitude * sinc * window * $cos(phase));
+            pulse_im[stage][tap] = clamp16(amplitude * sinc * window * $sin(phase));
+          end
+          PULSE_COMPLEX: begin
+            pulse[stage][tap] = rng.range(-32768, 32767);
+            pulse_im[stage][tap] = rng.range(-32768, 32767);
+          end
+          PULSE_IMAG_EXTREME: begin
+            pulse[stage][tap] = (rng.range(0, 1) != 0) ? 32767 : -32768;
+            pulse_im[stage][tap] = (rng.range(0, 3) != 0) ? -32768 : 32767;
+          end
           default: pulse[stage][tap] = (tap == 0) ? 32767 : 0;
         endcase
       end
+    endfunction
+
+    function bit is_complex(int stage);
+      for (int tap = 0; tap < TAPS; tap++) begin
+        if (pulse_im[stage][tap] != 0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function int random_kind(cfr_random rng);
+      case (rng.range(
+          0, 7
+      ))
+        0: return PULSE_RANDOM;
+        1, 2, 3: return PULSE_SINC;
+        4, 5: return PULSE_SHAPED;
+        6: return PULSE_COMPLEX;
+        default: return PULSE_IMAG_EXTREME;
+      endcase
     endfunction
 
     function void make_random(cfr_random rng, bit enable);
@@ -91,13 +141,16 @@ package gd_cfr_tb_pkg;
       for (int stage = 0; stage < 2; stage++) begin
         thr[stage] = rng.range('h2000, 'h5000);
         win[stage] = rng.range(0, 2);
-        make_pulse(rng, stage, (rng.range(0, 7) == 0) ? PULSE_RANDOM : PULSE_SINC);
+        make_pulse(rng, stage, random_kind(rng));
       end
     endfunction
 
-    function logic [16*TAPS-1:0] pulse_bits(int stage);
-      logic [16*TAPS-1:0] bits;
-      for (int tap = 0; tap < TAPS; tap++) bits[16*tap+:16] = 16'(pulse[stage][tap]);
+    // tap j in bits [32j+31:32j], imaginary part high
+    function logic [32*TAPS-1:0] pulse_bits(int stage);
+      logic [32*TAPS-1:0] bits;
+      for (int tap = 0; tap < TAPS; tap++) begin
+        bits[32*tap+:32] = {16'(pulse_im[stage][tap]), 16'(pulse[stage][tap])};
+      end
       return bits;
     endfunction
   endclass
@@ -131,6 +184,14 @@ package gd_cfr_tb_pkg;
     int full_reduce_count[2];
     int hit_count;
     int full_scale_count;
+
+    // claims with their energy, by sample index
+    int claim_n[2][$];
+    longint claim_energy[2][$];
+    int complex_claim_count[2];
+    int real_claim_count[2];
+    int full_complex_count[2];
+    int sat_complex_count[2];
 
     local longint rsqrt_value[128];
     local int in_i[];
@@ -206,6 +267,7 @@ package gd_cfr_tb_pkg;
       cfr_settings pulse_set[$];
       longint acc_i[];
       longint acc_q[];
+      int live_complex[];
 
       power = new[len];
       out_i = new[len];
@@ -214,10 +276,14 @@ package gd_cfr_tb_pkg;
       peak_out = new[len];
       acc_i = new[len];
       acc_q = new[len];
+      live_complex = new[len];
+      claim_n[stage].delete();
+      claim_energy[stage].delete();
       for (int n = 0; n < len; n++) begin
         power[n] = longint'(in_i[n]) * in_i[n] + longint'(in_q[n]) * in_q[n];
         acc_i[n] = 0;
         acc_q[n] = 0;
+        live_complex[n] = 0;
       end
       for (int a = 0; a < NUM_ALLOC; a++) busy_until[a] = -1000;
 
@@ -259,22 +325,52 @@ package gd_cfr_tb_pkg;
         pulse_ci.push_back(int'((longint'(in_i[n]) * g) >>> 15));
         pulse_cq.push_back(int'((longint'(in_q[n]) * g) >>> 15));
         pulse_set.push_back(setting[n]);
+        if (setting[n].cfr_en) begin
+          longint ci = longint'(pulse_ci[pulse_ci.size()-1]);
+          longint cq = longint'(pulse_cq[pulse_cq.size()-1]);
+          claim_n[stage].push_back(n);
+          claim_energy[stage].push_back((ci * ci + cq * cq) >> 16);
+        end
       end
 
-      // pulses, h(j) = H[|j|] for j = -32..31
       foreach (pulse_n[index]) begin
-        for (int j = -HALF; j < HALF; j++) begin
-          int m = pulse_n[index] + j;
-          int h = pulse_set[index].pulse[stage][(j<0)?-j : j];
-          if (m < 0 || m >= len) continue;
-          acc_i[m] += longint'(pulse_ci[index]) * h;
-          acc_q[m] += longint'(pulse_cq[index]) * h;
+        if (!pulse_set[index].is_complex(stage)) begin
+          // real pulse, h(j) = H[|j|] for j = -32..31
+          real_claim_count[stage]++;
+          for (int j = -HALF; j < HALF; j++) begin
+            int m = pulse_n[index] + j;
+            int h = pulse_set[index].pulse[stage][(j<0)?-j : j];
+            if (m < 0 || m >= len) continue;
+            acc_i[m] += longint'(pulse_ci[index]) * h;
+            acc_q[m] += longint'(pulse_cq[index]) * h;
+          end
+        end else begin
+          // complex pulse, the conjugate of h(-j) before the peak
+          complex_claim_count[stage]++;
+          for (int j = -HALF; j < HALF; j++) begin
+            int m = pulse_n[index] + j;
+            longint ci = longint'(pulse_ci[index]);
+            longint cq = longint'(pulse_cq[index]);
+            longint t_re = longint'(pulse_set[index].pulse[stage][(j<0)?-j : j]);
+            longint t_im = (j < 0) ? -longint'(pulse_set[index].pulse_im[stage][-j]) :
+                longint'(pulse_set[index].pulse_im[stage][j]);
+            if (m < 0 || m >= len) continue;
+            acc_i[m] += ci * t_re - cq * t_im;
+            acc_q[m] += ci * t_im + cq * t_re;
+            live_complex[m]++;
+          end
         end
       end
 
       for (int m = 0; m < len; m++) begin
-        out_i[m] = sat16(longint'(in_i[m]) - ((acc_i[m] + 16384) >>> 15));
-        out_q[m] = sat16(longint'(in_q[m]) - ((acc_q[m] + 16384) >>> 15));
+        longint raw_i = longint'(in_i[m]) - ((acc_i[m] + 16384) >>> 15);
+        longint raw_q = longint'(in_q[m]) - ((acc_q[m] + 16384) >>> 15);
+        out_i[m] = sat16(raw_i);
+        out_q[m] = sat16(raw_q);
+        if (live_complex[m] == NUM_ALLOC) full_complex_count[stage]++;
+        if (live_complex[m] > 0 && (out_i[m] != raw_i || out_q[m] != raw_q)) begin
+          sat_complex_count[stage]++;
+        end
       end
     endfunction
 
@@ -285,6 +381,10 @@ package gd_cfr_tb_pkg;
         ovf_count[stage] = 0;
         blackout_count[stage] = 0;
         full_reduce_count[stage] = 0;
+        complex_claim_count[stage] = 0;
+        real_claim_count[stage] = 0;
+        full_complex_count[stage] = 0;
+        sat_complex_count[stage] = 0;
       end
       hit_count = 0;
       full_scale_count = 0;

@@ -15,6 +15,11 @@ module tb_gd_cfr;
   localparam int MAX_REPORTS = 20;
   localparam int SWEEP = 40;
   localparam int SETTLE = 2;
+  localparam int CANCEL_DEPTH1 = 9;
+  localparam int CANCEL_DEPTH2 = `GD_LAT_CFR_STAGE + 9;
+  localparam int BND_GAP_MIN = 200;
+  localparam int BND_GAP_MAX = 1500;
+  localparam int BND_GAP_SHORT = 45;
 
   logic clk = 1'b0;
 
@@ -26,20 +31,22 @@ module tb_gd_cfr;
   logic [`GD_IQ_W-1:0] s_data;
   logic s_commit;
   logic s_commit_notice;
+  logic s_bnd;
   logic s_cfr_en;
   logic [15:0] s_thr1;
   logic [15:0] s_thr2;
   logic [1:0] s_win1;
   logic [1:0] s_win2;
   logic [15:0] s_clip_level;
-  logic [`GD_PULSE_BITS-1:0] s_pulse1;
-  logic [`GD_PULSE_BITS-1:0] s_pulse2;
+  logic [`GD_CPULSE_BITS-1:0] s_pulse1;
+  logic [`GD_CPULSE_BITS-1:0] s_pulse2;
   logic [`GD_IQ_W-1:0] m_data;
   logic [`GD_ENV_W-1:0] m_env;
   logic m_clip_hit;
   logic [1:0] m_ovf;
-  logic [`GD_PULSE_BITS-1:0] work_pulse1;
-  logic [`GD_PULSE_BITS-1:0] work_pulse2;
+  logic [63:0] m_cancel;
+  logic [`GD_CPULSE_BITS-1:0] work_pulse1;
+  logic [`GD_CPULSE_BITS-1:0] work_pulse2;
 
   // working pulse tables as the top keeps them for a group of chains
   gd_cfr_pulse u_pulse (
@@ -59,6 +66,7 @@ module tb_gd_cfr;
       .s_data         (s_data),
       .s_commit       (s_commit),
       .s_commit_notice(s_commit_notice),
+      .s_bnd          (s_bnd),
       .s_cfr_en       (s_cfr_en),
       .s_thr1         (s_thr1),
       .s_thr2         (s_thr2),
@@ -70,7 +78,8 @@ module tb_gd_cfr;
       .m_data         (m_data),
       .m_env          (m_env),
       .m_clip_hit     (m_clip_hit),
-      .m_ovf          (m_ovf)
+      .m_ovf          (m_ovf),
+      .m_cancel       (m_cancel)
   );
 
   // stimulus timeline, one entry per cycle
@@ -80,6 +89,7 @@ module tb_gd_cfr;
   int tl_set[$];
   bit tl_notice[$];
   bit tl_commit[$];
+  bit tl_bnd[$];
 
   cfr_settings settings_list[$];
   int commit_b[$];
@@ -95,6 +105,7 @@ module tb_gd_cfr;
   bit exp_hit[];
   bit exp_ovf1[];
   bit exp_ovf2[];
+  logic [31:0] exp_cancel[2][];
 
   int errors;
   int checks;
@@ -106,6 +117,12 @@ module tb_gd_cfr;
   int total_full_reduce[2];
   int total_hits;
   int total_full_scale;
+  int total_complex_claims[2];
+  int total_real_claims[2];
+  int total_full_complex[2];
+  int total_sat_complex[2];
+  int total_slots[2];
+  int total_busy_slots[2];
 
   cfr_random rng;
 
@@ -340,8 +357,23 @@ module tb_gd_cfr;
     append_noise(200, 10000);
     append_noise(200, 200);
 
+    // the same with complex pulses, eight of them live at once
+    for (int kind = PULSE_SHAPED; kind <= PULSE_IMAG_EXTREME; kind++) begin
+      s = s.copy();
+      s.thr[0] = 'h0800;
+      s.thr[1] = 'h0600;
+      s.win[0] = 0;
+      s.win[1] = 0;
+      s.make_pulse(rng, 0, kind);
+      s.make_pulse(rng, 1, kind);
+      void'(commit_ahead(40, add_settings(s)));
+      append_noise(60, 200);
+      append_noise(150, 12000);
+      append_noise(200, 200);
+    end
+
     // extremes of threshold, clip level and input
-    for (int kind = 0; kind < 7; kind++) begin
+    for (int kind = 0; kind < 8; kind++) begin
       s = random_settings(1'b1);
       case (kind)
         0: begin
@@ -375,10 +407,14 @@ module tb_gd_cfr;
           s.clip   = 'hb505;
           s.make_pulse(rng, 0, PULSE_CENTER);
         end
-        default: begin
+        6: begin
           s.clip = 'hb504;
           s.make_pulse(rng, 0, PULSE_RANDOM);
           s.make_pulse(rng, 1, PULSE_RANDOM);
+        end
+        default: begin
+          s.make_pulse(rng, 0, PULSE_IMAG_EXTREME);
+          s.make_pulse(rng, 1, PULSE_IMAG_EXTREME);
         end
       endcase
       void'(commit_ahead(40, add_settings(s)));
@@ -541,6 +577,55 @@ module tb_gd_cfr;
       if (tl_rst_n[boundary-NOTICE]) tl_notice[boundary-NOTICE] = 1'b1;
       if (!in_reset(boundary - NOTICE, boundary)) tl_commit[boundary] = 1'b1;
     end
+
+    // Every commit boundary is a slot boundary, and more lie between them,
+    // some of them close enough to pass through a stage together.
+    for (int t = 0; t < cycles; t++) tl_bnd.push_back(tl_commit[t]);
+    for (int t = rand_range(1, BND_GAP_MAX); t < cycles;) begin
+      if (tl_rst_n[t]) tl_bnd[t] = 1'b1;
+      t += (rand_range(
+          0, 7
+      ) == 0) ? rand_range(
+          1, BND_GAP_SHORT
+      ) : rand_range(
+          BND_GAP_MIN, BND_GAP_MAX
+      );
+    end
+  endfunction
+
+  // Slot sums of the claimed peaks, each readable from its boundary
+  // sample's depth 9 in the stage until the next boundary's.
+  function automatic void expect_cancel(gd_cfr_ref model, int base, int live_first, int live_end,
+                                        int reset_first, int owned_last);
+    int bounds[$];
+    for (int t = live_first; t < live_end; t++) begin
+      if (tl_bnd[t]) bounds.push_back(t);
+    end
+    for (int stage = 0; stage < 2; stage++) begin
+      longint slot_sum[$];
+      int depth = (stage == 0) ? CANCEL_DEPTH1 : CANCEL_DEPTH2;
+      int next = 0;
+      longint value = 0;
+      foreach (bounds[j]) slot_sum.push_back(0);
+      for (int index = 0; index < model.claim_n[stage].size(); index++) begin
+        int n = model.claim_n[stage][index] + base;
+        int slot = 0;
+        while (slot < bounds.size() && bounds[slot] <= n) slot++;
+        if (slot < bounds.size()) begin
+          slot_sum[slot] += model.claim_energy[stage][index];
+          if (slot_sum[slot] > ENERGY_MAX) slot_sum[slot] = ENERGY_MAX;
+        end
+      end
+      for (int t = reset_first + 1; t <= owned_last; t++) begin
+        while (next < bounds.size() && bounds[next] + depth <= t) begin
+          value = slot_sum[next];
+          total_slots[stage]++;
+          if (value != 0) total_busy_slots[stage]++;
+          next++;
+        end
+        exp_cancel[stage][t] = 32'(value);
+      end
+    end
   endfunction
 
   // reference model over each stretch between resets
@@ -584,6 +669,7 @@ module tb_gd_cfr;
     end
 
     model.run();
+    expect_cancel(model, base, live_first, live_end, reset_first, owned_last);
 
     for (int t = reset_first + 1; t <= owned_last; t++) begin
       int k;
@@ -622,6 +708,12 @@ module tb_gd_cfr;
       total_blackout[stage] += model.blackout_count[stage];
       total_full_reduce[stage] += model.full_reduce_count[stage];
     end
+    for (int stage = 0; stage < 2; stage++) begin
+      total_complex_claims[stage] += model.complex_claim_count[stage];
+      total_real_claims[stage] += model.real_claim_count[stage];
+      total_full_complex[stage] += model.full_complex_count[stage];
+      total_sat_complex[stage] += model.sat_complex_count[stage];
+    end
     total_hits += model.hit_count;
     total_full_scale += model.full_scale_count;
   endfunction
@@ -631,10 +723,12 @@ module tb_gd_cfr;
     int reset_first = 0;
     int t = 0;
     exp_data = new[cycles];
-    exp_env  = new[cycles];
-    exp_hit  = new[cycles];
+    exp_env = new[cycles];
+    exp_hit = new[cycles];
     exp_ovf1 = new[cycles];
     exp_ovf2 = new[cycles];
+    exp_cancel[0] = new[cycles];
+    exp_cancel[1] = new[cycles];
     if (tl_rst_n[0]) $fatal(1, "the timeline must start in reset");
     while (t < cycles) begin
       int live_first;
@@ -687,6 +781,7 @@ module tb_gd_cfr;
     s_data = '0;
     s_commit = 1'b0;
     s_commit_notice = 1'b0;
+    s_bnd = 1'b0;
 
     for (int t = 0; t < cycles; t++) begin
       cfr_settings s;
@@ -699,6 +794,8 @@ module tb_gd_cfr;
         check(t, "env", 32'(m_env), 32'(exp_env[t]));
         check(t, "clip hit", 32'(m_clip_hit), 32'(exp_hit[t]));
         check(t, "overflow", 32'(m_ovf), {30'd0, exp_ovf2[t], exp_ovf1[t]});
+        check(t, "cancel 1", m_cancel[31:0], exp_cancel[0][t]);
+        check(t, "cancel 2", m_cancel[63:32], exp_cancel[1][t]);
         if (probe_data < 0 && t > probe_in && m_data != 0) probe_data = t - probe_in;
         if (probe_env < 0 && t > probe_in && m_env != 0) probe_env = t - probe_in;
       end
@@ -709,6 +806,7 @@ module tb_gd_cfr;
       s_data = tl_data[t];
       s_commit = tl_commit[t];
       s_commit_notice = tl_notice[t];
+      s_bnd = tl_bnd[t];
       s_cfr_en = s.cfr_en;
       s_thr1 = 16'(s.thr[0]);
       s_thr2 = 16'(s.thr[1]);
@@ -740,6 +838,21 @@ module tb_gd_cfr;
       errors++;
     end
 
+    for (int stage = 0; stage < 2; stage++) begin
+      if (total_complex_claims[stage] == 0 || total_real_claims[stage] == 0 ||
+          total_full_complex[stage] == 0 || total_busy_slots[stage] == 0) begin
+        $error(
+            "stage %0d saw %0d complex and %0d real claims, %0d samples under 8 complex pulses, %0d slots with energy",
+            stage + 1, total_complex_claims[stage], total_real_claims[stage],
+            total_full_complex[stage], total_busy_slots[stage]);
+        errors++;
+      end
+    end
+    if (total_sat_complex[0] + total_sat_complex[1] == 0) begin
+      $error("no saturated output under a complex pulse");
+      errors++;
+    end
+
     $display("cycles %0d, checks %0d, commits %0d, latency %0d and %0d", cycles, checks,
              commit_b.size(), probe_data, probe_env);
     for (int stage = 0; stage < 2; stage++) begin
@@ -748,6 +861,13 @@ module tb_gd_cfr;
     end
     $display("clip hits %0d, saturated scales %0d, saturated reductions %0d and %0d", total_hits,
              total_full_scale, total_full_reduce[0], total_full_reduce[1]);
+    for (int stage = 0; stage < 2; stage++) begin
+      $display(
+          "stage %0d: complex claims %0d, real claims %0d, full complex %0d, saturated complex %0d, slots %0d, with energy %0d",
+          stage + 1, total_complex_claims[stage], total_real_claims[stage],
+          total_full_complex[stage], total_sat_complex[stage], total_slots[stage],
+          total_busy_slots[stage]);
+    end
     if (errors == 0) begin
       $display("PASS");
     end else begin
