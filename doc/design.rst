@@ -50,8 +50,15 @@ whole slot, so this is safe.
 The flags, the CFR settings and the builder's bank writes are registered once
 per group of eight chains, and each flag takes its last stage in that group
 register, so no register drives more than one group. The working copies of
-the two pulse tables are also kept once per group (``gd_cfr_pulse``), because
-every chain switches them at the same sample.
+the two complex pulse tables are also kept once per group (``gd_cfr_pulse``),
+because every chain switches them at the same sample.
+
+The cancellation energy sums stay in each chain's ``gd_cfr``.
+``gd_top_cancel`` serves the register file's read of one chain: it registers
+the chain index of ``s_cancel_chain``, selects in three registered levels of
+four, and returns ``{stage 2 sum, stage 1 sum}`` on ``m_cancel``
+``GD_CANCEL_RD_LAT`` (4) cycles after the index. The first level reads the
+sums in the cycle after the index, and chains past ``NUM_CHAINS`` read 0.
 
 .. list-table:: Sample timing, cycles after the sample is on ``s_tx_data``
    :header-rows: 1
@@ -134,7 +141,8 @@ gd_cfr
 
 * ``s_valid`` and ``s_data`` are the top's registered input. ``s_commit``
   marks B at ``s_data``. ``s_commit_notice`` marks B-31 at ``s_data``, and
-  both appear only for commit boundaries.
+  both appear only for commit boundaries. ``s_bnd`` marks B of every
+  boundary at ``s_data``.
 * ``m_data`` is the clipped sample ``GD_LAT_CFR_DATA`` (86) cycles after
   ``s_data`` and ``m_env`` its clamped envelope ``GD_LAT_CFR_ENV`` (83)
   cycles after ``s_data``.
@@ -142,9 +150,12 @@ gd_cfr
 * The settings inputs are active copies, except the pulse tables. The unit
   keeps working copies of thresholds, windows, clip level and CFR enable and
   switches each at the boundary as the interface specification states. The
-  pulse tables arrive as the working copies of the chain's group, which
-  ``gd_cfr_pulse`` switches 36 cycles (stage 1) and 76 cycles (stage 2) after
-  ``s_commit``.
+  pulse tables arrive as the working complex copies of the chain's group,
+  which ``gd_cfr_pulse`` switches 36 cycles (stage 1) and 76 cycles (stage 2)
+  after ``s_commit``.
+* ``m_cancel`` holds ``{stage 2 sum, stage 1 sum}`` of the cancellation
+  energy. Each sum takes its new value 9 cycles after B was at its stage's
+  input, in cycle t+42 (stage 1) and t+82 (stage 2) for a strobe in cycle t.
 
 gd_act and gd_bank
 ~~~~~~~~~~~~~~~~~~
@@ -343,8 +354,19 @@ the input in byte halves (``x^2 = h^2 2^16 + 2 h l 2^8 + l^2``) and adds the
 six partial squares with the power, so the top's input register and the
 valid gate meet an 8 by 8 product in their cycle, not a 16 by 16 one.
 ``gd_cfr_alloc`` is one allocator with its 64-cycle count, tap lookup and
-products. ``gd_cfr_sum`` reduces the eight products and the main path to two
-rows, adds, rounds and saturates in one stage. ``gd_cfr_clip`` delivers the
+products. The tap register holds the real part and a 17-bit imaginary part,
+negated in the lookup cycle for the taps before the peak, so the conjugate
+costs no cycle and +32768 is held exactly. The allocator makes the four real
+products of the complex product in the cycle where release 1.0 made two,
+each a multiplier of its own. ``gd_cfr_sum`` reduces the sixteen products of
+one component and the main path to two rows in six carry-save levels, adds,
+rounds and saturates in one stage. The I sum adds ``c_q t_im`` and subtracts
+the other products, and the rounding constant absorbs the +1 of every
+inverted product. ``gd_cfr_energy`` squares the amplitude of each claimed
+peak in the cycle after the claim, adds and shifts the two squares in the
+next, and accumulates the slot sum with saturation in the third, where the
+boundary mark, delayed with the claim, loads the snapshot and restarts the
+sum. ``gd_cfr_clip`` delivers the
 clamped envelope three cycles ahead of the clipped sample. ``m_ovf[0]``
 pulses 6 cycles and ``m_ovf[1]`` 46 cycles after the peak sample was on
 ``s_data``, and ``m_clip_hit`` is aligned with ``m_data``. The working copies
