@@ -302,8 +302,11 @@ When pending clears, ``IRQ_STATUS.COMMIT`` is set.
 
 Shadow registers are the CFR settings (``CFR_THR1``, ``CFR_THR2``,
 ``CFR_WIN``, ``CLIP_LEVEL``), the temperature settings (``TEMP_GRID``,
-``TEMP_HYST``), both pulse tables, and ``CH_CTRL`` and ``CH_ENV`` of every
-chain.
+``TEMP_HYST``), both pulse tables, the pulse shaping settings
+(``CFR_SHAPE``, ``CAR_CTRL``, ``CAR_FREQ``, ``CAR_WEIGHT``), and ``CH_CTRL``
+and ``CH_ENV`` of every chain. While ``CFR_SHAPE.EN`` is set in the shadow
+copy, a ``COMMIT`` write can be held until the pulse synthesis ends (Pulse
+synthesis and commit hold).
 
 CFR arithmetic
 --------------
@@ -386,6 +389,66 @@ CFR bypass
 
 With ``CH_CTRL.CFR_EN`` low, ``z = x`` (the CFR input) and
 ``u = min(p(x), 2^31 - 1)``. No peak, overflow or clip is counted.
+
+Noise-shaped pulse
+~~~~~~~~~~~~~~~~~~
+
+With ``CFR_SHAPE.EN`` set, each stage uses a complex pulse made of one
+shifted and weighted prototype per carrier. Carrier ``k`` (0 to 3) has an
+enable, a frequency offset ``phi_k`` (``CAR_FREQ``), a prototype
+``P_(b_k)`` selected by ``CAR_CTRL.PROTO`` (``P_0`` is the ``PULSE1`` table
+and ``P_1`` the ``PULSE2`` table) and a weight ``a_(s,k)`` for each stage
+``s`` (``CAR_WEIGHT``). The taps are computed from the shadow copies into the
+shadow complex table, which ``CPULSE1`` and ``CPULSE2`` read.
+
+The sine table is ``Q[i] = round(32768 * sin(2*pi*i/1024))`` for i = 0..256,
+unsigned, so ``Q[0] = 0`` and ``Q[256] = 32768``. For a 10-bit phase index
+``n`` with ``q = n[9:8]`` and ``r = n[7:0]``, ``S(n)`` is ``Q[r]``,
+``Q[256 - r]``, ``-Q[r]`` and ``-Q[256 - r]`` for q = 0, 1, 2 and 3, and
+``C(n) = S((n + 256) mod 1024)``. Tap ``j`` (0 to 32) of stage ``s`` is::
+
+   p      = (phi_k * j) mod 2^24                 unsigned
+   n      = ((p + 2^13) >> 14) mod 1024
+   w      = (a_(s,k) * P_(b_k)[j]) >> 15         P signed, a unsigned
+   acc_re = sum over enabled carriers k of w * C(n)
+   acc_im = sum over enabled carriers k of w * S(n)
+   h_s(j) = (sat16((acc_re + 2^14) >> 15), sat16((acc_im + 2^14) >> 15))
+
+The sums are exact, and ``sat16`` limits to -32768..32767. With no carrier
+enabled every tap is 0. One enabled carrier with ``phi = 0``, weight 0x8000
+and ``PROTO = s - 1`` gives ``h_s(j) = (H[j], 0)`` with ``H`` the pulse table
+of stage ``s``.
+
+At a commit, the active complex table of stage ``s`` loads ``h_s`` from the
+shadow complex table when the shadow ``CFR_SHAPE.EN`` is 1, and
+``(H[j], 0)`` from the stage's pulse table otherwise. It follows the commit
+boundary by the peak index as the pulse table does (Allocators and pulse).
+With the shadow ``EN`` low no synthesis runs and no ``COMMIT`` is held, so
+every output and every cycle is that of the real pulse tables.
+
+Pulse synthesis and commit hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted write to ``CAR_CTRL``, ``CAR_FREQ``, ``CAR_WEIGHT``, ``PULSE1``,
+``PULSE2`` or ``CFR_SHAPE`` that leaves the shadow ``CFR_SHAPE.EN`` at 1
+starts the synthesis over and abandons a synthesis still running. If the
+write completes in cycle ``w``, ``COMMIT_STATUS.PULSE_STALE`` reads 1 from
+cycle ``w + 1``. The synthesis takes 272 cycles, and ``PULSE_STALE`` reads 0
+from cycle ``w + 273`` unless a later write has started another. A
+``CFR_SHAPE`` write that clears ``EN`` abandons a running synthesis, and
+``PULSE_STALE`` reads 0 from the cycle after the write completes.
+
+A ``COMMIT`` write whose setup cycle finds ``PULSE_STALE`` set is held with
+``PREADY`` low. The first cycle in which ``PULSE_STALE`` reads 0 is taken as
+its setup cycle, and it completes in the next cycle under the usual rules.
+The longest hold is 272 cycles: a ``COMMIT`` set up in cycle ``w + 1``
+completes in cycle ``w + 274`` instead of ``w + 2``. A commit with ``EN``
+set therefore always loads a complete synthesis of the shadow settings it
+commits.
+
+``CPULSE1`` and ``CPULSE2`` read while ``PULSE_STALE`` is set, or after a
+synthesis was abandoned by clearing ``EN``, return taps that are not
+defined.
 
 Actuator arithmetic
 -------------------
@@ -1208,6 +1271,16 @@ Outcome where requests meet
      - refused with ``PSLVERR``, the pending commit is unchanged
    * - shadow or pulse-table write while pending
      - refused with ``PSLVERR``, the register is unchanged
+   * - ``COMMIT`` write while ``PULSE_STALE`` is set
+     - held with ``PREADY`` low until ``PULSE_STALE`` reads 0, then served
+       as usual (Pulse synthesis and commit hold)
+   * - carrier, pulse-table or ``CFR_SHAPE`` write during a synthesis,
+       leaving ``EN`` set
+     - the synthesis starts over, ``PULSE_STALE`` stays set and reads 0
+       from 273 cycles after this write
+   * - ``CFR_SHAPE`` write clearing ``EN`` during a synthesis
+     - the synthesis is abandoned and ``PULSE_STALE`` reads 0 from the next
+       cycle
    * - shadow ready when a rollback of the chain is accepted
      - the ready shadow is dropped at the acceptance, so the boundary applies
        the rollback and no swap
@@ -1447,7 +1520,7 @@ Global registers
      - ``COMMIT_STATUS``
      - RO
      - 0
-     - [15:0] ACTIVE_GEN, [16] PENDING
+     - [15:0] ACTIVE_GEN, [16] PENDING, [17] PULSE_STALE
    * - 0x010
      - ``CFR_THR1``
      - SH
@@ -1532,6 +1605,11 @@ Global registers
      - SH
      - 0x10
      - [11:0] TEMP_HYST, unsigned, 1/8 degree C; 0 is taken as 1
+   * - 0x058
+     - ``CFR_SHAPE``
+     - SH
+     - 0
+     - [0] EN, noise-shaped pulses (Noise-shaped pulse)
    * - 0x060
      - ``DMA_ADDR``
      - RW
@@ -1573,6 +1651,23 @@ Global registers
      - RO
      - 0
      - the events of the current cycle, same bits
+   * - 0x0A0 + 0x10k
+     - ``CAR_CTRL[k]``
+     - SH
+     - 0
+     - carrier k = 0..3: [0] ENABLE, [4] PROTO (0 selects ``PULSE1`` as
+       prototype, 1 selects ``PULSE2``)
+   * - 0x0A4 + 0x10k
+     - ``CAR_FREQ[k]``
+     - SH
+     - 0
+     - [23:0] frequency offset, signed, in cycles per sample times 2^24
+   * - 0x0A8 + 0x10k
+     - ``CAR_WEIGHT[k]``
+     - SH
+     - 0x80008000
+     - [15:0] stage 1 weight, [31:16] stage 2 weight, unsigned Q1.15
+       (0x8000 is 1.0)
    * - 0x080
      - ``FAULT_LO``
      - RO
@@ -1593,6 +1688,17 @@ Global registers
      - SH
      - 0
      - [15:0] stage 2 pulse ``H[k]``
+   * - 0x600 + 4k
+     - ``CPULSE1[k]``
+     - RO
+     - 0
+     - [15:0] real and [31:16] imaginary part of the stage 1 tap ``h_1(k)``
+       of the shadow complex table, k = 0..32
+   * - 0x700 + 4k
+     - ``CPULSE2[k]``
+     - RO
+     - 0
+     - the same for stage 2
 
 Chain registers
 ~~~~~~~~~~~~~~~
@@ -1682,6 +1788,16 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - [0] DUE, [1] STEP_QUEUED, [2] STEP_STARTED (computing, building or ready),
        [3] HOLD, [4] HELD, [7:5] STEP_RESULT, [19:8] HOLD_T; HELD is sticky
        and cleared by ``CH_CMD.TEMP_CLEAR``
+   * - 0x34
+     - ``CH_CANCEL1``
+     - RO
+     - 0
+     - stage 1 cancellation energy of the last completed slot
+   * - 0x38
+     - ``CH_CANCEL2``
+     - RO
+     - 0
+     - stage 2 cancellation energy of the last completed slot
 
 ``CH_ENV`` writes are refused unless the chain's ``DPD_EN`` is low in both the
 shadow and the active copy, every offset is in -8..+8 and not 0, and the two

@@ -43,9 +43,18 @@
 `define GD_PULSE_STORED 33
 `define GD_PULSE_W 16
 `define GD_PULSE_BITS 528
+`define GD_CPULSE_BITS 1056
+`define GD_CANCEL_RD_LAT 4
+`define GD_SHAPE_TAG_W 4
 `define GD_WIN_1 2'd0
 `define GD_WIN_3 2'd1
 `define GD_WIN_5 2'd2
+
+// noise-shaped pulse
+`define GD_NUM_CARRIERS 4
+`define GD_CARRIER_W 2
+`define GD_CAR_FREQ_W 24
+`define GD_SHAPE_CYCLES 272
 
 // rsqrt table
 `define GD_RSQRT_MANT_W 18

@@ -22,6 +22,7 @@
 #define GD_GUARD_CLIP_LIMIT     0x04Cu
 #define GD_TEMP_GRID            0x050u
 #define GD_TEMP_HYST            0x054u
+#define GD_CFR_SHAPE            0x058u
 #define GD_DMA_ADDR             0x060u
 #define GD_DMA_LEN              0x064u
 #define GD_DMA_CMD              0x068u
@@ -36,6 +37,16 @@
 #define GD_PULSE_TAPS           33u
 #define GD_PULSE1(k)            (0x400u + 4u * (unsigned)(k))
 #define GD_PULSE2(k)            (0x500u + 4u * (unsigned)(k))
+
+/* carriers, k = 0..3 */
+#define GD_NUM_CARRIERS         4u
+#define GD_CAR_CTRL(k)          (0x0A0u + 0x10u * (unsigned)(k))
+#define GD_CAR_FREQ(k)          (0x0A4u + 0x10u * (unsigned)(k))
+#define GD_CAR_WEIGHT(k)        (0x0A8u + 0x10u * (unsigned)(k))
+
+/* shadow complex pulse tables, read only, k = 0..32 */
+#define GD_CPULSE1(k)           (0x600u + 4u * (unsigned)(k))
+#define GD_CPULSE2(k)           (0x700u + 4u * (unsigned)(k))
 
 /* chain blocks */
 #define GD_CH_BASE(c)           (0x1000u + 0x40u * (unsigned)(c))
@@ -52,6 +63,8 @@
 #define GD_CH_OBS(c)            (GD_CH_BASE(c) + 0x28u)
 #define GD_CH_TEMP(c)           (GD_CH_BASE(c) + 0x2Cu)
 #define GD_CH_TSTAT(c)          (GD_CH_BASE(c) + 0x30u)
+#define GD_CH_CANCEL1(c)        (GD_CH_BASE(c) + 0x34u)
+#define GD_CH_CANCEL2(c)        (GD_CH_BASE(c) + 0x38u)
 
 /* reset values */
 #define GD_ID_VALUE                 0x47440001u
@@ -70,6 +83,7 @@
 #define GD_GUARD_CLIP_LIMIT_RESET   0x0000FFFFu
 #define GD_TEMP_GRID_RESET          0x00070EC0u
 #define GD_TEMP_HYST_RESET          0x00000010u
+#define GD_CAR_WEIGHT_RESET         0x80008000u
 #define GD_CH_CTRL_RESET            0x00000001u
 #define GD_CH_ENV_RESET             0x001F0100u
 #define GD_CH_TEMP_RESET            0x00800800u
@@ -87,6 +101,11 @@
 #define GD_COMMIT_STATUS_ACTIVE_GEN_MASK  0x0000FFFFu
 #define GD_COMMIT_STATUS_PENDING_SHIFT    16
 #define GD_COMMIT_STATUS_PENDING_MASK     0x00010000u
+#define GD_COMMIT_STATUS_PULSE_STALE_SHIFT 17
+#define GD_COMMIT_STATUS_PULSE_STALE_MASK  0x00020000u
+
+/* longest hold of a COMMIT write behind a pulse synthesis, in cycles */
+#define GD_PULSE_SYNTH_CYCLES       272u
 
 /* CFR thresholds and clip level, Q1.15 */
 #define GD_CFR_THR_SHIFT            0
@@ -237,6 +256,24 @@
 /* pulse taps, signed Q1.15 */
 #define GD_PULSE_SHIFT              0
 #define GD_PULSE_MASK               0x0000FFFFu
+
+/* CFR_SHAPE and carriers */
+#define GD_CFR_SHAPE_EN             0x00000001u
+#define GD_CAR_CTRL_ENABLE          0x00000001u
+#define GD_CAR_CTRL_PROTO           0x00000010u
+#define GD_CAR_FREQ_SHIFT           0
+#define GD_CAR_FREQ_MASK            0x00FFFFFFu
+#define GD_CAR_WEIGHT1_SHIFT        0
+#define GD_CAR_WEIGHT1_MASK         0x0000FFFFu
+#define GD_CAR_WEIGHT2_SHIFT        16
+#define GD_CAR_WEIGHT2_MASK         0xFFFF0000u
+#define GD_WEIGHT_ONE               0x8000u
+
+/* complex taps, signed Q1.15 */
+#define GD_CPULSE_RE_SHIFT          0
+#define GD_CPULSE_RE_MASK           0x0000FFFFu
+#define GD_CPULSE_IM_SHIFT          16
+#define GD_CPULSE_IM_MASK           0xFFFF0000u
 
 /* CH_CTRL */
 #define GD_CH_CTRL_ENABLE           0x00000001u

@@ -135,6 +135,12 @@ module gd_top #(
   wire [15:0] clip_level;
   wire [`GD_PULSE_BITS-1:0] pulse1;
   wire [`GD_PULSE_BITS-1:0] pulse2;
+  // the imaginary taps and the cancellation read have no user in the array yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`GD_CPULSE_BITS-1:0] cpulse1;
+  wire [`GD_CPULSE_BITS-1:0] cpulse2;
+  wire [`GD_CHAIN_W-1:0] cancel_chain;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] ch_enable;
   wire [N-1:0] ch_cfr_en;
   wire [N-1:0] ch_dpd_en;
@@ -166,6 +172,15 @@ module gd_top #(
   wire [2:0] init_level;
   wire [N-1:0] fault_vec;
   wire [N-1:0] fault_clear;
+
+  // the array takes the real parts of the complex pulse tables
+  genvar tap;
+  generate
+    for (tap = 0; tap < `GD_PULSE_STORED; tap = tap + 1) begin : g_pulse_real
+      assign pulse1[`GD_PULSE_W*tap+:`GD_PULSE_W] = cpulse1[32*tap+:`GD_PULSE_W];
+      assign pulse2[`GD_PULSE_W*tap+:`GD_PULSE_W] = cpulse2[32*tap+:`GD_PULSE_W];
+    end
+  endgenerate
 
   // chain array
   wire [IQ*N-1:0] act_x;
@@ -655,8 +670,10 @@ module gd_top #(
       .m_cfr_win1        (cfr_win1),
       .m_cfr_win2        (cfr_win2),
       .m_clip_level      (clip_level),
-      .m_pulse1          (pulse1),
-      .m_pulse2          (pulse2),
+      .m_cpulse1         (cpulse1),
+      .m_cpulse2         (cpulse2),
+      .m_cancel_chain    (cancel_chain),
+      .s_cancel          (64'd0),
       .m_temp_base       (temp_base),
       .m_temp_step       (temp_step),
       .m_temp_hyst       (temp_hyst),

@@ -67,13 +67,17 @@ module gd_top_control #(
     output wire m_commit,
 
     // active cfr settings
-    output wire [              15:0] m_cfr_thr1,
-    output wire [              15:0] m_cfr_thr2,
-    output wire [               1:0] m_cfr_win1,
-    output wire [               1:0] m_cfr_win2,
-    output wire [              15:0] m_clip_level,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse1,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse2,
+    output wire [               15:0] m_cfr_thr1,
+    output wire [               15:0] m_cfr_thr2,
+    output wire [                1:0] m_cfr_win1,
+    output wire [                1:0] m_cfr_win2,
+    output wire [               15:0] m_clip_level,
+    output wire [`GD_CPULSE_BITS-1:0] m_cpulse1,
+    output wire [`GD_CPULSE_BITS-1:0] m_cpulse2,
+
+    // cancellation energy of one chain, {stage 2, stage 1}
+    output wire [`GD_CHAIN_W-1:0] m_cancel_chain,
+    input  wire [           63:0] s_cancel,
 
     // active temperature settings
     output wire [     `GD_TEMP_W-1:0] m_temp_base,
@@ -234,6 +238,22 @@ module gd_top_control #(
       .m_rst_n(dma_reset_n)
   );
 
+  // real pulse tables, widened to the complex bus
+  wire [`GD_PULSE_BITS-1:0] pulse1;
+  wire [`GD_PULSE_BITS-1:0] pulse2;
+  genvar tap;
+  generate
+    for (tap = 0; tap < `GD_PULSE_STORED; tap = tap + 1) begin : g_cpulse
+      assign m_cpulse1[32*tap+:32] = {16'd0, pulse1[16*tap+:16]};
+      assign m_cpulse2[32*tap+:32] = {16'd0, pulse2[16*tap+:16]};
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [63:0] cancel_unused = s_cancel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign m_cancel_chain = {`GD_CHAIN_W{1'b0}};
+
   // outputs that no logic reads
   wire commit_pending;
   wire [NUM_CHAINS-1:0] probation;
@@ -320,8 +340,8 @@ module gd_top_control #(
       .m_cfr_win1        (m_cfr_win1),
       .m_cfr_win2        (m_cfr_win2),
       .m_clip_level      (m_clip_level),
-      .m_pulse1          (m_pulse1),
-      .m_pulse2          (m_pulse2),
+      .m_pulse1          (pulse1),
+      .m_pulse2          (pulse2),
       .m_temp_base       (m_temp_base),
       .m_temp_step       (m_temp_step),
       .m_temp_hyst       (m_temp_hyst),
