@@ -50,6 +50,12 @@
 `define GD_WIN_3 2'd1
 `define GD_WIN_5 2'd2
 
+// noise-shaped pulse
+`define GD_NUM_CARRIERS 4
+`define GD_CARRIER_W 2
+`define GD_CAR_FREQ_W 24
+`define GD_SHAPE_CYCLES 272
+
 // rsqrt table
 `define GD_RSQRT_MANT_W 18
 `define GD_RSQRT_EXP_W 4

@@ -133,24 +133,10 @@ module gd_top #(
   wire [1:0] cfr_win1;
   wire [1:0] cfr_win2;
   wire [15:0] clip_level;
-  wire [`GD_PULSE_BITS-1:0] pulse1;
-  wire [`GD_PULSE_BITS-1:0] pulse2;
   wire [`GD_CPULSE_BITS-1:0] cpulse1;
   wire [`GD_CPULSE_BITS-1:0] cpulse2;
-  // read port of the cancellation energy, not yet served by the register file
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHAIN_W-1:0] cancel_chain;
   wire [63:0] cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [CHAIN_W-1:0] cancel_chain = {CHAIN_W{1'b0}};
-
-  // real tables as complex taps with zero imaginary parts
-  genvar pulse_tap;
-  generate
-    for (pulse_tap = 0; pulse_tap < `GD_PULSE_STORED; pulse_tap = pulse_tap + 1) begin : g_cpulse
-      assign cpulse1[32*pulse_tap+:32] = {16'd0, pulse1[`GD_PULSE_W*pulse_tap+:`GD_PULSE_W]};
-      assign cpulse2[32*pulse_tap+:32] = {16'd0, pulse2[`GD_PULSE_W*pulse_tap+:`GD_PULSE_W]};
-    end
-  endgenerate
   wire [N-1:0] ch_enable;
   wire [N-1:0] ch_cfr_en;
   wire [N-1:0] ch_dpd_en;
@@ -673,8 +659,10 @@ module gd_top #(
       .m_cfr_win1        (cfr_win1),
       .m_cfr_win2        (cfr_win2),
       .m_clip_level      (clip_level),
-      .m_pulse1          (pulse1),
-      .m_pulse2          (pulse2),
+      .m_cpulse1         (cpulse1),
+      .m_cpulse2         (cpulse2),
+      .m_cancel_chain    (cancel_chain),
+      .s_cancel          (cancel),
       .m_temp_base       (temp_base),
       .m_temp_step       (temp_step),
       .m_temp_hyst       (temp_hyst),
