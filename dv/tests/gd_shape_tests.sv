@@ -355,10 +355,13 @@ package gd_shape_tests_pkg;
       env.source.peak_per_mille = 10;
       for (int round = 0; round < rounds; round++) begin
         int count = round < Carriers + 1 ? round : $urandom_range(0, Carriers);
+        bit shape_on = round <= Carriers ? 1'b1 : 1'($urandom_range(0, 2) == 0);
         apply_cfr(settings);
-        write_carriers(count, round <= Carriers ? 1'b1 : 1'($urandom_range(0, 2) == 0));
+        write_carriers(count, shape_on);
         commit();
-        if (round % 2 == 1) check_cpulse("while the commit waits");
+
+        // clearing EN abandons the synthesis and leaves the shadow table undefined
+        if (shape_on && round % 2 == 1) check_cpulse("while the commit waits");
         wait_pending_clear();
         env.source.noise  = $urandom_range(50, 2000);
         env.source.bursts = $urandom_range(0, 1);
