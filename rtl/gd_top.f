@@ -16,6 +16,8 @@ rtl/regs/gd_regs_decode.v
 rtl/regs/gd_regs_env_check.v
 rtl/regs/gd_regs_global.v
 rtl/regs/gd_regs_pulse.v
+rtl/regs/gd_regs_cpulse.v
+rtl/regs/gd_regs_shape.v
 rtl/regs/gd_regs_temp_read.v
 rtl/cfr/gd_cfr.v
 rtl/cfr/gd_cfr_alloc.v
@@ -24,6 +26,8 @@ rtl/cfr/gd_cfr_peak.v
 rtl/cfr/gd_cfr_pulse.v
 rtl/cfr/gd_cfr_stage.v
 rtl/cfr/gd_cfr_sum.v
+rtl/cfr/gd_cfr_shape_sine.v
+rtl/cfr/gd_cfr_shape.v
 rtl/act/gd_act.v
 rtl/act/gd_act_addr.v
 rtl/act/gd_act_branch.v

@@ -2,12 +2,15 @@
 
 module gd_regs_sva #(
     parameter int NUM_CHAINS = 64,
-    parameter int HOLD       = 136
+    parameter int HOLD       = 136,
+    parameter int SYNTH_HOLD = 272
 ) (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     psel,
     input logic                     penable,
+    input logic                     pwrite,
+    input logic [             15:0] paddr,
     input logic                     pready,
     input logic                     pslverr,
     input logic                     slot_strobe,
@@ -26,10 +29,29 @@ module gd_regs_sva #(
     input logic [19*NUM_CHAINS-1:0] chain_view,
     input logic [             51:0] cfr_active,
     input logic [             27:0] temp_active,
-    input logic [            527:0] pulse1_active,
-    input logic [            527:0] pulse2_active,
-    input logic [ 5*NUM_CHAINS-1:0] chain_ctrl_active
+    input logic [           1055:0] cpulse1_active,
+    input logic [           1055:0] cpulse2_active,
+    input logic [ 5*NUM_CHAINS-1:0] chain_ctrl_active,
+    input logic [            232:0] shape_shadow,
+    input logic                     shape_en,
+    input logic                     stale
 );
+
+  localparam logic [15:0] ADDR_COMMIT = 16'h0008;
+
+  logic commit_access;
+  int   wait_cycles;
+
+  assign commit_access = psel && pwrite && paddr[15:2] == ADDR_COMMIT[15:2];
+
+  // cycles of the current access phase without PREADY
+  always_ff @(posedge clk) begin
+    if (!rst_n || !psel || pready) begin
+      wait_cycles <= 0;
+    end else if (penable) begin
+      wait_cycles <= wait_cycles + 1;
+    end
+  end
 
   logic [18*NUM_CHAINS-1:0] chain_shadow;
 
@@ -69,7 +91,21 @@ module gd_regs_sva #(
       chain_shadow
   ) && $stable(
       temp_shadow
+  ) && $stable(
+      shape_shadow
   ));
+
+  // the pulse is stale only while shaping is on, and no COMMIT write completes over it
+  a_stale_en :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) stale |-> shape_en);
+
+  a_commit_not_stale :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit_access && pready |-> !stale);
+
+  // a COMMIT write waits at most the length of one synthesis
+  a_commit_hold_bound :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      commit_access && penable |-> wait_cycles <= SYNTH_HOLD);
 
   // commit applied at the strobe after the request, pending held for the hold time
   a_commit_apply :
@@ -91,9 +127,9 @@ module gd_regs_sva #(
   ) |-> $stable(
       cfr_active
   ) && $stable(
-      pulse1_active
+      cpulse1_active
   ) && $stable(
-      pulse2_active
+      cpulse2_active
   ) && $stable(
       chain_ctrl_active
   ) && $stable(
@@ -111,12 +147,15 @@ endmodule
 
 bind gd_regs gd_regs_sva #(
     .NUM_CHAINS(NUM_CHAINS),
-    .HOLD      (`GD_COMMIT_HOLD)
+    .HOLD      (`GD_COMMIT_HOLD),
+    .SYNTH_HOLD(`GD_SHAPE_CYCLES)
 ) u_gd_regs_sva (
     .clk(clk),
     .rst_n(rst_n),
     .psel(s_apb_psel),
     .penable(s_apb_penable),
+    .pwrite(s_apb_pwrite),
+    .paddr(s_apb_paddr),
     .pready(s_apb_pready),
     .pslverr(s_apb_pslverr),
     .slot_strobe(slot_strobe),
@@ -142,7 +181,10 @@ bind gd_regs gd_regs_sva #(
     .chain_view(u_chains.chain_view),
     .cfr_active({m_cfr_thr1, m_cfr_thr2, m_cfr_win2, m_cfr_win1, m_clip_level}),
     .temp_active({m_temp_base, m_temp_step, m_temp_hyst}),
-    .pulse1_active(m_pulse1),
-    .pulse2_active(m_pulse2),
-    .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en, m_ch_temp_en})
+    .cpulse1_active(m_cpulse1),
+    .cpulse2_active(m_cpulse2),
+    .chain_ctrl_active({m_ch_enable, m_ch_cfr_en, m_ch_dpd_en, m_ch_adapt_en, m_ch_temp_en}),
+    .shape_shadow({u_shape.shape_en_reg, u_shape.carriers}),
+    .shape_en(u_shape.shape_en_reg),
+    .stale(u_shape.stale_reg)
 );

@@ -1,5 +1,6 @@
 -f dv/sva/gd_lib_sva.f
 dv/sva/gd_regs_sva.sv
+dv/sva/gd_cfr_shape_sva.sv
 dv/sva/gd_cfr_sva.sv
 dv/sva/gd_act_sva.sv
 dv/sva/gd_bank_monitor.sv

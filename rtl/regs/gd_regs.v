@@ -33,13 +33,37 @@ module gd_regs #(
     output wire m_commit_pending,
 
     // active cfr settings
-    output wire [              15:0] m_cfr_thr1,
-    output wire [              15:0] m_cfr_thr2,
-    output wire [               1:0] m_cfr_win1,
-    output wire [               1:0] m_cfr_win2,
-    output wire [              15:0] m_clip_level,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse1,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse2,
+    output wire [               15:0] m_cfr_thr1,
+    output wire [               15:0] m_cfr_thr2,
+    output wire [                1:0] m_cfr_win1,
+    output wire [                1:0] m_cfr_win2,
+    output wire [               15:0] m_clip_level,
+    output wire [`GD_CPULSE_BITS-1:0] m_cpulse1,
+    output wire [`GD_CPULSE_BITS-1:0] m_cpulse2,
+
+    // pulse synthesizer
+    output wire                       m_synth_enable,
+    output wire                       m_synth_start,
+    output wire [`GD_SHAPE_TAG_W-1:0] m_synth_tag,
+    input  wire [  `GD_CARRIER_W-1:0] s_synth_rd_carrier,
+    input  wire [                5:0] s_synth_rd_tap,
+    output wire                       m_synth_rd_enable,
+    output wire                       m_synth_rd_proto,
+    output wire [ `GD_CAR_FREQ_W-1:0] m_synth_rd_freq,
+    output wire [               31:0] m_synth_rd_weight,
+    output wire [    `GD_PULSE_W-1:0] m_synth_rd_pulse1,
+    output wire [    `GD_PULSE_W-1:0] m_synth_rd_pulse2,
+    input  wire                       s_synth_tap_valid,
+    input  wire                       s_synth_tap_stage,
+    input  wire [                5:0] s_synth_tap_index,
+    input  wire [               31:0] s_synth_tap_data,
+    input  wire [`GD_SHAPE_TAG_W-1:0] s_synth_tap_tag,
+    input  wire                       s_synth_done,
+    input  wire [`GD_SHAPE_TAG_W-1:0] s_synth_done_tag,
+
+    // cancellation energy read, {stage 2, stage 1} of the chain
+    output wire [`GD_CHAIN_W-1:0] m_cancel_chain,
+    input  wire [           63:0] s_cancel,
 
     // active temperature settings, a hysteresis of 0 is given as 1
     output wire [     `GD_TEMP_W-1:0] m_temp_base,
@@ -122,82 +146,105 @@ module gd_regs #(
     output wire                  irq
 );
 
+  localparam CANCEL_LAT = `GD_CANCEL_RD_LAT;
+
   // apb transfer state
-  reg                        busy_reg;
-  reg                        pready_reg;
-  reg                        pslverr_reg;
-  reg  [               31:0] prdata_reg;
-  reg  [       `GD_WR_W-1:0] wr_kind_reg;
-  reg  [                5:0] wr_index_reg;
-  reg  [               31:0] wr_value_reg;
+  reg                                   busy_reg;
+  reg                                   pready_reg;
+  reg                                   pslverr_reg;
+  reg  [                          31:0] prdata_reg;
+  reg  [                  `GD_WR_W-1:0] wr_kind_reg;
+  reg  [                           5:0] wr_index_reg;
+  reg  [                          31:0] wr_value_reg;
 
   // chain control access
-  reg                        chain_stage1_reg;
-  reg                        chain_stage2_reg;
-  reg                        chain_write_reg;
-  reg                        chain_env_reg;
-  reg  [                5:0] chain_index_reg;
-  reg  [               31:0] chain_wdata_reg;
-  reg  [                3:0] chain_strb_reg;
+  reg                                   chain_stage1_reg;
+  reg                                   chain_stage2_reg;
+  reg                                   chain_write_reg;
+  reg                                   chain_env_reg;
+  reg  [                           5:0] chain_index_reg;
+  reg  [                          31:0] chain_wdata_reg;
+  reg  [                           3:0] chain_strb_reg;
 
   // chain status access
-  reg                        stat_wait_reg;
-  reg                        stat_read_reg;
-  reg                        stat_req_reg;
-  reg                        stat_clear_reg;
-  reg  [                5:0] stat_chain_reg;
-  reg  [                3:0] stat_word_reg;
-  reg                        temp_req_reg;
-  reg                        temp_word_reg;
+  reg                                   stat_wait_reg;
+  reg                                   stat_read_reg;
+  reg                                   stat_req_reg;
+  reg                                   stat_clear_reg;
+  reg  [                           5:0] stat_chain_reg;
+  reg  [                           3:0] stat_word_reg;
+  reg                                   temp_req_reg;
+  reg                                   temp_word_reg;
+
+  // cancellation energy access
+  reg  [                  CANCEL_LAT:0] cancel_pipe_reg;
+  reg  [                           5:0] cancel_chain_reg;
+  reg                                   cancel_stage2_reg;
 
   // SAVE conditions, registered near their use
-  reg                        save_busy_reg;
-  reg  [     NUM_CHAINS-1:0] save_ok_reg;
-  wire                       save_wait;
-  wire                       temp_ack;
-  wire [               31:0] temp_data;
+  reg                                   save_busy_reg;
+  reg  [                NUM_CHAINS-1:0] save_ok_reg;
+  wire                                  save_wait;
+  wire                                  temp_ack;
+  wire [                          31:0] temp_data;
 
-  wire                       start;
-  wire                       complete;
+  wire                                  start;
+  wire                                  complete;
+  wire                                  commit_held;
 
   // setup decode
-  wire [    `GD_CLASS_W-1:0] dec_class;
-  wire [               31:0] dec_read;
-  wire                       dec_mapped;
-  wire [       `GD_WR_W-1:0] dec_kind;
-  wire [                5:0] dec_index;
-  wire                       dec_refuse;
-  wire [               31:0] dec_value;
-  wire [                5:0] addr_chain;
-  wire [                3:0] addr_word;
-  wire                       addr_env_word;
-  wire [                5:0] addr_tap;
+  wire [               `GD_CLASS_W-1:0] dec_class;
+  wire [                          31:0] dec_read;
+  wire                                  dec_mapped;
+  wire [                  `GD_WR_W-1:0] dec_kind;
+  wire [                           5:0] dec_index;
+  wire                                  dec_refuse;
+  wire [                          31:0] dec_value;
+  wire [                           5:0] addr_chain;
+  wire [                           3:0] addr_word;
+  wire                                  addr_env_word;
+  wire [                           5:0] addr_tap;
 
   // chain control answer
-  wire [               31:0] chain_read;
-  wire [               31:0] chain_merged;
-  wire                       chain_refuse;
+  wire [                          31:0] chain_read;
+  wire [                          31:0] chain_merged;
+  wire                                  chain_refuse;
 
   // global register values
-  wire                       commit_apply;
-  wire                       pending_next;
-  wire [      `GD_GEN_W-1:0] commit_gen;
-  wire [      `GD_GEN_W-1:0] active_gen;
-  wire [               15:0] thr1_shadow;
-  wire [               15:0] thr2_shadow;
-  wire [                3:0] win_shadow;
-  wire [               15:0] clip_shadow;
-  wire [     `GD_TEMP_W-1:0] temp_base_shadow;
-  wire [`GD_TEMP_STEP_W-1:0] temp_step_shadow;
-  wire [     `GD_TEMP_W-1:0] temp_hyst_shadow;
-  wire [    `GD_PULSE_W-1:0] pulse1_rd;
-  wire [    `GD_PULSE_W-1:0] pulse2_rd;
-  wire [      `GD_IRQ_W-1:0] irq_status;
-  wire [      `GD_IRQ_W-1:0] irq_enable;
-  wire [      `GD_IRQ_W-1:0] irq_raw;
+  wire                                  commit_apply;
+  wire                                  pending_next;
+  wire [                 `GD_GEN_W-1:0] commit_gen;
+  wire [                 `GD_GEN_W-1:0] active_gen;
+  wire [                          15:0] thr1_shadow;
+  wire [                          15:0] thr2_shadow;
+  wire [                           3:0] win_shadow;
+  wire [                          15:0] clip_shadow;
+  wire [                `GD_TEMP_W-1:0] temp_base_shadow;
+  wire [           `GD_TEMP_STEP_W-1:0] temp_step_shadow;
+  wire [                `GD_TEMP_W-1:0] temp_hyst_shadow;
+  wire [               `GD_PULSE_W-1:0] pulse1_rd;
+  wire [               `GD_PULSE_W-1:0] pulse2_rd;
+  wire [                 `GD_IRQ_W-1:0] irq_status;
+  wire [                 `GD_IRQ_W-1:0] irq_enable;
+  wire [                 `GD_IRQ_W-1:0] irq_raw;
+
+  // pulse shaping
+  wire [            `GD_PULSE_BITS-1:0] pulse1_shadow;
+  wire [            `GD_PULSE_BITS-1:0] pulse2_shadow;
+  wire                                  shape_en;
+  wire [`GD_CAR_W*`GD_NUM_CARRIERS-1:0] carriers;
+  wire                                  pulse_stale;
+  wire [           `GD_SHAPE_TAG_W-1:0] shape_tag;
+  wire                                  tap_accept;
+  wire [                          31:0] cpulse1_rd;
+  wire [                          31:0] cpulse2_rd;
+
+  // A COMMIT write is not started while the pulse is stale, so it waits with PREADY low and is
+  // decoded again, under the usual rules, in the first cycle after the synthesis.
+  assign commit_held = s_apb_pwrite && dec_kind == `GD_WR_COMMIT && pulse_stale;
 
   // a transfer is decoded once, in its first cycle
-  assign start    = s_apb_psel && !busy_reg;
+  assign start = s_apb_psel && !busy_reg && !commit_held;
   assign complete = pready_reg;
 
   gd_regs_decode #(
@@ -227,6 +274,11 @@ module gd_regs #(
       .s_temp_hyst_shadow(temp_hyst_shadow),
       .s_pulse1_rd       (pulse1_rd),
       .s_pulse2_rd       (pulse2_rd),
+      .s_shape_en        (shape_en),
+      .s_carriers        (carriers),
+      .s_pulse_stale     (pulse_stale),
+      .s_cpulse1_rd      (cpulse1_rd),
+      .s_cpulse2_rd      (cpulse2_rd),
       .s_obs_enable      (m_obs_enable),
       .s_obs_share       (m_obs_share),
       .s_obs_ovr_limit   (m_obs_ovr_limit),
@@ -269,28 +321,31 @@ module gd_regs #(
   // apb transfer
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg         <= 1'b0;
-      pready_reg       <= 1'b0;
-      pslverr_reg      <= 1'b0;
-      prdata_reg       <= 32'd0;
-      wr_kind_reg      <= `GD_WR_NONE;
-      wr_index_reg     <= 6'd0;
-      wr_value_reg     <= 32'd0;
-      chain_stage1_reg <= 1'b0;
-      chain_stage2_reg <= 1'b0;
-      chain_write_reg  <= 1'b0;
-      chain_env_reg    <= 1'b0;
-      chain_index_reg  <= 6'd0;
-      chain_wdata_reg  <= 32'd0;
-      chain_strb_reg   <= 4'd0;
-      stat_wait_reg    <= 1'b0;
-      stat_read_reg    <= 1'b0;
-      stat_req_reg     <= 1'b0;
-      stat_clear_reg   <= 1'b0;
-      stat_chain_reg   <= 6'd0;
-      stat_word_reg    <= 4'd0;
-      temp_req_reg     <= 1'b0;
-      temp_word_reg    <= 1'b0;
+      busy_reg          <= 1'b0;
+      pready_reg        <= 1'b0;
+      pslverr_reg       <= 1'b0;
+      prdata_reg        <= 32'd0;
+      wr_kind_reg       <= `GD_WR_NONE;
+      wr_index_reg      <= 6'd0;
+      wr_value_reg      <= 32'd0;
+      chain_stage1_reg  <= 1'b0;
+      chain_stage2_reg  <= 1'b0;
+      chain_write_reg   <= 1'b0;
+      chain_env_reg     <= 1'b0;
+      chain_index_reg   <= 6'd0;
+      chain_wdata_reg   <= 32'd0;
+      chain_strb_reg    <= 4'd0;
+      stat_wait_reg     <= 1'b0;
+      stat_read_reg     <= 1'b0;
+      stat_req_reg      <= 1'b0;
+      stat_clear_reg    <= 1'b0;
+      stat_chain_reg    <= 6'd0;
+      stat_word_reg     <= 4'd0;
+      temp_req_reg      <= 1'b0;
+      temp_word_reg     <= 1'b0;
+      cancel_pipe_reg   <= {(CANCEL_LAT + 1) {1'b0}};
+      cancel_chain_reg  <= 6'd0;
+      cancel_stage2_reg <= 1'b0;
     end else begin
       pready_reg       <= 1'b0;
       pslverr_reg      <= 1'b0;
@@ -299,6 +354,7 @@ module gd_regs #(
       stat_clear_reg   <= 1'b0;
       chain_stage2_reg <= chain_stage1_reg;
       chain_stage1_reg <= 1'b0;
+      cancel_pipe_reg  <= {cancel_pipe_reg[CANCEL_LAT-1:0], 1'b0};
 
       if (complete) begin
         busy_reg    <= 1'b0;
@@ -332,6 +388,11 @@ module gd_regs #(
             stat_chain_reg <= addr_chain;
             temp_word_reg  <= addr_word == `GD_WORD_CH_TSTAT;
           end
+          `GD_CLASS_CANCEL: begin
+            cancel_pipe_reg[0] <= 1'b1;
+            cancel_chain_reg   <= addr_chain;
+            cancel_stage2_reg  <= addr_word == `GD_WORD_CH_CANCEL2;
+          end
           default: begin
             pready_reg   <= 1'b1;
             pslverr_reg  <= dec_refuse;
@@ -350,6 +411,12 @@ module gd_regs #(
         if (chain_write_reg && !chain_refuse) begin
           wr_kind_reg <= chain_env_reg ? `GD_WR_CH_ENV : `GD_WR_CH_CTRL;
         end
+      end
+
+      // the sums arrive a fixed time after the chain index
+      if (cancel_pipe_reg[CANCEL_LAT]) begin
+        pready_reg <= 1'b1;
+        prdata_reg <= cancel_stage2_reg ? s_cancel[63:32] : s_cancel[31:0];
       end
 
       if (stat_wait_reg && (s_stat_ack || temp_ack)) begin
@@ -419,14 +486,14 @@ module gd_regs #(
       .m_cfr_win1        (m_cfr_win1),
       .m_cfr_win2        (m_cfr_win2),
       .m_clip_level      (m_clip_level),
-      .m_pulse1          (m_pulse1),
-      .m_pulse2          (m_pulse2),
       .m_temp_base       (m_temp_base),
       .m_temp_step       (m_temp_step),
       .m_temp_hyst       (m_temp_hyst),
       .s_rd_tap          (addr_tap),
       .m_pulse1_rd       (pulse1_rd),
       .m_pulse2_rd       (pulse2_rd),
+      .m_pulse1_shadow   (pulse1_shadow),
+      .m_pulse2_shadow   (pulse2_shadow),
       .m_obs_enable      (m_obs_enable),
       .m_obs_share       (m_obs_share),
       .m_obs_ovr_limit   (m_obs_ovr_limit),
@@ -461,6 +528,67 @@ module gd_regs #(
       .m_irq_enable      (irq_enable),
       .m_irq_raw         (irq_raw),
       .irq               (irq)
+  );
+
+  // pulse shaping settings and stale bit
+  gd_regs_shape u_shape (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_wr_en         (complete),
+      .s_wr_kind       (wr_kind_reg),
+      .s_wr_index      (wr_index_reg),
+      .s_wr_value      (wr_value_reg),
+      .m_shape_en      (shape_en),
+      .m_carriers      (carriers),
+      .m_stale         (pulse_stale),
+      .m_tag           (shape_tag),
+      .s_pulse1        (pulse1_shadow),
+      .s_pulse2        (pulse2_shadow),
+      .m_synth_enable  (m_synth_enable),
+      .m_synth_start   (m_synth_start),
+      .m_synth_tag     (m_synth_tag),
+      .s_synth_done    (s_synth_done),
+      .s_synth_done_tag(s_synth_done_tag),
+      .s_rd_carrier    (s_synth_rd_carrier),
+      .s_rd_tap        (s_synth_rd_tap),
+      .m_rd_enable     (m_synth_rd_enable),
+      .m_rd_proto      (m_synth_rd_proto),
+      .m_rd_freq       (m_synth_rd_freq),
+      .m_rd_weight     (m_synth_rd_weight),
+      .m_rd_pulse1     (m_synth_rd_pulse1),
+      .m_rd_pulse2     (m_synth_rd_pulse2)
+  );
+
+  // taps of an abandoned synthesis carry an old tag and are dropped
+  assign tap_accept = s_synth_tap_valid && s_synth_tap_tag == shape_tag;
+
+  // complex pulse tables
+  gd_regs_cpulse u_cpulse1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_en   (tap_accept && !s_synth_tap_stage),
+      .s_wr_tap  (s_synth_tap_index),
+      .s_wr_data (s_synth_tap_data),
+      .s_rd_tap  (addr_tap),
+      .m_rd_data (cpulse1_rd),
+      .s_load    (commit_apply),
+      .s_shape_en(shape_en),
+      .s_real    (pulse1_shadow),
+      .m_active  (m_cpulse1)
+  );
+
+  gd_regs_cpulse u_cpulse2 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_wr_en   (tap_accept && s_synth_tap_stage),
+      .s_wr_tap  (s_synth_tap_index),
+      .s_wr_data (s_synth_tap_data),
+      .s_rd_tap  (addr_tap),
+      .m_rd_data (cpulse2_rd),
+      .s_load    (commit_apply),
+      .s_shape_en(shape_en),
+      .s_real    (pulse2_shadow),
+      .m_active  (m_cpulse2)
   );
 
   // chain registers
@@ -504,5 +632,6 @@ module gd_regs #(
   assign m_stat_clear  = stat_clear_reg;
   assign m_stat_chain  = stat_chain_reg;
   assign m_stat_word   = stat_word_reg;
+  assign m_cancel_chain = cancel_chain_reg;
 
 endmodule

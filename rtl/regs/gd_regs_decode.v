@@ -24,44 +24,49 @@ module gd_regs_decode #(
     input wire [NUM_CHAINS-1:0] s_save_ok,
 
     // global register values
-    input wire [      `GD_GEN_W-1:0] s_commit_gen,
-    input wire [      `GD_GEN_W-1:0] s_active_gen,
-    input wire                       s_commit_pending,
-    input wire [               15:0] s_thr1_shadow,
-    input wire [               15:0] s_thr2_shadow,
-    input wire [                3:0] s_win_shadow,
-    input wire [               15:0] s_clip_shadow,
-    input wire [     `GD_TEMP_W-1:0] s_temp_base_shadow,
-    input wire [`GD_TEMP_STEP_W-1:0] s_temp_step_shadow,
-    input wire [     `GD_TEMP_W-1:0] s_temp_hyst_shadow,
-    input wire [    `GD_PULSE_W-1:0] s_pulse1_rd,
-    input wire [    `GD_PULSE_W-1:0] s_pulse2_rd,
-    input wire                       s_obs_enable,
-    input wire [                4:0] s_obs_share,
-    input wire [                3:0] s_obs_ovr_limit,
-    input wire [               15:0] s_obs_settle,
-    input wire [                7:0] s_obs_cdelay,
-    input wire [                1:0] s_solve_mu,
-    input wire [                4:0] s_solve_tikh,
-    input wire [                4:0] s_solve_pivot,
-    input wire [      `GD_ACQ_W-1:0] s_solve_acq,
-    input wire [               31:0] s_solve_min_drive,
-    input wire [               31:0] s_solve_coef_bound,
-    input wire [                7:0] s_guard_margin,
-    input wire [                7:0] s_guard_floor,
-    input wire [               31:0] s_guard_pwr_limit,
-    input wire [               15:0] s_guard_sat_limit,
-    input wire [               15:0] s_guard_clip_limit,
-    input wire [               31:0] s_dma_addr,
-    input wire [               23:0] s_dma_len,
-    input wire [                2:0] s_dma_level,
-    input wire                       s_dma_busy,
-    input wire                       s_dma_error,
-    input wire [                7:0] s_dma_done_count,
-    input wire [      `GD_IRQ_W-1:0] s_irq_status,
-    input wire [      `GD_IRQ_W-1:0] s_irq_enable,
-    input wire [      `GD_IRQ_W-1:0] s_irq_raw,
-    input wire [     NUM_CHAINS-1:0] s_fault_vec,
+    input wire [                 `GD_GEN_W-1:0] s_commit_gen,
+    input wire [                 `GD_GEN_W-1:0] s_active_gen,
+    input wire                                  s_commit_pending,
+    input wire [                          15:0] s_thr1_shadow,
+    input wire [                          15:0] s_thr2_shadow,
+    input wire [                           3:0] s_win_shadow,
+    input wire [                          15:0] s_clip_shadow,
+    input wire [                `GD_TEMP_W-1:0] s_temp_base_shadow,
+    input wire [           `GD_TEMP_STEP_W-1:0] s_temp_step_shadow,
+    input wire [                `GD_TEMP_W-1:0] s_temp_hyst_shadow,
+    input wire [               `GD_PULSE_W-1:0] s_pulse1_rd,
+    input wire [               `GD_PULSE_W-1:0] s_pulse2_rd,
+    input wire                                  s_shape_en,
+    input wire [`GD_CAR_W*`GD_NUM_CARRIERS-1:0] s_carriers,
+    input wire                                  s_pulse_stale,
+    input wire [                          31:0] s_cpulse1_rd,
+    input wire [                          31:0] s_cpulse2_rd,
+    input wire                                  s_obs_enable,
+    input wire [                           4:0] s_obs_share,
+    input wire [                           3:0] s_obs_ovr_limit,
+    input wire [                          15:0] s_obs_settle,
+    input wire [                           7:0] s_obs_cdelay,
+    input wire [                           1:0] s_solve_mu,
+    input wire [                           4:0] s_solve_tikh,
+    input wire [                           4:0] s_solve_pivot,
+    input wire [                 `GD_ACQ_W-1:0] s_solve_acq,
+    input wire [                          31:0] s_solve_min_drive,
+    input wire [                          31:0] s_solve_coef_bound,
+    input wire [                           7:0] s_guard_margin,
+    input wire [                           7:0] s_guard_floor,
+    input wire [                          31:0] s_guard_pwr_limit,
+    input wire [                          15:0] s_guard_sat_limit,
+    input wire [                          15:0] s_guard_clip_limit,
+    input wire [                          31:0] s_dma_addr,
+    input wire [                          23:0] s_dma_len,
+    input wire [                           2:0] s_dma_level,
+    input wire                                  s_dma_busy,
+    input wire                                  s_dma_error,
+    input wire [                           7:0] s_dma_done_count,
+    input wire [                 `GD_IRQ_W-1:0] s_irq_status,
+    input wire [                 `GD_IRQ_W-1:0] s_irq_enable,
+    input wire [                 `GD_IRQ_W-1:0] s_irq_raw,
+    input wire [                NUM_CHAINS-1:0] s_fault_vec,
 
     // decision
     output wire [`GD_CLASS_W-1:0] m_class,
@@ -98,6 +103,9 @@ module gd_regs_decode #(
   localparam [11:0] ADDR_GUARD_CLIP_LIMIT = 12'h04c;
   localparam [11:0] ADDR_TEMP_GRID = 12'h050;
   localparam [11:0] ADDR_TEMP_HYST = 12'h054;
+  localparam [11:0] ADDR_CFR_SHAPE = 12'h058;
+  localparam [11:0] ADDR_CAR_FIRST = 12'h0a0;
+  localparam [11:0] ADDR_CAR_END = 12'h0e0;
   localparam [11:0] ADDR_DMA_ADDR = 12'h060;
   localparam [11:0] ADDR_DMA_LEN = 12'h064;
   localparam [11:0] ADDR_DMA_CMD = 12'h068;
@@ -109,6 +117,13 @@ module gd_regs_decode #(
   localparam [11:0] ADDR_FAULT_HI = 12'h084;
   localparam [3:0] PAGE_PULSE1 = 4'h4;
   localparam [3:0] PAGE_PULSE2 = 4'h5;
+  localparam [3:0] PAGE_CPULSE1 = 4'h6;
+  localparam [3:0] PAGE_CPULSE2 = 4'h7;
+
+  // words of a carrier block
+  localparam [1:0] CAR_WORD_CTRL = 2'd0;
+  localparam [1:0] CAR_WORD_FREQ = 2'd1;
+  localparam [1:0] CAR_WORD_WEIGHT = 2'd2;
 
   // address pages
   localparam [3:0] SPACE_GLOBAL = 4'h0;
@@ -150,6 +165,10 @@ module gd_regs_decode #(
   wire [`GD_DMA_KIND_W-1:0] dma_kind;
   wire                      dma_kind_bad;
   wire                      save_refused;
+  wire                      car_hit;
+  wire [               1:0] car_index;
+  wire [               1:0] car_word;
+  wire [     `GD_CAR_W-1:0] car_sel;
 
   genvar chain;
 
@@ -192,6 +211,12 @@ module gd_regs_decode #(
 
   assign save_refused = strobed[`GD_CMD_SAVE] && (s_save_blocked || !save_ok_all[addr_chain]);
 
+  // carrier k has its block at 0x0a0 + 0x10 k
+  assign car_hit = offset >= ADDR_CAR_FIRST && offset < ADDR_CAR_END;
+  assign car_index = {~offset[5], offset[4]};
+  assign car_word = offset[3:2];
+  assign car_sel = s_carriers[car_index*`GD_CAR_W+:`GD_CAR_W];
+
   // read mux and write target of every global and chain address
   always @* begin
     dec_class     = `GD_CLASS_NOW;
@@ -217,7 +242,7 @@ module gd_regs_decode #(
           dec_kind = `GD_WR_COMMIT;
         end
         ADDR_COMMIT_STATUS: begin
-          dec_read      = {15'd0, s_commit_pending, s_active_gen};
+          dec_read      = {14'd0, s_pulse_stale, s_commit_pending, s_active_gen};
           dec_read_only = 1'b1;
         end
         ADDR_CFR_THR1: begin
@@ -290,6 +315,11 @@ module gd_regs_decode #(
           dec_kind   = `GD_WR_TEMP_HYST;
           dec_shadow = 1'b1;
         end
+        ADDR_CFR_SHAPE: begin
+          dec_read   = {31'd0, s_shape_en};
+          dec_kind   = `GD_WR_CFR_SHAPE;
+          dec_shadow = 1'b1;
+        end
         ADDR_DMA_ADDR: begin
           dec_read = s_dma_addr;
           dec_kind = `GD_WR_DMA_ADDR;
@@ -336,6 +366,32 @@ module gd_regs_decode #(
             dec_kind   = `GD_WR_PULSE2;
             dec_index  = addr_tap;
             dec_shadow = 1'b1;
+          end else if (offset[11:8] == PAGE_CPULSE1 && addr_tap < `GD_PULSE_STORED) begin
+            dec_read      = s_cpulse1_rd;
+            dec_read_only = 1'b1;
+          end else if (offset[11:8] == PAGE_CPULSE2 && addr_tap < `GD_PULSE_STORED) begin
+            dec_read      = s_cpulse2_rd;
+            dec_read_only = 1'b1;
+          end else if (car_hit) begin
+            dec_index  = {4'd0, car_index};
+            dec_shadow = 1'b1;
+            case (car_word)
+              CAR_WORD_CTRL: begin
+                dec_read = {27'd0, car_sel[`GD_CAR_PROTO], 3'd0, car_sel[`GD_CAR_ENABLE]};
+                dec_kind = `GD_WR_CAR_CTRL;
+              end
+              CAR_WORD_FREQ: begin
+                dec_read = {8'd0, car_sel[`GD_CAR_FREQ+:`GD_CAR_FREQ_W]};
+                dec_kind = `GD_WR_CAR_FREQ;
+              end
+              CAR_WORD_WEIGHT: begin
+                dec_read = car_sel[`GD_CAR_WEIGHT+:32];
+                dec_kind = `GD_WR_CAR_WEIGHT;
+              end
+              default: begin
+                dec_mapped = 1'b0;
+              end
+            endcase
           end else begin
             dec_mapped = 1'b0;
           end
@@ -361,6 +417,10 @@ module gd_regs_decode #(
         `GD_WORD_CH_TEMP, `GD_WORD_CH_TSTAT: begin
           dec_read_only = 1'b1;
           dec_class     = s_write ? `GD_CLASS_NOW : `GD_CLASS_TEMP;
+        end
+        `GD_WORD_CH_CANCEL1, `GD_WORD_CH_CANCEL2: begin
+          dec_read_only = 1'b1;
+          dec_class     = s_write ? `GD_CLASS_NOW : `GD_CLASS_CANCEL;
         end
         default: begin
           dec_mapped = 1'b0;

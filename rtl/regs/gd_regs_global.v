@@ -33,23 +33,23 @@ module gd_regs_global (
     output wire [     `GD_TEMP_W-1:0] m_temp_hyst_shadow,
 
     // active cfr settings
-    output wire [              15:0] m_cfr_thr1,
-    output wire [              15:0] m_cfr_thr2,
-    output wire [               1:0] m_cfr_win1,
-    output wire [               1:0] m_cfr_win2,
-    output wire [              15:0] m_clip_level,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse1,
-    output wire [`GD_PULSE_BITS-1:0] m_pulse2,
+    output wire [15:0] m_cfr_thr1,
+    output wire [15:0] m_cfr_thr2,
+    output wire [ 1:0] m_cfr_win1,
+    output wire [ 1:0] m_cfr_win2,
+    output wire [15:0] m_clip_level,
 
     // active temperature settings
     output wire [     `GD_TEMP_W-1:0] m_temp_base,
     output wire [`GD_TEMP_STEP_W-1:0] m_temp_step,
     output wire [     `GD_TEMP_W-1:0] m_temp_hyst,
 
-    // pulse shadow read
-    input  wire [            5:0] s_rd_tap,
-    output wire [`GD_PULSE_W-1:0] m_pulse1_rd,
-    output wire [`GD_PULSE_W-1:0] m_pulse2_rd,
+    // pulse shadow tables
+    input  wire [               5:0] s_rd_tap,
+    output wire [   `GD_PULSE_W-1:0] m_pulse1_rd,
+    output wire [   `GD_PULSE_W-1:0] m_pulse2_rd,
+    output wire [`GD_PULSE_BITS-1:0] m_pulse1_shadow,
+    output wire [`GD_PULSE_BITS-1:0] m_pulse2_shadow,
 
     // plain settings
     output wire                 m_obs_enable,
@@ -404,8 +404,7 @@ module gd_regs_global (
       .s_wr_data(s_wr_value[15:0]),
       .s_rd_tap (s_rd_tap),
       .m_rd_data(m_pulse1_rd),
-      .s_load   (commit_apply),
-      .m_active (m_pulse1)
+      .m_shadow (m_pulse1_shadow)
   );
 
   gd_regs_pulse u_pulse2 (
@@ -416,8 +415,7 @@ module gd_regs_global (
       .s_wr_data(s_wr_value[15:0]),
       .s_rd_tap (s_rd_tap),
       .m_rd_data(m_pulse2_rd),
-      .s_load   (commit_apply),
-      .m_active (m_pulse2)
+      .m_shadow (m_pulse2_shadow)
   );
 
   // outputs

@@ -31,13 +31,18 @@
 `define GD_WR_CH_CMD 5'd25
 `define GD_WR_TEMP_GRID 5'd26
 `define GD_WR_TEMP_HYST 5'd27
+`define GD_WR_CFR_SHAPE 5'd28
+`define GD_WR_CAR_CTRL 5'd29
+`define GD_WR_CAR_FREQ 5'd30
+`define GD_WR_CAR_WEIGHT 5'd31
 
 // how an access is answered
-`define GD_CLASS_W 2
-`define GD_CLASS_NOW 2'd0
-`define GD_CLASS_CHAIN 2'd1
-`define GD_CLASS_STAT 2'd2
-`define GD_CLASS_TEMP 2'd3
+`define GD_CLASS_W 3
+`define GD_CLASS_NOW 3'd0
+`define GD_CLASS_CHAIN 3'd1
+`define GD_CLASS_STAT 3'd2
+`define GD_CLASS_TEMP 3'd3
+`define GD_CLASS_CANCEL 3'd4
 
 // chain words
 `define GD_WORD_CH_CTRL 4'd0
@@ -53,6 +58,8 @@
 `define GD_WORD_CH_OBS 4'd10
 `define GD_WORD_CH_TEMP 4'd11
 `define GD_WORD_CH_TSTAT 4'd12
+`define GD_WORD_CH_CANCEL1 4'd13
+`define GD_WORD_CH_CANCEL2 4'd14
 
 // CH_CTRL fields
 `define GD_CTRL_W 5
@@ -68,5 +75,12 @@
 `define GD_VIEW_NBR_A 8
 `define GD_VIEW_NBR_B 13
 `define GD_VIEW_DPD_ACTIVE 18
+
+// carrier settings {weight, freq, proto, enable}, one word per carrier
+`define GD_CAR_W 58
+`define GD_CAR_ENABLE 0
+`define GD_CAR_PROTO 1
+`define GD_CAR_FREQ 2
+`define GD_CAR_WEIGHT 26
 
 `endif

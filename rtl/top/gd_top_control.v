@@ -238,21 +238,25 @@ module gd_top_control #(
       .m_rst_n(dma_reset_n)
   );
 
-  // real pulse tables, widened to the complex bus
-  wire [`GD_PULSE_BITS-1:0] pulse1;
-  wire [`GD_PULSE_BITS-1:0] pulse2;
-  genvar tap;
-  generate
-    for (tap = 0; tap < `GD_PULSE_STORED; tap = tap + 1) begin : g_cpulse
-      assign m_cpulse1[32*tap+:32] = {16'd0, pulse1[16*tap+:16]};
-      assign m_cpulse2[32*tap+:32] = {16'd0, pulse2[16*tap+:16]};
-    end
-  endgenerate
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] cancel_unused = s_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign m_cancel_chain = {`GD_CHAIN_W{1'b0}};
+  // register file to pulse synthesizer
+  wire synth_enable;
+  wire synth_start;
+  wire [`GD_SHAPE_TAG_W-1:0] synth_tag;
+  wire [`GD_CARRIER_W-1:0] synth_rd_carrier;
+  wire [5:0] synth_rd_tap;
+  wire synth_rd_enable;
+  wire synth_rd_proto;
+  wire [`GD_CAR_FREQ_W-1:0] synth_rd_freq;
+  wire [31:0] synth_rd_weight;
+  wire [`GD_PULSE_W-1:0] synth_rd_pulse1;
+  wire [`GD_PULSE_W-1:0] synth_rd_pulse2;
+  wire synth_tap_valid;
+  wire synth_tap_stage;
+  wire [5:0] synth_tap_index;
+  wire [31:0] synth_tap_data;
+  wire [`GD_SHAPE_TAG_W-1:0] synth_tap_tag;
+  wire synth_done;
+  wire [`GD_SHAPE_TAG_W-1:0] synth_done_tag;
 
   // outputs that no logic reads
   wire commit_pending;
@@ -340,8 +344,28 @@ module gd_top_control #(
       .m_cfr_win1        (m_cfr_win1),
       .m_cfr_win2        (m_cfr_win2),
       .m_clip_level      (m_clip_level),
-      .m_pulse1          (pulse1),
-      .m_pulse2          (pulse2),
+      .m_cpulse1         (m_cpulse1),
+      .m_cpulse2         (m_cpulse2),
+      .m_synth_enable    (synth_enable),
+      .m_synth_start     (synth_start),
+      .m_synth_tag       (synth_tag),
+      .s_synth_rd_carrier(synth_rd_carrier),
+      .s_synth_rd_tap    (synth_rd_tap),
+      .m_synth_rd_enable (synth_rd_enable),
+      .m_synth_rd_proto  (synth_rd_proto),
+      .m_synth_rd_freq   (synth_rd_freq),
+      .m_synth_rd_weight (synth_rd_weight),
+      .m_synth_rd_pulse1 (synth_rd_pulse1),
+      .m_synth_rd_pulse2 (synth_rd_pulse2),
+      .s_synth_tap_valid (synth_tap_valid),
+      .s_synth_tap_stage (synth_tap_stage),
+      .s_synth_tap_index (synth_tap_index),
+      .s_synth_tap_data  (synth_tap_data),
+      .s_synth_tap_tag   (synth_tap_tag),
+      .s_synth_done      (synth_done),
+      .s_synth_done_tag  (synth_done_tag),
+      .m_cancel_chain    (m_cancel_chain),
+      .s_cancel          (s_cancel),
       .m_temp_base       (m_temp_base),
       .m_temp_step       (m_temp_step),
       .m_temp_hyst       (m_temp_hyst),
@@ -402,6 +426,30 @@ module gd_top_control #(
       .s_irq_event       (irq_event),
       .s_fault_vec       (m_fault_vec),
       .irq               (irq)
+  );
+
+  // pulse synthesizer, on the reset of the register file
+  gd_cfr_shape u_shape (
+      .clk         (clk),
+      .rst_n       (regs_reset_n),
+      .s_enable    (synth_enable),
+      .s_start     (synth_start),
+      .s_tag       (synth_tag),
+      .m_rd_carrier(synth_rd_carrier),
+      .m_rd_tap    (synth_rd_tap),
+      .s_rd_enable (synth_rd_enable),
+      .s_rd_proto  (synth_rd_proto),
+      .s_rd_freq   (synth_rd_freq),
+      .s_rd_weight (synth_rd_weight),
+      .s_rd_pulse1 (synth_rd_pulse1),
+      .s_rd_pulse2 (synth_rd_pulse2),
+      .m_tap_valid (synth_tap_valid),
+      .m_tap_stage (synth_tap_stage),
+      .m_tap_index (synth_tap_index),
+      .m_tap_data  (synth_tap_data),
+      .m_tap_tag   (synth_tap_tag),
+      .m_done      (synth_done),
+      .m_done_tag  (synth_done_tag)
   );
 
   // guard

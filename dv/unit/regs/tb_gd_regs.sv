@@ -39,6 +39,10 @@ module tb_gd_regs;
   localparam logic [15:0] IRQ_RAW = 16'h078;
   localparam logic [15:0] FAULT_LO = 16'h080;
   localparam logic [15:0] FAULT_HI = 16'h084;
+  localparam logic [15:0] CFR_SHAPE = 16'h058;
+  localparam logic [15:0] CAR_BASE = 16'h0a0;
+  localparam logic [15:0] CPULSE1 = 16'h600;
+  localparam logic [15:0] CPULSE2 = 16'h700;
 
   // chain words
   localparam int CH_CTRL = 0;
@@ -49,6 +53,13 @@ module tb_gd_regs;
   localparam int CH_POWER = 8;
   localparam int CH_TEMP = 11;
   localparam int CH_TSTAT = 12;
+  localparam int CH_CANCEL1 = 13;
+  localparam int CH_CANCEL2 = 14;
+
+  // pulse synthesis, from a write in cycle w the pulse is stale in w + 1 .. w + SYNTH
+  localparam int SYNTH = 272;
+  localparam int CARRIERS = 4;
+  localparam int CANCEL_LAT = 4;
 
   // CH_CMD bits and interrupt causes
   localparam int CMD_INIT = 0;
@@ -81,8 +92,28 @@ module tb_gd_regs;
   wire  [              1:0] m_cfr_win1;
   wire  [              1:0] m_cfr_win2;
   wire  [             15:0] m_clip_level;
-  wire  [            527:0] m_pulse1;
-  wire  [            527:0] m_pulse2;
+  wire  [           1055:0] m_cpulse1;
+  wire  [           1055:0] m_cpulse2;
+  wire                      synth_enable;
+  wire                      synth_start;
+  wire  [              3:0] synth_tag;
+  wire  [              1:0] synth_rd_carrier;
+  wire  [              5:0] synth_rd_tap;
+  wire                      synth_rd_enable;
+  wire                      synth_rd_proto;
+  wire  [             23:0] synth_rd_freq;
+  wire  [             31:0] synth_rd_weight;
+  wire  [             15:0] synth_rd_pulse1;
+  wire  [             15:0] synth_rd_pulse2;
+  wire                      synth_tap_valid;
+  wire                      synth_tap_stage;
+  wire  [              5:0] synth_tap_index;
+  wire  [             31:0] synth_tap_data;
+  wire  [              3:0] synth_tap_tag;
+  wire                      synth_done;
+  wire  [              3:0] synth_done_tag;
+  wire  [              5:0] m_cancel_chain;
+  logic [             63:0] s_cancel;
   wire  [   NUM_CHAINS-1:0] m_ch_enable;
   wire  [   NUM_CHAINS-1:0] m_ch_cfr_en;
   wire  [   NUM_CHAINS-1:0] m_ch_dpd_en;
@@ -171,8 +202,28 @@ module tb_gd_regs;
       .m_cfr_win1        (m_cfr_win1),
       .m_cfr_win2        (m_cfr_win2),
       .m_clip_level      (m_clip_level),
-      .m_pulse1          (m_pulse1),
-      .m_pulse2          (m_pulse2),
+      .m_cpulse1         (m_cpulse1),
+      .m_cpulse2         (m_cpulse2),
+      .m_synth_enable    (synth_enable),
+      .m_synth_start     (synth_start),
+      .m_synth_tag       (synth_tag),
+      .s_synth_rd_carrier(synth_rd_carrier),
+      .s_synth_rd_tap    (synth_rd_tap),
+      .m_synth_rd_enable (synth_rd_enable),
+      .m_synth_rd_proto  (synth_rd_proto),
+      .m_synth_rd_freq   (synth_rd_freq),
+      .m_synth_rd_weight (synth_rd_weight),
+      .m_synth_rd_pulse1 (synth_rd_pulse1),
+      .m_synth_rd_pulse2 (synth_rd_pulse2),
+      .s_synth_tap_valid (synth_tap_valid),
+      .s_synth_tap_stage (synth_tap_stage),
+      .s_synth_tap_index (synth_tap_index),
+      .s_synth_tap_data  (synth_tap_data),
+      .s_synth_tap_tag   (synth_tap_tag),
+      .s_synth_done      (synth_done),
+      .s_synth_done_tag  (synth_done_tag),
+      .m_cancel_chain    (m_cancel_chain),
+      .s_cancel          (s_cancel),
       .m_temp_base       (m_temp_base),
       .m_temp_step       (m_temp_step),
       .m_temp_hyst       (m_temp_hyst),
@@ -235,6 +286,44 @@ module tb_gd_regs;
       .irq               (irq)
   );
 
+  // the synthesizer as the top level connects it
+  gd_cfr_shape u_shape (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_enable    (synth_enable),
+      .s_start     (synth_start),
+      .s_tag       (synth_tag),
+      .m_rd_carrier(synth_rd_carrier),
+      .m_rd_tap    (synth_rd_tap),
+      .s_rd_enable (synth_rd_enable),
+      .s_rd_proto  (synth_rd_proto),
+      .s_rd_freq   (synth_rd_freq),
+      .s_rd_weight (synth_rd_weight),
+      .s_rd_pulse1 (synth_rd_pulse1),
+      .s_rd_pulse2 (synth_rd_pulse2),
+      .m_tap_valid (synth_tap_valid),
+      .m_tap_stage (synth_tap_stage),
+      .m_tap_index (synth_tap_index),
+      .m_tap_data  (synth_tap_data),
+      .m_tap_tag   (synth_tap_tag),
+      .m_done      (synth_done),
+      .m_done_tag  (synth_done_tag)
+  );
+
+  // cancellation sums of the chain presented CANCEL_LAT cycles earlier
+  logic [5:0] cancel_chain_line[CANCEL_LAT];
+
+  function automatic logic [63:0] cancel_value(logic [5:0] chain);
+    return {32'hc2000000 | 32'(chain) << 8 | 32'h5, 32'hc1000000 | 32'(chain) << 8 | 32'h3};
+  endfunction
+
+  always @(posedge clk) begin
+    cancel_chain_line[0] <= m_cancel_chain;
+    for (int i = 1; i < CANCEL_LAT; i++) cancel_chain_line[i] <= cancel_chain_line[i-1];
+  end
+
+  always @* s_cancel = cancel_value(cancel_chain_line[CANCEL_LAT-1]);
+
   // cycle count, read at the falling edge
   int cyc = 0;
   int errors = 0;
@@ -294,6 +383,11 @@ module tb_gd_regs;
   logic [15:0] commit_gen;
   logic [15:0] active_gen;
   logic [8:0] irq_status_model;
+  logic sh_shape_en;
+  logic [4:0] sh_car_ctrl[CARRIERS];
+  logic [23:0] sh_car_freq[CARRIERS];
+  logic [31:0] sh_car_weight[CARRIERS];
+  logic [31:0] ac_cpulse1[TAPS], ac_cpulse2[TAPS];
 
   task automatic model_reset();
     sh_thr1 = 16'h7fff;
@@ -337,7 +431,42 @@ module tb_gd_regs;
     commit_gen              = 16'h0;
     active_gen              = 16'h0;
     irq_status_model        = 9'h0;
+    sh_shape_en             = 1'b0;
+    for (int k = 0; k < CARRIERS; k++) begin
+      sh_car_ctrl[k]   = 5'h0;
+      sh_car_freq[k]   = 24'h0;
+      sh_car_weight[k] = 32'h80008000;
+    end
+    for (int k = 0; k < TAPS; k++) begin
+      ac_cpulse1[k] = 32'h0;
+      ac_cpulse2[k] = 32'h0;
+    end
   endtask
+
+  // Complex tap expected from the pulse synthesis arithmetic, for carriers at offset 0 only,
+  // where C(n) is 32768 and S(n) is 0, so the tap is the saturated sum of the scaled prototypes.
+  function automatic logic [31:0] shaped_tap(int stage, int tap);
+    longint sum = 0;
+    for (int k = 0; k < CARRIERS; k++) begin
+      longint weight;
+      longint proto;
+      if (!sh_car_ctrl[k][0]) continue;
+      if (sh_car_freq[k] != 24'h0) $fatal(1, "shaped_tap takes carriers at offset 0 only");
+      weight = stage == 2 ? longint'(sh_car_weight[k][31:16]) : longint'(sh_car_weight[k][15:0]);
+      proto = sh_car_ctrl[k][4] ? longint'($signed(sh_pulse2[tap])) :
+          longint'($signed(sh_pulse1[tap]));
+      sum += (weight * proto) >>> 15;
+    end
+    if (sum > 32767) sum = 32767;
+    if (sum < -32768) sum = -32768;
+    return {16'h0, 16'(sum)};
+  endfunction
+
+  // what a commit loads into the active complex table
+  function automatic logic [31:0] commit_tap(int stage, int tap);
+    if (sh_shape_en) return shaped_tap(stage, tap);
+    return {16'h0, stage == 2 ? sh_pulse2[tap] : sh_pulse1[tap]};
+  endfunction
 
   function automatic logic [31:0] plain_mask(logic [15:0] addr);
     case (addr)
@@ -378,7 +507,7 @@ module tb_gd_regs;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err,
-                     output int waits, output int done);
+                     output int waits, output int done, input int max_waits = 50);
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -400,7 +529,7 @@ module tb_gd_regs;
       end
       tick();
       waits++;
-      if (waits > 50) begin
+      if (waits > max_waits) begin
         fail($sformatf("transfer at %h never completed", addr));
         break;
       end
@@ -567,6 +696,10 @@ module tb_gd_regs;
         ac_win = sh_win;
         ac_pulse1 = sh_pulse1;
         ac_pulse2 = sh_pulse2;
+        for (int k = 0; k < TAPS; k++) begin
+          ac_cpulse1[k] = commit_tap(1, k);
+          ac_cpulse2[k] = commit_tap(2, k);
+        end
         ac_ctrl = sh_ctrl;
         ac_env = sh_env;
         ac_grid = sh_grid;
@@ -583,8 +716,8 @@ module tb_gd_regs;
         fail("active cfr settings differ");
       end
       for (int k = 0; k < TAPS; k++) begin
-        if (m_pulse1[16*k+:16] !== ac_pulse1[k] || m_pulse2[16*k+:16] !== ac_pulse2[k]) begin
-          fail($sformatf("active pulse tap %0d differs", k));
+        if (m_cpulse1[32*k+:32] !== ac_cpulse1[k] || m_cpulse2[32*k+:32] !== ac_cpulse2[k]) begin
+          fail($sformatf("active complex pulse tap %0d differs", k));
         end
       end
       if (m_temp_base !== ac_grid[11:0] || m_temp_step !== ac_grid[19:16] ||
@@ -692,6 +825,14 @@ module tb_gd_regs;
     for (int k = 0; k < TAPS; k++) begin
       read_expect(16'h400 + 16'(4 * k), 32'h0, 0);
       read_expect(16'h500 + 16'(4 * k), 32'h0, 0);
+      read_expect(CPULSE1 + 16'(4 * k), 32'h0, 0);
+      read_expect(CPULSE2 + 16'(4 * k), 32'h0, 0);
+    end
+    read_expect(CFR_SHAPE, 32'h0, 0);
+    for (int k = 0; k < CARRIERS; k++) begin
+      read_expect(CAR_BASE + 16'(16 * k), 32'h0, 0);
+      read_expect(CAR_BASE + 16'(16 * k + 4), 32'h0, 0);
+      read_expect(CAR_BASE + 16'(16 * k + 8), 32'h80008000, 0);
     end
     for (int c = 0; c < NUM_CHAINS; c++) begin
       read_expect(chain_addr(c, CH_CTRL), 32'h1, 0);
@@ -718,8 +859,11 @@ module tb_gd_regs;
     logic [15:0] unmapped[$] = '{
         16'h002c,
         16'h003c,
-        16'h0058,
         16'h005c,
+        16'h009c,
+        16'h00ac,
+        16'h00dc,
+        16'h00e0,
         16'h007c,
         16'h0088,
         16'h00fc,
@@ -728,7 +872,9 @@ module tb_gd_regs;
         16'h0484,
         16'h04fc,
         16'h0584,
-        16'h0600,
+        16'h0684,
+        16'h0784,
+        16'h0800,
         16'h0ffc,
         16'h2000,
         16'hfffc
@@ -740,11 +886,15 @@ module tb_gd_regs;
         DMA_STATUS,
         IRQ_RAW,
         FAULT_LO,
-        FAULT_HI
+        FAULT_HI,
+        CPULSE1,
+        CPULSE1 + 16'(4 * (TAPS - 1)),
+        CPULSE2,
+        CPULSE2 + 16'(4 * 17)
     };
     int requests;
     for (int c = 0; c < NUM_CHAINS; c += (NUM_CHAINS > 8 ? 13 : 1)) begin
-      for (int word = 13; word < 16; word++) unmapped.push_back(chain_addr(c, word));
+      unmapped.push_back(chain_addr(c, 15));
     end
     if (NUM_CHAINS < 64) unmapped.push_back(chain_addr(NUM_CHAINS, CH_CTRL));
     foreach (unmapped[i]) begin
@@ -763,6 +913,8 @@ module tb_gd_regs;
       write_expect(chain_addr(c, CH_POWER), 32'h0, 4'hf, 1);
       write_expect(chain_addr(c, CH_TEMP), 32'h0, 4'hf, 1);
       write_expect(chain_addr(c, CH_TSTAT), 32'h0, 4'hf, 1);
+      write_expect(chain_addr(c, CH_CANCEL1), 32'h0, 4'hf, 1);
+      write_expect(chain_addr(c, CH_CANCEL2), 32'h0, 4'hf, 1);
     end
     if (stat_requests + stat_clears != requests)
       fail("read-only chain write reached the status port");
@@ -773,6 +925,177 @@ module tb_gd_regs;
     read_expect(chain_addr(0, CH_CMD), 32'h0, 0);
     tick(2);
     if (cmd_pulses + dma_pulses != requests) fail("read of a command register started a command");
+  endtask
+
+  // a write that the register file accepts, applied to the model
+  task automatic shape_write(input logic [15:0] addr, input logic [31:0] data, output int done);
+    bit err;
+    write_raw(addr, data, 4'hf, err, done);
+    if (err) fail($sformatf("write %h refused", addr));
+    if (addr == CFR_SHAPE) begin
+      sh_shape_en = data[0];
+    end else if (addr >= 16'h400 && addr < 16'h500) begin
+      sh_pulse1[addr[7:2]] = data[15:0];
+    end else if (addr >= 16'h500 && addr < 16'h600) begin
+      sh_pulse2[addr[7:2]] = data[15:0];
+    end else begin
+      int k = int'(addr - CAR_BASE) / 16;
+      case (addr[3:2])
+        2'd0: sh_car_ctrl[k] = {data[4], 3'b000, data[0]};
+        2'd1: sh_car_freq[k] = data[23:0];
+        default: sh_car_weight[k] = data;
+      endcase
+    end
+  endtask
+
+  function automatic bit stale_bit(logic [31:0] status);
+    return status[17];
+  endfunction
+
+  // a COMMIT set up in the cycle after the write that completed in cycle w
+  task automatic commit_after(int w, int expect_done, logic [15:0] gen);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    int done;
+    apb(1'b1, COMMIT, {16'h0, gen}, 4'hf, rdata, err, waits, done, SYNTH + 8);
+    if (err) fail("held commit refused");
+    if (done != expect_done) begin
+      fail($sformatf(
+           "commit after the write at %0d completed at %0d, expected %0d", w, done, expect_done));
+    end
+    commit_gen = gen;
+  endtask
+
+  // every tap of the shadow complex tables against the settings
+  task automatic check_cpulse_reads();
+    for (int k = 0; k < TAPS; k++) begin
+      read_expect(CPULSE1 + 16'(4 * k), shaped_tap(1, k), 0);
+      read_expect(CPULSE2 + 16'(4 * k), shaped_tap(2, k), 0);
+    end
+  endtask
+
+  task automatic finish_commit();
+    strobe_at(cyc + 3);
+    while (m_commit_pending) tick();
+    tick(2);
+  endtask
+
+  task automatic check_shape();
+    logic [31:0] status;
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    int done;
+    int w;
+    int w2;
+    int last_set;
+    int first_clear;
+    int commits;
+
+    // shaping off: no stale bit and no hold
+    for (int k = 0; k < TAPS; k++) begin
+      shape_write(16'h400 + 16'(4 * k), 32'(rnd() % 65536), done);
+      shape_write(16'h500 + 16'(4 * k), 32'(rnd() % 65536), done);
+    end
+    shape_write(CAR_BASE, 32'h1, done);
+    read_value(COMMIT_STATUS, status);
+    if (stale_bit(status)) fail("pulse stale with shaping off");
+    shape_write(16'h400 + 16'(4 * 5), 32'h1111, w);
+    commit_after(w, w + 2, 16'h3001);
+    finish_commit();
+
+    // enable: stale from the cycle after the write until the synthesis is done
+    shape_write(CFR_SHAPE, 32'h1, w);
+    last_set = -1;
+    first_clear = -1;
+    while (first_clear < 0 && cyc < w + SYNTH + 20) begin
+      apb(1'b0, COMMIT_STATUS, 32'h0, 4'h0, status, err, waits, done);
+      if (stale_bit(status)) last_set = done - 1;
+      else first_clear = done - 1;
+    end
+    if (last_set != w + 1 + 2 * ((SYNTH - 1) / 2) && last_set != w + SYNTH) begin
+      fail($sformatf("stale from the write at %0d last seen in %0d", w, last_set));
+    end
+    if (first_clear < w + SYNTH + 1 || first_clear > w + SYNTH + 2) begin
+      fail($sformatf("stale from the write at %0d first clear in %0d", w, first_clear));
+    end
+    check_cpulse_reads();
+
+    // COMMIT in the cycle after a carrier write, with a strobe during the synthesis
+    commits = commit_cycles.size();
+    shape_write(CAR_BASE + 16'h8, 32'h40008000, w);
+    fork
+      commit_after(w, w + SYNTH + 2, 16'h3002);
+      strobe_at(w + 100);
+    join
+    if (commit_cycles.size() != commits) fail("commit applied while the COMMIT write was held");
+    check_cpulse_reads();
+    finish_commit();
+
+    // a second write during the synthesis starts it over
+    shape_write(CAR_BASE + 16'h10, 32'h11, w);
+    tick(rnd_range(1, 200));
+    shape_write(CAR_BASE + 16'h18, 32'hffff2000, w2);
+    commit_after(w2, w2 + SYNTH + 2, 16'h3003);
+    check_cpulse_reads();
+    finish_commit();
+
+    // four carriers in phase saturate
+    for (int k = 0; k < TAPS; k++) begin
+      shape_write(16'h400 + 16'(4 * k), (k % 2) ? 32'h8000 : 32'h7fff, done);
+    end
+    for (int k = 0; k < CARRIERS; k++) begin
+      shape_write(CAR_BASE + 16'(16 * k), 32'h1, done);
+      shape_write(CAR_BASE + 16'(16 * k + 8), 32'hffffffff, done);
+    end
+    shape_write(CAR_BASE + 16'h38, 32'h00000000, w);
+    commit_after(w, w + SYNTH + 2, 16'h3004);
+    check_cpulse_reads();
+    finish_commit();
+
+    // no carrier enabled gives zero taps
+    for (int k = 0; k < CARRIERS; k++) shape_write(CAR_BASE + 16'(16 * k), 32'h10, w);
+    commit_after(w, w + SYNTH + 2, 16'h3005);
+    check_cpulse_reads();
+    finish_commit();
+
+    // shadow settings are refused while a commit is pending, and nothing goes stale
+    shape_write(CAR_BASE, 32'h1, w);
+    commit_after(w, w + SYNTH + 2, 16'h3006);
+    write_expect(CFR_SHAPE, 32'h0, 4'hf, 1);
+    write_expect(CAR_BASE + 16'h4, 32'h123456, 4'hf, 1);
+    write_expect(CAR_BASE + 16'h8, 32'h0, 4'hf, 1);
+    write_expect(CAR_BASE + 16'h30, 32'h0, 4'hf, 1);
+    read_value(COMMIT_STATUS, status);
+    if (stale_bit(status)) fail("pulse stale after a refused write");
+    read_expect(CFR_SHAPE, 32'h1, 0);
+    read_expect(CAR_BASE + 16'h4, 32'h0, 0);
+    read_expect(CAR_BASE + 16'h8, sh_car_weight[0], 0);
+    finish_commit();
+
+    // clearing the enable during a synthesis abandons it and releases the COMMIT at once
+    shape_write(CAR_BASE + 16'h8, 32'h80008000, w);
+    tick(rnd_range(0, 150));
+    shape_write(CFR_SHAPE, 32'h0, w2);
+    commit_after(w2, w2 + 2, 16'h3007);
+    read_value(COMMIT_STATUS, status);
+    if (stale_bit(status)) fail("pulse stale after the enable was cleared");
+    finish_commit();
+
+    // cancellation energy of each chain, both stages
+    for (int i = 0; i < 4 * NUM_CHAINS && i < 40; i++) begin
+      int chain = (i * 7 + 3) % NUM_CHAINS;
+      bit second = i % 2 == 1;
+      logic [63:0] value = cancel_value(6'(chain));
+      apb(1'b0, chain_addr(chain, second ? CH_CANCEL2 : CH_CANCEL1), 32'h0, 4'h0, rdata, err, waits,
+          done);
+      if (err) fail("cancellation read refused");
+      if (waits > STAT_WAIT_MAX) fail($sformatf("cancellation read took %0d wait states", waits));
+      if (rdata !== (second ? value[63:32] : value[31:0])) begin
+        fail($sformatf("cancellation read of chain %0d: %h", chain, rdata));
+      end
+    end
   endtask
 
   // GUARD_MARGIN holds MARGIN in byte 0 and FLOOR in byte 1, each written under its own strobe
@@ -1713,6 +2036,7 @@ module tb_gd_regs;
     check_save();
     check_temp_status();
     check_irq_temp_hold();
+    check_shape();
     check_active = 1'b0;
     check_reset_handshake();
     check_reset_mid_traffic();
