@@ -4,7 +4,7 @@ EQCHECK ?= eqcheck
 # layout of the 4-chain builds: the units as blocks, smallest first, then the top part
 PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
-PNR_UNITS    ?= gd_obs gd_cap gd_regs gd_guard gd_bank gd_lutb gd_dma gd_act gd_cfr gd_temp \
+PNR_UNITS    ?= gd_obs gd_cap gd_regs gd_cfr_shape gd_guard gd_bank gd_lutb gd_dma gd_act gd_cfr gd_temp \
 	gd_solve_arb gd_solve_coef gd_solve_update gd_solve_store gd_solve_prep gd_solve_lane \
 	gd_solve_basis gd_solve_chol gd_align
 PNR_STEPS    ?= synth layout abstract equiv
