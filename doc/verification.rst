@@ -1666,9 +1666,10 @@ cannot be taken for the chain's own.
        strobe after that with the model's pulse, refused writes leave the
        registers and ``PULSE_STALE`` unchanged, restart and abandon timing
    * - ``shape_random``, ``shape_random_obs2``
-     - six rounds of random CFR settings and pulses, 0 to 4 carriers with
-       random offsets, weights and prototypes and ``CFR_SHAPE.EN`` mostly
-       set, committed under peaky traffic with the strobe every 1,500 cycles
+     - eight rounds of random CFR settings and pulses, 0 to 4 carriers with
+       random offsets, weights and prototypes and ``CFR_SHAPE.EN`` cleared in
+       every third round, committed under peaky traffic with the strobe every
+       1,500 cycles
      - every carrier count, the shape switched on and off by commits with
        every output sample compared, ``CPULSE`` against the model,
        ``CH_CANCEL1`` and ``CH_CANCEL2`` of every chain read around the

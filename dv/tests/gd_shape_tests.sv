@@ -341,7 +341,7 @@ package gd_shape_tests_pkg;
 
   // random carriers and CFR_SHAPE on and off, committed under traffic with the radio running
   class gd_test_shape_random extends gd_shape_test;
-    int rounds = 6;
+    int rounds = 8;
 
     function new(gd_env env);
       super.new(env, "shape_random");
@@ -354,8 +354,9 @@ package gd_shape_tests_pkg;
       env.source.kind = gd_tx_source::SrcPeaky;
       env.source.peak_per_mille = 10;
       for (int round = 0; round < rounds; round++) begin
-        int count = round < Carriers + 1 ? round : $urandom_range(0, Carriers);
-        bit shape_on = round <= Carriers ? 1'b1 : 1'($urandom_range(0, 2) == 0);
+        // every carrier count with the shape on, and the shape off in every third round
+        int count = round % (Carriers + 1);
+        bit shape_on = round % 3 != 2;
         apply_cfr(settings);
         write_carriers(count, shape_on);
         commit();
