@@ -1673,7 +1673,8 @@ cannot be taken for the chain's own.
      - every carrier count, the shape switched on and off by commits with
        every output sample compared, ``CPULSE`` against the model,
        ``CH_CANCEL1`` and ``CH_CANCEL2`` of every chain read around the
-       cycles in which they change
+       cycles in which they change (some of them not 0), latency 96 with the
+       shape off and on
 
 The loop tests run the loop on the plant models (Plant models and target
 checks) in ``gd_plant_tb`` with 4 chains, OFDM on every chain, the CFR

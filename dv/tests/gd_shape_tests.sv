@@ -95,11 +95,14 @@ package gd_shape_tests_pkg;
     endtask
 
     // CH_CANCEL1 and CH_CANCEL2 of every chain; the scoreboard compares each read
+    int energy_reads;
     task read_cancel();
       bit [31:0] data;
       for (int c = 0; c < Chains; c++) begin
         read(chain_reg(c, ChCancel1), data);
+        if (data != 0) energy_reads++;
         read(chain_reg(c, ChCancel2), data);
+        if (data != 0) energy_reads++;
       end
     endtask
   endclass
@@ -116,7 +119,7 @@ package gd_shape_tests_pkg;
     function void draw_pattern();
       for (int c = 0; c < Chains; c++)
       for (int n = 0; n < PatternLength; n++) begin
-        int magnitude = $urandom_range(0, 9000);
+        int  magnitude = $urandom_range(0, 9000);
         real angle = 6.283185307 * real'($urandom_range(0, 999)) / 1000.0;
         if ($urandom_range(0, 9) == 0) magnitude = $urandom_range(14000, 32000);
         pattern[c][n] = pack_iq(int'(magnitude * $cos(angle)), int'(magnitude * $sin(angle)));
@@ -374,8 +377,10 @@ package gd_shape_tests_pkg;
         wait_strobe();
         env.wait_cycles($urandom_range(70, 80));
         repeat (3) read_cancel();
+        if (round == 2) check_latency("shape off");
       end
-      check_latency("end");
+      check_latency("shape on");
+      if (energy_reads == 0) report_error("every CH_CANCEL read was 0");
       check_counters_quiet();
     endtask
   endclass
