@@ -1664,7 +1664,15 @@ cannot be taken for the chain's own.
        ``CFR_SHAPE`` cleared 50 cycles into one
      - ``COMMIT`` held to 274 cycles after the write and applied at the
        strobe after that with the model's pulse, refused writes leave the
-       registers and ``PULSE_STALE`` unchanged, restart and abandon timing
+       registers and ``PULSE_STALE`` unchanged, restart and abandon timing,
+       ``PULSE_STALE`` read 2, 272 and 274 cycles after a write
+   * - ``shape_boundary``
+     - a peak on every chain at offsets -40, -33 to -30, -2 to 2, 30 to 33
+       and 40 from the boundary of a commit with new pulses and 1 to 4 random
+       carriers, ``CFR_SHAPE.EN`` set in three commits of four, once for
+       stage 1 and once for stage 2
+     - blackout edges and the complex pulse by peak index, also where the
+       shape is switched
    * - ``shape_random``, ``shape_random_obs2``
      - eight rounds of random CFR settings and pulses, 0 to 4 carriers with
        random offsets, weights and prototypes and ``CFR_SHAPE.EN`` cleared in

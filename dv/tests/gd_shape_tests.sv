@@ -195,6 +195,8 @@ package gd_shape_tests_pkg;
 
   // COMMIT against the strobe and the synthesis, refused writes while pending, restarts
   class gd_test_shape_commit extends gd_shape_test;
+    localparam int StaleReads[3] = '{2, SynthCycles, SynthCycles + 2};
+
     function new(gd_env env);
       super.new(env, "shape_commit");
     endfunction
@@ -324,6 +326,24 @@ package gd_shape_tests_pkg;
       check_cpulse("after an abandoned synthesis");
     endtask
 
+    // PULSE_STALE read completing in the second cycle after the write, in its last set cycle
+    // and two cycles after that, so that setup and completion see the same value
+    task stale_edges();
+      longint w, done;
+      bit slverr;
+      bit [31:0] status;
+      write_at(car_reg($urandom_range(0, Carriers - 1), RegCarFreq), $urandom, -1, w, slverr);
+      foreach (StaleReads[n]) begin
+        transfer_at(0, RegCommitStatus, 0, w + StaleReads[n] - 1, done, slverr, status);
+        if (status[CommitStale] != (StaleReads[n] <= SynthCycles))
+          report_error($sformatf(
+                       "PULSE_STALE %0d in cycle w + %0d after a write in cycle w",
+                       status[CommitStale],
+                       done - w
+                       ));
+      end
+    endtask
+
     task run();
       set_budget(200000);
       bring_up_strobes(1100, 200);
@@ -337,6 +357,7 @@ package gd_shape_tests_pkg;
         commit_during_synthesis();
         writes_while_pending();
         restart();
+        stale_edges();
       end
       check_counters_quiet();
     endtask
@@ -385,6 +406,48 @@ package gd_shape_tests_pkg;
     endtask
   endclass
 
+  // one peak per chain at offsets around B and the blackout edges of a commit boundary that
+  // brings new complex pulses or switches the shape
+  class gd_test_shape_boundary extends gd_shape_test;
+    localparam int Offsets[15] = '{-40, -33, -32, -31, -30, -2, -1, 0, 1, 2, 30, 31, 32, 33, 40};
+
+    function new(gd_env env);
+      super.new(env, "shape_boundary");
+    endfunction
+
+    task run();
+      set_budget(400000);
+      bring_up_strobes(420, 100);
+      env.source.kind = gd_tx_source::SrcRandom;
+      env.source.amplitude = 1200;
+      for (int c = 0; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable | CtrlCfrEn);
+      for (int stage = 0; stage < 2; stage++) begin
+        foreach (Offsets[n]) begin
+          longint boundary;
+          wait_pending_clear();
+          if (!settings.randomize()) report_error("randomize of CFR settings failed");
+          settings.thr1 = stage == 0 ? 16'($urandom_range(16'h1000, 16'h3000)) : 16'h7fff;
+          settings.thr2 = stage == 1 ? 16'($urandom_range(16'h1000, 16'h3000)) : 16'h7fff;
+          set_cfr(settings);
+          write_carriers($urandom_range(1, Carriers), 1'($urandom_range(0, 3) != 0));
+          wait_stale_clear();
+          if (env.radio.next_strobe - vif.cycle < 60) wait_strobe();
+          commit();
+          boundary = env.radio.next_strobe + BoundaryAdvance;
+          for (int c = 0; c < Chains; c++) begin
+            int  magnitude = $urandom_range(14000, 30000);
+            real angle = 6.283185307 * real'($urandom_range(0, 999)) / 1000.0;
+            env.source.inject(boundary + Offsets[n], c, pack_iq(
+                              int'(magnitude * $cos(angle)), int'(magnitude * $sin(angle))));
+          end
+        end
+      end
+      wait_pending_clear();
+      env.wait_cycles(400);
+      check_counters_quiet();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_shape_test(string name, gd_env env);
     case (name)
       "shape_identity": begin
@@ -393,6 +456,10 @@ package gd_shape_tests_pkg;
       end
       "shape_commit": begin
         gd_test_shape_commit test = new(env);
+        return test;
+      end
+      "shape_boundary": begin
+        gd_test_shape_boundary test = new(env);
         return test;
       end
       "shape_random": begin
