@@ -139,6 +139,7 @@ package gd_shape_tests_pkg;
       bit [32*Chains-1:0] shaped_out[PatternLength + 64];
       int pulse[33];
       int differing = 0;
+      int cancelled = 0;
 
       // the other stage's threshold at full scale, so only this stage cancels
       if (!settings.randomize()) report_error("randomize of CFR settings failed");
@@ -179,8 +180,14 @@ package gd_shape_tests_pkg;
                        real_out[n],
                        shaped_out[n]
                        ));
-      $display("stage %0d: %0d of %0d output cycles differ between the real and the shaped pulse",
-               stage + 1, differing, PatternLength + 64);
+
+      // the pattern must have been cancelled at all, or the comparison proves nothing
+      foreach (pattern[c, n]) if (real_out[n+32][32*c+:32] != pattern[c][n]) cancelled++;
+      $display(
+          "stage %0d: %0d of %0d output cycles differ between the real and the shaped pulse, %0d samples cancelled",
+          stage + 1, differing, PatternLength + 64, cancelled);
+      if (cancelled == 0)
+        report_error($sformatf("stage %0d: no sample of the pattern was changed", stage + 1));
     endtask
 
     task run();
