@@ -207,8 +207,8 @@ showed it, and count a request only when that read is at most 256 cycles old.
      - a strobe applies a commit that changes ``TEMP_GRID`` within 400 cycles
        of the last beat of a table load
 
-The shaping bins follow the shadow ``CFR_SHAPE.EN`` and a synthesis span of
-272 cycles from the writes that the bus shows. ``make coverage`` requires
+The shaping bins follow the shadow ``CFR_SHAPE.EN`` and the synthesis span of
+the specification from the writes that the bus shows. ``make coverage`` requires
 every one of them.
 
 .. list-table:: Shaping cases
@@ -340,15 +340,14 @@ The model covers:
   cancellation energy of each stage summed by peak index over the slots
   between boundaries.
 
-The model takes ``PULSE_STALE`` as set from the cycle after a write that
-starts a synthesis to 272 cycles after it, and a ``COMMIT`` set up in that
-span as completing two cycles after its end. The scoreboard compares the wait
-states of every ``COMMIT`` with that, and every other global register must
-answer with none. ``CPULSE1`` and ``CPULSE2`` reads are compared only when no
-synthesis can be running and none was abandoned since the last one ended.
-``CH_CANCEL1`` and ``CH_CANCEL2`` show the slot that a strobe in cycle ``t``
-ended from cycle ``t + 42`` and ``t + 82``, and a read whose access spans
-either change is not compared.
+The model follows ``PULSE_STALE`` and the ``COMMIT`` hold to the cycle as the
+specification gives them (Pulse synthesis and commit hold), and the
+scoreboard compares the wait states of every ``COMMIT`` with the model's,
+while every other global register must answer with none. ``CPULSE1`` and
+``CPULSE2`` reads are compared only when no synthesis is running and none was
+abandoned since the last one ended. ``CH_CANCEL1`` and ``CH_CANCEL2`` change
+in the cycles that the specification gives (Cancellation energy), and a read
+whose access spans a change is not compared.
 
 An APB access is taken to see the register state of any cycle from its setup
 cycle to the cycle in which it completes. When that state changes inside the
@@ -1662,10 +1661,10 @@ cannot be taken for the chain's own.
        the next cycle with a strobe 100 cycles later, every shaping register
        written while pending, a second write 100 cycles into a synthesis and
        ``CFR_SHAPE`` cleared 50 cycles into one
-     - ``COMMIT`` held to 274 cycles after the write and applied at the
-       strobe after that with the model's pulse, refused writes leave the
-       registers and ``PULSE_STALE`` unchanged, restart and abandon timing,
-       ``PULSE_STALE`` read 2, 272 and 274 cycles after a write
+     - ``COMMIT`` held to the end of the synthesis and applied at the strobe
+       after that with the model's pulse, refused writes leave the registers
+       and ``PULSE_STALE`` unchanged, restart and abandon timing,
+       ``PULSE_STALE`` read in its first and last set cycles and after it
    * - ``shape_boundary``
      - a peak on every chain at offsets -40, -33 to -30, -2 to 2, 30 to 33
        and 40 from the boundary of a commit with new pulses and 1 to 4 random
