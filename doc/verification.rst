@@ -1664,7 +1664,8 @@ cannot be taken for the chain's own.
      - ``COMMIT`` held to the end of the synthesis and applied at the strobe
        after that with the model's pulse, refused writes leave the registers
        and ``PULSE_STALE`` unchanged, restart and abandon timing,
-       ``PULSE_STALE`` read in its first and last set cycles and after it
+       ``PULSE_STALE`` read just after the write, in its last set cycle and
+       after it
    * - ``shape_boundary``
      - a peak on every chain at offsets -40, -33 to -30, -2 to 2, 30 to 33
        and 40 from the boundary of a commit with new pulses and 1 to 4 random
