@@ -269,7 +269,9 @@ the first three cycles of a reset, in which ``m_tx_valid`` is already low and
      - 96
 
 The actuator reads its LUTs from the clipper's envelope, which is ready three
-cycles before the clipped sample, so the two overlap.
+cycles before the clipped sample, so the two overlap. The latency is the same
+with ``CFR_SHAPE.EN`` high or low, because the complex pulse product takes
+the cycles of the real one.
 
 Slot boundary and commit
 ------------------------
@@ -302,8 +304,11 @@ When pending clears, ``IRQ_STATUS.COMMIT`` is set.
 
 Shadow registers are the CFR settings (``CFR_THR1``, ``CFR_THR2``,
 ``CFR_WIN``, ``CLIP_LEVEL``), the temperature settings (``TEMP_GRID``,
-``TEMP_HYST``), both pulse tables, and ``CH_CTRL`` and ``CH_ENV`` of every
-chain.
+``TEMP_HYST``), both pulse tables, the pulse shaping settings
+(``CFR_SHAPE``, ``CAR_CTRL``, ``CAR_FREQ``, ``CAR_WEIGHT``), and ``CH_CTRL``
+and ``CH_ENV`` of every chain. While ``CFR_SHAPE.EN`` is set in the shadow
+copy, a ``COMMIT`` write can be held until the pulse synthesis ends (Pulse
+synthesis and commit hold).
 
 CFR arithmetic
 --------------
@@ -349,22 +354,53 @@ Allocators and pulse
 Each stage of each chain has 8 allocators. A peak at ``n`` claims the free
 allocator of lowest index. An allocator claimed by a peak at ``n`` is free
 again for a peak at ``n + 64`` or later. The claimed pulse contributes to the
-samples ``n - 32`` to ``n + 31``. Its tap for sample ``m`` is ``h(m - n)``
-with ``h(j) = H[|j|]``, where ``H[0..32]`` is the stage's pulse table (signed
-16-bit, ``H[0]`` is the peak tap). When every allocator is busy the peak is
+samples ``n - 32`` to ``n + 31``. When every allocator is busy the peak is
 not cancelled and the chain's overflow count (``CH_OVF``) increments.
+
+The stage's active pulse table holds 33 complex taps ``h(j)``, ``j = 0..32``,
+each with a signed 16-bit real part ``h_re`` and a signed 16-bit imaginary
+part ``h_im`` (complex Q1.15). With ``CFR_SHAPE.EN`` low the table is
+``h(j) = (H[j], 0)``, where ``H[0..32]`` is the stage's pulse table
+(``H[0]`` is the peak tap). The tap of a pulse claimed by the peak at ``n``
+for sample ``m = n + j`` is::
+
+   t(j) = h(j)          for j = 0..31
+   t(j) = conj(h(-j))   for j = -32..-1
+
+With ``c = (c_i, c_q)`` the cancellation amplitude of the peak, the stage
+output is::
+
+   acc_i(m) = sum over live pulses of c_i * t_re - c_q * t_im
+   acc_q(m) = sum over live pulses of c_i * t_im + c_q * t_re
+   y_i(m)   = sat16(x_i(m) - ((acc_i(m) + 2^14) >> 15))
+   y_q(m)   = sat16(x_q(m) - ((acc_q(m) + 2^14) >> 15))
+
+The sums are exact. Note that ``t_im`` of a negative ``j`` can be +32768.
+With every imaginary tap 0 this is the real pulse ``h(j) = H[|j|]``, and
+every output is identical to that of a build without the complex tables.
 
 At a commit boundary B, a peak at ``n`` with ``B - 31 <= n <= B + 31`` claims
 no allocator and is not counted as an overflow, because its pulse would span
 samples on both sides of B. The pulse table follows the commit boundary by the
 peak index, so a pulse is generated entirely from one table.
 
-The stage output is::
+Cancellation energy
+~~~~~~~~~~~~~~~~~~~
 
-   acc_i(m) = sum over live pulses a of c_i(a) * h_a(m)
-   y_i(m)   = sat16(x_i(m) - ((acc_i(m) + 2^14) >> 15))
+Each stage ``s`` of each chain sums the energy of the peaks that claim an
+allocator over a slot. Every peak that claims one adds
+``(c_i^2 + c_q^2) >> 16`` to a 32-bit sum that saturates at ``2^32 - 1``.
+The slot of a boundary B holds the peaks at ``n`` with ``B_prev <= n < B``,
+where ``B_prev`` is the boundary before it, and the first slot after reset
+starts with the first sample. Peaks that claim nothing (blackout at a commit
+boundary, overflow, ``CH_CTRL.CFR_EN`` low) add nothing.
 
-and the same for Q.
+``CH_CANCEL1`` and ``CH_CANCEL2`` read the sum of stage 1 and 2 for the most
+recent slot that has ended at the stage, and read 0 until the first slot has
+ended. For a strobe in cycle ``t``, the sums of the slot ending at its B
+replace the previous ones in cycle ``t + 42`` (stage 1) and ``t + 82``
+(stage 2). A read whose setup phase is in cycle ``t + 82`` or later returns
+both new sums.
 
 Hard clipper
 ~~~~~~~~~~~~
@@ -386,6 +422,66 @@ CFR bypass
 
 With ``CH_CTRL.CFR_EN`` low, ``z = x`` (the CFR input) and
 ``u = min(p(x), 2^31 - 1)``. No peak, overflow or clip is counted.
+
+Noise-shaped pulse
+~~~~~~~~~~~~~~~~~~
+
+With ``CFR_SHAPE.EN`` set, each stage uses a complex pulse made of one
+shifted and weighted prototype per carrier. Carrier ``k`` (0 to 3) has an
+enable, a frequency offset ``phi_k`` (``CAR_FREQ``), a prototype
+``P_(b_k)`` selected by ``CAR_CTRL.PROTO`` (``P_0`` is the ``PULSE1`` table
+and ``P_1`` the ``PULSE2`` table) and a weight ``a_(s,k)`` for each stage
+``s`` (``CAR_WEIGHT``). The taps are computed from the shadow copies into the
+shadow complex table, which ``CPULSE1`` and ``CPULSE2`` read.
+
+The sine table is ``Q[i] = round(32768 * sin(2*pi*i/1024))`` for i = 0..256,
+unsigned, so ``Q[0] = 0`` and ``Q[256] = 32768``. For a 10-bit phase index
+``n`` with ``q = n[9:8]`` and ``r = n[7:0]``, ``S(n)`` is ``Q[r]``,
+``Q[256 - r]``, ``-Q[r]`` and ``-Q[256 - r]`` for q = 0, 1, 2 and 3, and
+``C(n) = S((n + 256) mod 1024)``. Tap ``j`` (0 to 32) of stage ``s`` is::
+
+   p      = (phi_k * j) mod 2^24                 unsigned
+   n      = ((p + 2^13) >> 14) mod 1024
+   w      = (a_(s,k) * P_(b_k)[j]) >> 15         P signed, a unsigned
+   acc_re = sum over enabled carriers k of w * C(n)
+   acc_im = sum over enabled carriers k of w * S(n)
+   h_s(j) = (sat16((acc_re + 2^14) >> 15), sat16((acc_im + 2^14) >> 15))
+
+The sums are exact, and ``sat16`` limits to -32768..32767. With no carrier
+enabled every tap is 0. One enabled carrier with ``phi = 0``, weight 0x8000
+and ``PROTO = s - 1`` gives ``h_s(j) = (H[j], 0)`` with ``H`` the pulse table
+of stage ``s``.
+
+At a commit, the active complex table of stage ``s`` loads ``h_s`` from the
+shadow complex table when the shadow ``CFR_SHAPE.EN`` is 1, and
+``(H[j], 0)`` from the stage's pulse table otherwise. It follows the commit
+boundary by the peak index as the pulse table does (Allocators and pulse).
+With the shadow ``EN`` low no synthesis runs and no ``COMMIT`` is held, so
+every output and every cycle is that of the real pulse tables.
+
+Pulse synthesis and commit hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted write to ``CAR_CTRL``, ``CAR_FREQ``, ``CAR_WEIGHT``, ``PULSE1``,
+``PULSE2`` or ``CFR_SHAPE`` that leaves the shadow ``CFR_SHAPE.EN`` at 1
+starts the synthesis over and abandons a synthesis still running. If the
+write completes in cycle ``w``, ``COMMIT_STATUS.PULSE_STALE`` reads 1 from
+cycle ``w + 1``. The synthesis takes 272 cycles, and ``PULSE_STALE`` reads 0
+from cycle ``w + 273`` unless a later write has started another. A
+``CFR_SHAPE`` write that clears ``EN`` abandons a running synthesis, and
+``PULSE_STALE`` reads 0 from the cycle after the write completes.
+
+A ``COMMIT`` write whose setup cycle finds ``PULSE_STALE`` set is held with
+``PREADY`` low. The first cycle in which ``PULSE_STALE`` reads 0 is taken as
+its setup cycle, and it completes in the next cycle under the usual rules.
+The longest hold is 272 cycles: a ``COMMIT`` set up in cycle ``w + 1``
+completes in cycle ``w + 274`` instead of ``w + 2``. A commit with ``EN``
+set therefore always loads a complete synthesis of the shadow settings it
+commits.
+
+``CPULSE1`` and ``CPULSE2`` read while ``PULSE_STALE`` is set, or after a
+synthesis was abandoned by clearing ``EN``, return taps that are not
+defined.
 
 Actuator arithmetic
 -------------------
@@ -1334,6 +1430,16 @@ Outcome where requests meet
      - refused with ``PSLVERR``, the pending commit is unchanged
    * - shadow or pulse-table write while pending
      - refused with ``PSLVERR``, the register is unchanged
+   * - ``COMMIT`` write while ``PULSE_STALE`` is set
+     - held with ``PREADY`` low until ``PULSE_STALE`` reads 0, then served
+       as usual (Pulse synthesis and commit hold)
+   * - carrier, pulse-table or ``CFR_SHAPE`` write during a synthesis,
+       leaving ``EN`` set
+     - the synthesis starts over, ``PULSE_STALE`` stays set and reads 0
+       from 273 cycles after this write
+   * - ``CFR_SHAPE`` write clearing ``EN`` during a synthesis
+     - the synthesis is abandoned and ``PULSE_STALE`` reads 0 from the next
+       cycle
    * - shadow ready when a rollback of the chain is accepted
      - the ready shadow is dropped at the acceptance, so the boundary applies
        the rollback and no swap. A result of an init, image load or update
@@ -1584,7 +1690,7 @@ Global registers
      - ``COMMIT_STATUS``
      - RO
      - 0
-     - [15:0] ACTIVE_GEN, [16] PENDING
+     - [15:0] ACTIVE_GEN, [16] PENDING, [17] PULSE_STALE
    * - 0x010
      - ``CFR_THR1``
      - SH
@@ -1669,6 +1775,11 @@ Global registers
      - SH
      - 0x10
      - [11:0] TEMP_HYST, unsigned, 1/8 degree C; 0 is taken as 1
+   * - 0x058
+     - ``CFR_SHAPE``
+     - SH
+     - 0
+     - [0] EN, noise-shaped pulses (Noise-shaped pulse)
    * - 0x060
      - ``DMA_ADDR``
      - RW
@@ -1710,6 +1821,23 @@ Global registers
      - RO
      - 0
      - the events of the current cycle, same bits
+   * - 0x0A0 + 0x10k
+     - ``CAR_CTRL[k]``
+     - SH
+     - 0
+     - carrier k = 0..3: [0] ENABLE, [4] PROTO (0 selects ``PULSE1`` as
+       prototype, 1 selects ``PULSE2``)
+   * - 0x0A4 + 0x10k
+     - ``CAR_FREQ[k]``
+     - SH
+     - 0
+     - [23:0] frequency offset, signed, in cycles per sample times 2^24
+   * - 0x0A8 + 0x10k
+     - ``CAR_WEIGHT[k]``
+     - SH
+     - 0x80008000
+     - [15:0] stage 1 weight, [31:16] stage 2 weight, unsigned Q1.15
+       (0x8000 is 1.0)
    * - 0x080
      - ``FAULT_LO``
      - RO
@@ -1730,6 +1858,17 @@ Global registers
      - SH
      - 0
      - [15:0] stage 2 pulse ``H[k]``
+   * - 0x600 + 4k
+     - ``CPULSE1[k]``
+     - RO
+     - 0
+     - [15:0] real and [31:16] imaginary part of the stage 1 tap ``h_1(k)``
+       of the shadow complex table, k = 0..32
+   * - 0x700 + 4k
+     - ``CPULSE2[k]``
+     - RO
+     - 0
+     - the same for stage 2
 
 Chain registers
 ~~~~~~~~~~~~~~~
@@ -1820,6 +1959,16 @@ Chain ``c`` has its block at ``0x1000 + 0x40 * c``.
      - [0] DUE, [1] STEP_QUEUED, [2] STEP_STARTED (computing, building or ready),
        [3] HOLD, [4] HELD, [7:5] STEP_RESULT, [19:8] HOLD_T; HELD is sticky
        and cleared by ``CH_CMD.TEMP_CLEAR``
+   * - 0x34
+     - ``CH_CANCEL1``
+     - RO
+     - 0
+     - stage 1 cancellation energy of the last completed slot
+   * - 0x38
+     - ``CH_CANCEL2``
+     - RO
+     - 0
+     - stage 2 cancellation energy of the last completed slot
 
 ``CH_ENV`` writes are refused unless the chain's ``DPD_EN`` is low in both the
 shadow and the active copy, every offset is in -8..+8 and not 0, and the two
@@ -1855,8 +2004,10 @@ coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
 commands ignore ``DMA_LEN``, and a capture command naming an input that the
 build does not have exports input 0. A metrics export writes one beat per
-chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. Write responses other than
-OKAY abort the command in the same way.
+chain: ``{CH_OBS, CH_UPDATES, CH_POWER, CH_ERR}``. The beat is full, so the
+cancellation energy sums are not exported and are read from ``CH_CANCEL1``
+and ``CH_CANCEL2``. Write responses other than OKAY abort the command in the
+same way.
 
 A table load reads 320 bytes in the image format into a staging buffer and,
 when every beat has arrived with OKAY, writes them into point POINT of chain

@@ -6,9 +6,11 @@ dv/tb/gd_tb_pkg.sv
 dv/tests/gd_top_tests.sv
 dv/model/gd_model.c
 dv/model/gd_model_temp.c
+dv/model/gd_model_shape.c
 dv/plant/gd_plant.c
 dv/plant/gd_plant_pkg.sv
 dv/tests/cfr_target_test.sv
+dv/tests/cfr_carriers_test.sv
 dv/tests/loop_test.sv
 dv/tests/loop_case_test.sv
 dv/tests/loop_temp_test.sv

@@ -133,8 +133,10 @@ module gd_top #(
   wire [1:0] cfr_win1;
   wire [1:0] cfr_win2;
   wire [15:0] clip_level;
-  wire [`GD_PULSE_BITS-1:0] pulse1;
-  wire [`GD_PULSE_BITS-1:0] pulse2;
+  wire [`GD_CPULSE_BITS-1:0] cpulse1;
+  wire [`GD_CPULSE_BITS-1:0] cpulse2;
+  wire [CHAIN_W-1:0] cancel_chain;
+  wire [63:0] cancel;
   wire [N-1:0] ch_enable;
   wire [N-1:0] ch_cfr_en;
   wire [N-1:0] ch_dpd_en;
@@ -227,8 +229,8 @@ module gd_top #(
       .s_cfr_win1      (cfr_win1),
       .s_cfr_win2      (cfr_win2),
       .s_clip_level    (clip_level),
-      .s_pulse1        (pulse1),
-      .s_pulse2        (pulse2),
+      .s_cpulse1       (cpulse1),
+      .s_cpulse2       (cpulse2),
       .s_ch_enable     (ch_enable),
       .s_ch_cfr_en     (ch_cfr_en),
       .s_ch_dpd_en     (ch_dpd_en),
@@ -277,7 +279,9 @@ module gd_top #(
       .m_clip_hit      (clip_hit),
       .m_ovf           (ovf),
       .m_sat_hit       (sat_hit),
-      .m_pwr           (pwr)
+      .m_pwr           (pwr),
+      .s_cancel_chain  (cancel_chain),
+      .m_cancel        (cancel)
   );
 
   // observation loop
@@ -655,8 +659,10 @@ module gd_top #(
       .m_cfr_win1        (cfr_win1),
       .m_cfr_win2        (cfr_win2),
       .m_clip_level      (clip_level),
-      .m_pulse1          (pulse1),
-      .m_pulse2          (pulse2),
+      .m_cpulse1         (cpulse1),
+      .m_cpulse2         (cpulse2),
+      .m_cancel_chain    (cancel_chain),
+      .s_cancel          (cancel),
       .m_temp_base       (temp_base),
       .m_temp_step       (temp_step),
       .m_temp_hyst       (temp_hyst),
