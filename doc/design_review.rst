@@ -9,8 +9,10 @@ and the runs that closed them, rows 46 to 52 from the review of the plan
 for temperature-indexed coefficient interpolation, made in the same way
 before its design work, rows 53 to 66 from the closed-loop runs, from
 comparing the design with the reference model, from readings of the RTL
-and the specification after them and from the layout, and rows 67 and 68
-from a review of the rule for the recheck after a failed verdict. Each row
+and the specification after them and from the layout, rows 67 and 68
+from a review of the rule for the recheck after a failed verdict, and rows 69
+to 71 from the review of the plan for per-carrier noise-shaped CFR, made
+before its design work. Each row
 gives the failing case, its severity, the change made to the plan or the
 reason for none, and the test or run that covers it. A row whose test does
 not exist yet says so.
@@ -813,9 +815,9 @@ listed here with its fix, including one that turned out to lie in the test.
        variants and both share settings, with the verdict recheck, the flag
        and the force free inputs, proved with no expected counterexample,
        and the same properties in ``gd_obs_sva``. ``obs_sched`` and its
-       builds with directed cases of the rule. A top-level test of repeated
-       software rollbacks on three chains with the fourth picked within the
-       bound, written by verification and not run here
+       builds with directed cases of the rule. ``sched_rollback_cycle`` and
+       its two-input build, which cycle three chains through software
+       rollbacks and check every wait of the others against the pick bound
    * - 68
      - The two-input revisit figure cannot hold across a failed verdict.
        Without one the two-input bound is 2.02 M cycles. A failed verdict
@@ -829,6 +831,49 @@ listed here with its fix, including one that turned out to lie in the test.
        one input, inside 4 M, and ``36 * 54,000 + 2 * 184,320`` =
        2,312,640 with two, which stays a known issue. The target for
        intervals without a failed verdict is unchanged.
-     - the 64-chain revisit runs of both variants with a planted failed
-       verdict, the interval of that chain reported beside the bound,
-       written by verification and not run here
+     - ``loop_case_revisit_verdict`` and its two-input build at 4 chains,
+       with a planted failed verdict and that chain's interval checked
+       against the bound. The 64-chain runs of both variants with a planted
+       failed verdict (``loop_n64_revisit_verdict_obs1`` and ``_obs2`` of
+       ``make loop64``) are written and have not been run
+   * - 69
+     - A ``COMMIT`` could be taken before the pulse synthesis was seen
+       running. A carrier weight write completes in cycle ``w`` and the
+       ``COMMIT`` follows at once. With registered unit outputs the
+       synthesizer sees its start in ``w + 1`` and its busy flag would reach
+       the register file in ``w + 2``, when the ``COMMIT`` completes without
+       a hold. A strobe before the synthesis ends then loads a half-built
+       pulse for a whole slot.
+     - high
+     - ``gd_regs`` sets ``PULSE_STALE`` in the cycle the triggering write
+       completes, restarts the synthesis with a new tag on every such write
+       and clears the bit only on the done that carries the latest tag. The
+       ``COMMIT`` hold tests that bit in ``gd_regs`` itself.
+     - ``shape_commit`` (a ``COMMIT`` in the cycle after a carrier write
+       with a strobe during the synthesis, a restart, an abandoned
+       synthesis), ``regs_n4`` and ``regs_n64``, the hold assertions of
+       ``gd_regs_sva``
+   * - 70
+     - The latency spare that the plan relied on was already spent. The
+       specification's segments add up to 96 cycles, so one more cycle per
+       CFR stage for the complex product would give 98 and move every
+       output of release 1.0.
+     - medium
+     - The four real products of the complex tap are made side by side in
+       the stage that made two, with the conjugate of the taps before the
+       peak folded into the tap select. The chain latency stays 96 cycles.
+     - latency checks of every top-level test with the shape on and off
+       (``shape_random`` measures it in both), ``cfr_unit``, the 64-chain
+       synthesis of the complex allocators (``make synth``)
+   * - 71
+     - The ``COMMIT`` hold changed the behavior of release 1.0 with the
+       feature off. A sequence that writes a pulse tap and ``COMMIT`` two
+       cycles later with a strobe 50 cycles on would be held for about 270
+       cycles and miss that strobe.
+     - medium
+     - The synthesis runs, and a ``COMMIT`` is held, only while the shadow
+       ``CFR_SHAPE.EN`` is set. With it low a commit keeps the timing of
+       release 1.0.
+     - every top-level test of release 1.0 unchanged with the shape off,
+       ``corner_commit_strobe`` among them, ``regs_n4`` (a pulse write and a
+       ``COMMIT`` with the shape off, no hold)
