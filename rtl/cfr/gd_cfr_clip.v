@@ -49,7 +49,8 @@ module gd_cfr_clip (
   reg  [    POWER_W-2:0] square_q_reg;
   reg  [    POWER_W-1:0] power_reg;
   reg  [  `GD_ENV_W-1:0] env_reg;
-  reg  [UNITY_SHIFT-1:0] scale_reg;
+  reg  [UNITY_SHIFT-1:0] scale_low_reg;
+  reg                    scale_full_reg;
   reg  [   `GD_IQ_W-1:0] data_reg;
   reg                    hit_reg;
 
@@ -161,9 +162,14 @@ module gd_cfr_clip (
   wire [UNITY_SHIFT-1:0] scale_low = scale_down[UNITY_SHIFT-1:0];
   wire scale_full = |(scale & full_mask);
 
+  // the saturation is applied after the register, because the multiply and the overflow
+  // test leave no room for the select in front of it
   always @(posedge clk) begin
-    scale_reg <= scale_full ? SCALE_MAX : scale_low;
+    scale_low_reg  <= scale_low;
+    scale_full_reg <= scale_full;
   end
+
+  wire [UNITY_SHIFT-1:0] scale_sat = scale_full_reg ? SCALE_MAX : scale_low_reg;
 
   // clipped sample
   gd_delay #(
@@ -180,7 +186,7 @@ module gd_cfr_clip (
   wire [`GD_IQ_W-1:0] data_live = (fill_reg >= DEPTH_SCALE) ? data_late : {`GD_IQ_W{1'b0}};
   wire signed [SAMPLE_W-1:0] late_i = $signed(data_live[SAMPLE_W-1:0]);
   wire signed [SAMPLE_W-1:0] late_q = $signed(data_live[2*SAMPLE_W-1:SAMPLE_W]);
-  wire signed [UNITY_SHIFT:0] scale_signed = $signed({1'b0, scale_reg});
+  wire signed [UNITY_SHIFT:0] scale_signed = $signed({1'b0, scale_sat});
   // the scale is below one, so the fraction and the top bit are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [SAMPLE_W+UNITY_SHIFT:0] clip_i = late_i * scale_signed;
