@@ -500,27 +500,33 @@ module gd_solve #(
 
   // factorization side
 
-  wire                           prep_done;
-  wire                           prep_rd_en;
-  wire [                    9:0] prep_rd_entry;
-  wire [         NUM_COLS*8-1:0] shift_u;
-  wire [         NUM_COLS*8-1:0] shift_r;
-  wire [      NUM_COLS*FX_W-1:0] diag_u;
-  wire [      NUM_COLS*FX_W-1:0] diag_r;
-  wire [  (NUM_COLS-1)*FX_W-1:0] threshold;
-  wire [                    4:0] guard;
-  wire                           chol_done;
-  wire                           rank_fail;
-  wire                           chol_rd_en;
-  wire [                    9:0] chol_rd_entry;
-  wire [(NUM_COLS-1)*2*FX_W-1:0] solution;
-  wire                           update_done;
-  wire                           bound_fail;
-  wire                           store_rd_valid;
-  wire [            2*ACC_W-1:0] store_rd_data;
-  reg                            prep_start_reg;
-  reg                            chol_start_reg;
-  reg                            update_start_reg;
+  wire               prep_done;
+  wire               prep_rd_en;
+  wire [        9:0] prep_rd_entry;
+  wire               scale_valid;
+  wire [        5:0] scale_index;
+  wire [        7:0] scale_shift_u;
+  wire [        7:0] scale_shift_r;
+  wire [   FX_W-1:0] scale_diag_u;
+  wire [   FX_W-1:0] scale_diag_r;
+  wire [   FX_W-1:0] scale_threshold;
+  wire               scale_keep;
+  wire [        5:0] scale_exp;
+  wire [        4:0] guard;
+  wire               chol_done;
+  wire               rank_fail;
+  wire               chol_rd_en;
+  wire [        9:0] chol_rd_entry;
+  wire               solution_valid;
+  wire [        5:0] solution_index;
+  wire [ 2*FX_W-1:0] solution_data;
+  wire               update_done;
+  wire               bound_fail;
+  wire               store_rd_valid;
+  wire [2*ACC_W-1:0] store_rd_data;
+  reg                prep_start_reg;
+  reg                chol_start_reg;
+  reg                update_start_reg;
 
   gd_solve_store #(
       .NUM_BANKS(NUM_GROUPS),
@@ -542,24 +548,28 @@ module gd_solve #(
       .ACC_W   (ACC_W),
       .FX_W    (FX_W)
   ) u_prep (
-      .clk        (clk),
-      .rst_n      (prep_reset_n),
-      .s_start    (prep_start_reg),
-      .m_done     (prep_done),
-      .s_tikh     (job_tikh_reg),
-      .s_pivot    (job_pivot_reg),
-      .s_keep     (job_keep_reg),
-      .s_col_exp  (job_col_exp_reg),
-      .m_rd_en    (prep_rd_en),
-      .m_rd_entry (prep_rd_entry),
-      .s_rd_valid (store_rd_valid && fact_state_reg == FACT_PREP),
-      .s_rd_data  (store_rd_data[ACC_W-1:0]),
-      .m_shift_u  (shift_u),
-      .m_shift_r  (shift_r),
-      .m_diag_u   (diag_u),
-      .m_diag_r   (diag_r),
-      .m_threshold(threshold),
-      .m_guard    (guard)
+      .clk            (clk),
+      .rst_n          (prep_reset_n),
+      .s_start        (prep_start_reg),
+      .m_done         (prep_done),
+      .s_tikh         (job_tikh_reg),
+      .s_pivot        (job_pivot_reg),
+      .s_keep         (job_keep_reg),
+      .s_col_exp      (job_col_exp_reg),
+      .m_rd_en        (prep_rd_en),
+      .m_rd_entry     (prep_rd_entry),
+      .s_rd_valid     (store_rd_valid && fact_state_reg == FACT_PREP),
+      .s_rd_data      (store_rd_data[ACC_W-1:0]),
+      .m_col_valid    (scale_valid),
+      .m_col_index    (scale_index),
+      .m_col_shift_u  (scale_shift_u),
+      .m_col_shift_r  (scale_shift_r),
+      .m_col_diag_u   (scale_diag_u),
+      .m_col_diag_r   (scale_diag_r),
+      .m_col_threshold(scale_threshold),
+      .m_col_keep     (scale_keep),
+      .m_col_exp      (scale_exp),
+      .m_guard        (guard)
   );
 
   gd_solve_chol #(
@@ -567,23 +577,27 @@ module gd_solve #(
       .ACC_W   (ACC_W),
       .FX_W    (FX_W)
   ) u_chol (
-      .clk        (clk),
-      .rst_n      (chol_reset_n),
-      .s_start    (chol_start_reg),
-      .m_done     (chol_done),
-      .m_rank_fail(rank_fail),
-      .s_shift_u  (shift_u),
-      .s_shift_r  (shift_r),
-      .s_diag_u   (diag_u),
-      .s_diag_r   (diag_r),
-      .s_threshold(threshold),
-      .s_guard    (guard),
-      .s_keep     (job_keep_reg),
-      .m_rd_en    (chol_rd_en),
-      .m_rd_entry (chol_rd_entry),
-      .s_rd_valid (store_rd_valid && fact_state_reg == FACT_CHOL),
-      .s_rd_data  (store_rd_data),
-      .m_y        (solution)
+      .clk            (clk),
+      .rst_n          (chol_reset_n),
+      .s_start        (chol_start_reg),
+      .m_done         (chol_done),
+      .m_rank_fail    (rank_fail),
+      .s_col_valid    (scale_valid),
+      .s_col_index    (scale_index),
+      .s_col_shift_u  (scale_shift_u),
+      .s_col_shift_r  (scale_shift_r),
+      .s_col_diag_u   (scale_diag_u),
+      .s_col_diag_r   (scale_diag_r),
+      .s_col_threshold(scale_threshold),
+      .s_col_keep     (scale_keep),
+      .s_guard        (guard),
+      .m_rd_en        (chol_rd_en),
+      .m_rd_entry     (chol_rd_entry),
+      .s_rd_valid     (store_rd_valid && fact_state_reg == FACT_CHOL),
+      .s_rd_data      (store_rd_data),
+      .m_y_valid      (solution_valid),
+      .m_y_index      (solution_index),
+      .m_y_data       (solution_data)
   );
 
   wire              upd_rd_en;
@@ -599,24 +613,28 @@ module gd_solve #(
       .NUM_COLS(NUM_COLS),
       .FX_W    (FX_W)
   ) u_update (
-      .clk         (clk),
-      .rst_n       (update_reset_n),
-      .s_start     (update_start_reg),
-      .m_done      (update_done),
-      .m_bound_fail(bound_fail),
-      .s_y         (solution),
-      .s_guard     (guard),
-      .s_shift_r   (shift_r),
-      .s_col_exp   (job_col_exp_reg),
-      .s_keep      (job_keep_reg),
-      .s_mu_shift  (job_mu_shift_reg),
-      .s_bound     (job_bound_reg),
-      .m_rd_en     (upd_rd_en),
-      .m_rd_addr   (upd_rd_addr),
-      .s_rd_data   (upd_rd_data),
-      .m_wr_en     (upd_wr_en),
-      .m_wr_addr   (upd_wr_addr),
-      .m_wr_data   (upd_wr_data)
+      .clk          (clk),
+      .rst_n        (update_reset_n),
+      .s_start      (update_start_reg),
+      .m_done       (update_done),
+      .m_bound_fail (bound_fail),
+      .s_col_valid  (scale_valid),
+      .s_col_index  (scale_index),
+      .s_col_shift_r(scale_shift_r),
+      .s_col_keep   (scale_keep),
+      .s_col_exp    (scale_exp),
+      .s_y_valid    (solution_valid),
+      .s_y_index    (solution_index),
+      .s_y_data     (solution_data),
+      .s_guard      (guard),
+      .s_mu_shift   (job_mu_shift_reg),
+      .s_bound      (job_bound_reg),
+      .m_rd_en      (upd_rd_en),
+      .m_rd_addr    (upd_rd_addr),
+      .s_rd_data    (upd_rd_data),
+      .m_wr_en      (upd_wr_en),
+      .m_wr_addr    (upd_wr_addr),
+      .m_wr_data    (upd_wr_data)
   );
 
   // coefficient slots and the update job

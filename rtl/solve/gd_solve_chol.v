@@ -9,14 +9,16 @@ module gd_solve_chol #(
     output wire m_done,
     output wire m_rank_fail,
 
-    // scaling from the preparation
-    input wire [       NUM_COLS*8-1:0] s_shift_u,
-    input wire [       NUM_COLS*8-1:0] s_shift_r,
-    input wire [    NUM_COLS*FX_W-1:0] s_diag_u,
-    input wire [    NUM_COLS*FX_W-1:0] s_diag_r,
-    input wire [(NUM_COLS-1)*FX_W-1:0] s_threshold,
-    input wire [                  4:0] s_guard,
-    input wire [         NUM_COLS-2:0] s_keep,
+    // scaling from the preparation, one column per cycle
+    input wire            s_col_valid,
+    input wire [     5:0] s_col_index,
+    input wire [     7:0] s_col_shift_u,
+    input wire [     7:0] s_col_shift_r,
+    input wire [FX_W-1:0] s_col_diag_u,
+    input wire [FX_W-1:0] s_col_diag_r,
+    input wire [FX_W-1:0] s_col_threshold,
+    input wire            s_col_keep,
+    input wire [     4:0] s_guard,
 
     // store read
     output wire               m_rd_en,
@@ -24,8 +26,10 @@ module gd_solve_chol #(
     input  wire               s_rd_valid,
     input  wire [2*ACC_W-1:0] s_rd_data,
 
-    // solution, 30 fraction bits, scaled by 2^-guard
-    output wire [(NUM_COLS-1)*2*FX_W-1:0] m_y
+    // solution, one row per cycle as it is found, 30 fraction bits, scaled by 2^-guard
+    output wire              m_y_valid,
+    output wire [       5:0] m_y_index,
+    output wire [2*FX_W-1:0] m_y_data
 );
 
   localparam NUM_UNITS = 8;
@@ -69,25 +73,81 @@ module gd_solve_chol #(
     end
   endfunction
 
-  integer                      unit;
+  integer                     unit;
+
+  // scaling of the job, kept per column
+  wire    [   NUM_COLS*8-1:0] shift_u;
+  wire    [   NUM_COLS*8-1:0] shift_r;
+  wire    [NUM_COLS*FX_W-1:0] diag_u;
+  wire    [NUM_COLS*FX_W-1:0] diag_r;
+  wire    [NUM_FACT*FX_W-1:0] threshold;
+  wire    [     NUM_FACT-1:0] keep;
+  reg     [              4:0] guard_reg;
+
+  always @(posedge clk) begin
+    guard_reg <= s_guard;
+  end
+
+  genvar col;
+  generate
+    for (col = 0; col < NUM_COLS; col = col + 1) begin : g_col
+      reg [7:0] shift_u_reg;
+      reg [7:0] shift_r_reg;
+      reg [FX_W-1:0] diag_u_reg;
+      reg [FX_W-1:0] diag_r_reg;
+
+      always @(posedge clk) begin
+        if (s_col_valid && s_col_index == col) begin
+          shift_u_reg <= s_col_shift_u;
+          shift_r_reg <= s_col_shift_r;
+          diag_u_reg  <= s_col_diag_u;
+          diag_r_reg  <= s_col_diag_r;
+        end
+      end
+
+      assign shift_u[col*8+:8] = shift_u_reg;
+      assign shift_r[col*8+:8] = shift_r_reg;
+      assign diag_u[col*FX_W+:FX_W] = diag_u_reg;
+      assign diag_r[col*FX_W+:FX_W] = diag_r_reg;
+
+      if (col < NUM_FACT) begin : g_fact
+        reg [FX_W-1:0] threshold_reg;
+        reg keep_reg;
+
+        always @(posedge clk) begin
+          if (s_col_valid && s_col_index == col) begin
+            threshold_reg <= s_col_threshold;
+            keep_reg <= s_col_keep;
+          end
+        end
+
+        assign threshold[col*FX_W+:FX_W] = threshold_reg;
+        assign keep[col] = keep_reg;
+      end
+    end
+  endgenerate
 
   // results of the post stage
-  wire    [NUM_FACT*CPX_W-1:0] z_bus;
-  wire    [NUM_FACT*CPX_W-1:0] y_bus;
-  wire    [              63:0] y_valid;
-  wire    [               1:0] write_dec;
-  wire    [               1:0] root_dec;
-  wire                         rank_fail;
+  wire [NUM_FACT*CPX_W-1:0] z_bus;
+  wire [NUM_FACT*CPX_W-1:0] y_bus;
+  wire [              63:0] y_valid;
+  wire [               1:0] write_dec;
+  wire [               1:0] root_dec;
+  wire                      rank_fail;
 
   // index space padded to 64 rows
-  wire    [      64*CPX_W-1:0] y_pad = {{((64 - NUM_FACT) * CPX_W) {1'b0}}, y_bus};
-  wire    [      64*CPX_W-1:0] z_pad = {{((64 - NUM_FACT) * CPX_W) {1'b0}}, z_bus};
+  wire [      64*CPX_W-1:0] y_pad = {{((64 - NUM_FACT) * CPX_W) {1'b0}}, y_bus};
+  wire [      64*CPX_W-1:0] z_pad = {{((64 - NUM_FACT) * CPX_W) {1'b0}}, z_bus};
 
   // prefetch of the scaled sums
-  wire                         conv_valid_reg;
-  wire    [               2:0] conv_unit_reg;
-  wire    [         CPX_W-1:0] conv_data_reg;
-  wire    [     NUM_UNITS-1:0] a_pop;
+  wire                      fetch_rd_en;
+  wire [               9:0] fetch_rd_entry;
+  reg                       rd_en_reg;
+  reg  [               9:0] rd_entry_reg;
+  wire                      conv_valid_reg;
+  wire [               2:0] conv_unit_reg;
+  wire [         CPX_W-1:0] conv_data_reg;
+  wire [     NUM_UNITS-1:0] a_pop;
 
   gd_solve_fetch #(
       .NUM_COLS(NUM_COLS),
@@ -97,13 +157,13 @@ module gd_solve_chol #(
       .clk        (clk),
       .rst_n      (rst_n),
       .s_start    (s_start),
-      .s_shift_u  (s_shift_u),
-      .s_shift_r  (s_shift_r),
-      .s_diag_u   (s_diag_u),
-      .s_diag_r   (s_diag_r),
-      .s_keep     (s_keep),
-      .m_rd_en    (m_rd_en),
-      .m_rd_entry (m_rd_entry),
+      .s_shift_u  (shift_u),
+      .s_shift_r  (shift_r),
+      .s_diag_u   (diag_u),
+      .s_diag_r   (diag_r),
+      .s_keep     (keep),
+      .m_rd_en    (fetch_rd_en),
+      .m_rd_entry (fetch_rd_entry),
       .s_rd_valid (s_rd_valid),
       .s_rd_data  (s_rd_data),
       .s_pop      (a_pop),
@@ -111,6 +171,13 @@ module gd_solve_chol #(
       .m_push_unit(conv_unit_reg),
       .m_push_data(conv_data_reg)
   );
+
+  // store reads leave through a register, which the fetch counts in its read delay
+  always @(posedge clk) begin
+    if (!rst_n) rd_en_reg <= 1'b0;
+    else rd_en_reg <= fetch_rd_en;
+    rd_entry_reg <= fetch_rd_entry;
+  end
 
   // sequencer of the dot products
 
@@ -482,8 +549,8 @@ module gd_solve_chol #(
     for (unit = 0; unit < NUM_UNITS; unit = unit + 1) begin
       if (unit == 0 && mac_tag[TAG_W-1]) begin
         minuend[unit] = {
-          $signed(z_pad[bs_result_row*CPX_W+FX_W+:FX_W]) >>> s_guard,
-          $signed(z_pad[bs_result_row*CPX_W+:FX_W]) >>> s_guard
+          $signed(z_pad[bs_result_row*CPX_W+FX_W+:FX_W]) >>> guard_reg,
+          $signed(z_pad[bs_result_row*CPX_W+:FX_W]) >>> guard_reg
         };
       end else begin
         minuend[unit] = a_data[unit*CPX_W+:CPX_W];
@@ -532,8 +599,8 @@ module gd_solve_chol #(
       .clk         (clk),
       .rst_n       (rst_n),
       .s_start     (s_start),
-      .s_threshold (s_threshold),
-      .s_keep      (s_keep),
+      .s_threshold (threshold),
+      .s_keep      (keep),
       .m_rank_fail (rank_fail),
       .s_head_valid(o_valid),
       .s_head_data (o_data),
@@ -545,6 +612,9 @@ module gd_solve_chol #(
       .m_z         (z_bus),
       .m_y         (y_bus),
       .m_y_valid   (y_valid),
+      .m_y_wr_en   (m_y_valid),
+      .m_y_wr_row  (m_y_index),
+      .m_y_wr_data (m_y_data),
       .m_write_done(write_dec),
       .m_root_done (root_dec)
   );
@@ -600,7 +670,8 @@ module gd_solve_chol #(
 
   assign m_done = done_reg;
   assign m_rank_fail = rank_fail;
-  assign m_y = y_bus;
+  assign m_rd_en = rd_en_reg;
+  assign m_rd_entry = rd_entry_reg;
 
 
 endmodule

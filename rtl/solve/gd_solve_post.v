@@ -26,6 +26,9 @@ module gd_solve_post #(
     output wire [(NUM_COLS-1)*2*FX_W-1:0] m_z,
     output wire [(NUM_COLS-1)*2*FX_W-1:0] m_y,
     output wire [                   63:0] m_y_valid,
+    output wire                           m_y_wr_en,
+    output wire [                    5:0] m_y_wr_row,
+    output wire [             2*FX_W-1:0] m_y_wr_data,
     output reg  [                    1:0] m_write_done,
     output reg  [                    1:0] m_root_done
 );
@@ -237,15 +240,21 @@ module gd_solve_post #(
   reg  [      CPX_W-1:0] z_reg                                                     [0:NUM_FACT-1];
   reg  [           63:0] y_valid_reg;
 
+  reg                    y_wr_en_reg;
+  reg  [            5:0] y_wr_row_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_en_reg <= 1'b0;
+      wr_en_reg   <= 1'b0;
+      y_wr_en_reg <= 1'b0;
     end else begin
-      wr_en_reg <= pm_done && !pm_bsub;
+      wr_en_reg   <= pm_done && !pm_bsub;
+      y_wr_en_reg <= pm_done && pm_bsub;
     end
-    wr_bank_reg <= pm_row[2:0];
-    wr_addr_reg <= {pm_pass, row_base(pm_row) + {1'b0, pm_col}};
-    wr_data_reg <= pm_value;
+    y_wr_row_reg <= pm_row;
+    wr_bank_reg  <= pm_row[2:0];
+    wr_addr_reg  <= {pm_pass, row_base(pm_row) + {1'b0, pm_col}};
+    wr_data_reg  <= pm_value;
     if (pm_done && !pm_bsub && pm_pass && pm_row == NUM_FACT) z_reg[pm_col] <= pm_value;
     if (pm_done && pm_bsub) y_reg[pm_row] <= pm_value;
   end
@@ -282,6 +291,9 @@ module gd_solve_post #(
   assign m_wr_addr = wr_addr_reg;
   assign m_wr_data = wr_data_reg;
   assign m_y_valid = y_valid_reg;
+  assign m_y_wr_en = y_wr_en_reg;
+  assign m_y_wr_row = y_wr_row_reg;
+  assign m_y_wr_data = wr_data_reg;
 
   genvar out;
   generate

@@ -20,13 +20,17 @@ module gd_solve_prep #(
     input  wire             s_rd_valid,
     input  wire [ACC_W-1:0] s_rd_data,
 
-    // scaling of both factorizations
-    output wire [       NUM_COLS*8-1:0] m_shift_u,
-    output wire [       NUM_COLS*8-1:0] m_shift_r,
-    output wire [    NUM_COLS*FX_W-1:0] m_diag_u,
-    output wire [    NUM_COLS*FX_W-1:0] m_diag_r,
-    output wire [(NUM_COLS-1)*FX_W-1:0] m_threshold,
-    output wire [                  4:0] m_guard
+    // scaling of both factorizations, one column per cycle
+    output wire            m_col_valid,
+    output wire [     5:0] m_col_index,
+    output wire [     7:0] m_col_shift_u,
+    output wire [     7:0] m_col_shift_r,
+    output wire [FX_W-1:0] m_col_diag_u,
+    output wire [FX_W-1:0] m_col_diag_r,
+    output wire [FX_W-1:0] m_col_threshold,
+    output wire            m_col_keep,
+    output wire [     5:0] m_col_exp,
+    output wire [     4:0] m_guard
 );
 
   localparam MANT_W = 34;
@@ -104,11 +108,15 @@ module gd_solve_prep #(
   reg signed [EXP_W-1:0] lambda_min_reg;
   reg lambda_found_reg;
 
-  reg signed [7:0] shift_u_reg[0:LAST_COL];
-  reg signed [7:0] shift_r_reg[0:LAST_COL];
-  reg [FX_W-1:0] diag_u_reg[0:LAST_COL];
-  reg [FX_W-1:0] diag_r_reg[0:LAST_COL];
-  reg [FX_W-1:0] threshold_arr_reg[0:LAST_COL-1];
+  reg out_valid_reg;
+  reg [5:0] out_index_reg;
+  reg signed [7:0] out_shift_u_reg;
+  reg signed [7:0] out_shift_r_reg;
+  reg [FX_W-1:0] out_diag_u_reg;
+  reg [FX_W-1:0] out_diag_r_reg;
+  reg [FX_W-1:0] out_threshold_reg;
+  reg out_keep_reg;
+  reg [5:0] out_exp_reg;
   reg [4:0] guard_reg;
   reg [MANT_W-1:0] op_mant_reg;
   reg [5:0] op_exp_reg;
@@ -162,11 +170,13 @@ module gd_solve_prep #(
       rd_col_reg <= 6'd0;
       rd_entry_reg <= 10'd0;
       rd_en_reg <= 1'b0;
+      out_valid_reg <= 1'b0;
       max_found_reg <= 1'b0;
       lambda_found_reg <= 1'b0;
       guard_reg <= 5'd0;
     end else begin
       rd_en_reg <= 1'b0;
+      out_valid_reg <= (state_reg == STATE_WRITE);
       case (state_reg)
         STATE_IDLE: begin
           if (s_start) begin
@@ -234,22 +244,25 @@ module gd_solve_prep #(
         end
 
         STATE_WRITE: begin
+          out_index_reg <= col_reg;
+          out_keep_reg  <= cur_live;
+          out_exp_reg   <= cur_col_exp;
           if (!cur_live && !cur_is_e) begin
-            shift_u_reg[col_reg] <= SHIFT_ONE;
-            shift_r_reg[col_reg] <= SHIFT_ONE;
-            diag_u_reg[col_reg] <= FX_ONE;
-            diag_r_reg[col_reg] <= FX_ONE;
-            threshold_arr_reg[col_reg] <= {FX_W{1'b0}};
+            out_shift_u_reg   <= SHIFT_ONE;
+            out_shift_r_reg   <= SHIFT_ONE;
+            out_diag_u_reg    <= FX_ONE;
+            out_diag_r_reg    <= FX_ONE;
+            out_threshold_reg <= {FX_W{1'b0}};
           end else begin
-            shift_u_reg[col_reg] <= cur_zero ? SHIFT_ONE : SHIFT_ONE + shift_u_exp_reg;
-            diag_u_reg[col_reg]  <= cur_diag_u;
-            if (!cur_is_e) threshold_arr_reg[col_reg] <= threshold_reg;
+            out_shift_u_reg   <= cur_zero ? SHIFT_ONE : SHIFT_ONE + shift_u_exp_reg;
+            out_diag_u_reg    <= cur_diag_u;
+            out_threshold_reg <= threshold_reg;
             if (sum_mant_reg == {(MANT_W + 1) {1'b0}}) begin
-              shift_r_reg[col_reg] <= SHIFT_ONE;
-              diag_r_reg[col_reg]  <= {FX_W{1'b0}};
+              out_shift_r_reg <= SHIFT_ONE;
+              out_diag_r_reg  <= {FX_W{1'b0}};
             end else begin
-              shift_r_reg[col_reg] <= SHIFT_ONE - norm_half[7:0];
-              diag_r_reg[col_reg]  <= norm_diag;
+              out_shift_r_reg <= SHIFT_ONE - norm_half[7:0];
+              out_diag_r_reg  <= norm_diag;
             end
             if (cur_live && use_lambda && (!lambda_found_reg || lambda_scaled < lambda_min_reg)) begin
               lambda_min_reg   <= lambda_scaled;
@@ -297,17 +310,14 @@ module gd_solve_prep #(
   assign m_rd_entry = rd_entry_reg;
   assign m_guard = guard_reg;
 
-  genvar out;
-  generate
-    for (out = 0; out < NUM_COLS; out = out + 1) begin : g_out
-      assign m_shift_u[out*8+:8] = shift_u_reg[out];
-      assign m_shift_r[out*8+:8] = shift_r_reg[out];
-      assign m_diag_u[out*FX_W+:FX_W] = diag_u_reg[out];
-      assign m_diag_r[out*FX_W+:FX_W] = diag_r_reg[out];
-      if (out < NUM_COLS - 1) begin : g_threshold
-        assign m_threshold[out*FX_W+:FX_W] = threshold_arr_reg[out];
-      end
-    end
-  endgenerate
+  assign m_col_valid = out_valid_reg;
+  assign m_col_index = out_index_reg;
+  assign m_col_shift_u = out_shift_u_reg;
+  assign m_col_shift_r = out_shift_r_reg;
+  assign m_col_diag_u = out_diag_u_reg;
+  assign m_col_diag_r = out_diag_r_reg;
+  assign m_col_threshold = out_threshold_reg;
+  assign m_col_keep = out_keep_reg;
+  assign m_col_exp = out_exp_reg;
 
 endmodule

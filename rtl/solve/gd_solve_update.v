@@ -10,14 +10,21 @@ module gd_solve_update #(
     output wire m_done,
     output wire m_bound_fail,
 
-    // solution and its scaling
-    input wire [(NUM_COLS-1)*2*FX_W-1:0] s_y,
-    input wire [                    4:0] s_guard,
-    input wire [         NUM_COLS*8-1:0] s_shift_r,
-    input wire [         NUM_COLS*6-1:0] s_col_exp,
-    input wire [           NUM_COLS-2:0] s_keep,
-    input wire [                    1:0] s_mu_shift,
-    input wire [                   31:0] s_bound,
+    // scaling from the preparation, one column per cycle
+    input wire       s_col_valid,
+    input wire [5:0] s_col_index,
+    input wire [7:0] s_col_shift_r,
+    input wire       s_col_keep,
+    input wire [5:0] s_col_exp,
+
+    // solution, one row per cycle
+    input wire              s_y_valid,
+    input wire [       5:0] s_y_index,
+    input wire [2*FX_W-1:0] s_y_data,
+
+    input wire [ 4:0] s_guard,
+    input wire [ 1:0] s_mu_shift,
+    input wire [31:0] s_bound,
 
     // active set in, new set out, same slot
     output wire                       m_rd_en,
@@ -75,6 +82,50 @@ module gd_solve_update #(
     end
   endfunction
 
+  // solution and scaling of the job, kept per column
+  wire [NUM_COEF*CPX_W-1:0] y_all;
+  wire [NUM_COLS*8-1:0] shift_r_all;
+  wire [NUM_COLS*6-1:0] col_exp_all;
+  wire [NUM_COEF-1:0] keep_all;
+  reg [4:0] guard_reg;
+  reg [31:0] bound_reg;
+
+  always @(posedge clk) begin
+    guard_reg <= s_guard;
+    bound_reg <= s_bound;
+  end
+
+  genvar col;
+  generate
+    for (col = 0; col < NUM_COLS; col = col + 1) begin : g_col
+      reg [7:0] shift_r_reg;
+      reg [5:0] col_exp_reg;
+
+      always @(posedge clk) begin
+        if (s_col_valid && s_col_index == col) begin
+          shift_r_reg <= s_col_shift_r;
+          col_exp_reg <= s_col_exp;
+        end
+      end
+
+      assign shift_r_all[col*8+:8] = shift_r_reg;
+      assign col_exp_all[col*6+:6] = col_exp_reg;
+
+      if (col < NUM_COEF) begin : g_coef
+        reg [CPX_W-1:0] y_reg;
+        reg keep_reg;
+
+        always @(posedge clk) begin
+          if (s_col_valid && s_col_index == col) keep_reg <= s_col_keep;
+          if (s_y_valid && s_y_index == col) y_reg <= s_y_data;
+        end
+
+        assign y_all[col*CPX_W+:CPX_W] = y_reg;
+        assign keep_all[col] = keep_reg;
+      end
+    end
+  endgenerate
+
   reg run_reg;
   reg [5:0] col_reg;
   reg [NUM_COEF-1:0] col_hot_reg;
@@ -94,22 +145,22 @@ module gd_solve_update #(
     col_exp_col = 6'd0;
     keep_col = 1'b0;
     for (col_index = 0; col_index < NUM_COEF; col_index = col_index + 1) begin
-      y_col = y_col | (s_y[col_index*CPX_W+:CPX_W] & {CPX_W{col_hot_reg[col_index]}});
-      shift_r_col = shift_r_col | (s_shift_r[col_index*8+:8] & {8{col_hot_reg[col_index]}});
-      col_exp_col = col_exp_col | (s_col_exp[col_index*6+:6] & {6{col_hot_reg[col_index]}});
-      keep_col = keep_col | (s_keep[col_index] & col_hot_reg[col_index]);
+      y_col = y_col | (y_all[col_index*CPX_W+:CPX_W] & {CPX_W{col_hot_reg[col_index]}});
+      shift_r_col = shift_r_col | (shift_r_all[col_index*8+:8] & {8{col_hot_reg[col_index]}});
+      col_exp_col = col_exp_col | (col_exp_all[col_index*6+:6] & {6{col_hot_reg[col_index]}});
+      keep_col = keep_col | (keep_all[col_index] & col_hot_reg[col_index]);
     end
   end
 
   // stage 1: read the active coefficient, select y and its shift
   wire signed [SHIFT_W-1:0] shift_col = $signed({{2{shift_r_col[7]}}, shift_r_col});
   wire signed [SHIFT_W-1:0] shift_e = $signed(
-      {{2{s_shift_r[NUM_COEF*8+7]}}, s_shift_r[NUM_COEF*8+:8]}
+      {{2{shift_r_all[NUM_COEF*8+7]}}, shift_r_all[NUM_COEF*8+:8]}
   );
   wire signed [SHIFT_W-1:0] exp_col = $signed({4'd0, col_exp_col});
-  wire signed [SHIFT_W-1:0] exp_e = $signed({4'd0, s_col_exp[NUM_COEF*6+:6]});
+  wire signed [SHIFT_W-1:0] exp_e = $signed({4'd0, col_exp_all[NUM_COEF*6+:6]});
   wire signed [SHIFT_W-1:0] step_shift = $signed(
-      {5'd0, s_guard}
+      {5'd0, guard_reg}
   ) + shift_col + exp_col - shift_e - exp_e - $signed(
       {8'd0, s_mu_shift}
   ) - 6;
@@ -202,9 +253,9 @@ module gd_solve_update #(
       done_reg <= s3_valid_reg && s3_col_reg == NUM_COEF - 1;
       if (s_start) bound_fail_reg <= 1'b0;
       else if (s3_valid_reg && (above_bound(
-              s3_w_i_reg, s_bound
+              s3_w_i_reg, bound_reg
           ) || above_bound(
-              s3_w_q_reg, s_bound
+              s3_w_q_reg, bound_reg
           )))
         bound_fail_reg <= 1'b1;
     end
