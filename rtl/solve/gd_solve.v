@@ -659,14 +659,15 @@ module gd_solve #(
       .m_job_valid  (m_upd_valid),
       .s_job_ready  (m_upd_ready),
       .m_job_coef   (m_upd_coef),
-      .m_job_last   (m_upd_last),
-      .m_job_pop    (send_pop),
-      .m_job_end    (send_last)
+      .m_job_last   (m_upd_last)
   );
+
+  assign send_pop = m_upd_valid && m_upd_ready;
+  assign send_last = m_upd_last;
 
   assign m_upd_chain = job_chain_reg;
   assign m_upd_count = job_count_reg;
-  assign m_upd_gen   = job_gen_reg;
+  assign m_upd_gen = job_gen_reg;
 
   // factorization sequence and its result
   reg       fact_res_valid;

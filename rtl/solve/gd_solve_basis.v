@@ -167,36 +167,52 @@ module gd_solve_basis #(
   reg         last_seen_reg;
   reg  [11:0] count_reg;
 
-  wire        at_accept = (step_reg == 3'd0);
-  wire        take_header = run_reg && header_reg && at_accept;
-  wire        take_sample = s_valid && s_ready;
+  reg         ready_reg;
+  reg         run_next;
+  reg         header_next;
+  reg         last_seen_next;
 
-  assign s_ready = run_reg && !header_reg && !last_seen_reg && at_accept;
+  wire        at_accept = (step_reg == 3'd0);
+  wire        accept_next = (step_reg == NUM_STEPS - 1);
+  wire        take_header = run_reg && header_reg && at_accept;
+  wire        take_sample = s_valid && ready_reg;
+
+  // the ready is made from the next state, so that it leaves a register
+  always @(*) begin
+    run_next = run_reg;
+    header_next = header_reg;
+    last_seen_next = last_seen_reg;
+    if (s_start) begin
+      run_next = 1'b1;
+      header_next = 1'b1;
+      last_seen_next = 1'b0;
+    end else begin
+      if (take_header) header_next = 1'b0;
+      if (take_sample && s_last) begin
+        last_seen_next = 1'b1;
+        run_next = 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       run_reg <= 1'b0;
       header_reg <= 1'b0;
       last_seen_reg <= 1'b0;
+      ready_reg <= 1'b0;
       count_reg <= 12'd0;
     end else begin
-      if (s_start) begin
-        run_reg <= 1'b1;
-        header_reg <= 1'b1;
-        last_seen_reg <= 1'b0;
-        count_reg <= 12'd0;
-      end else begin
-        if (take_header) header_reg <= 1'b0;
-        if (take_sample) begin
-          count_reg <= count_reg + 12'd1;
-          if (s_last) begin
-            last_seen_reg <= 1'b1;
-            run_reg <= 1'b0;
-          end
-        end
-      end
+      run_reg <= run_next;
+      header_reg <= header_next;
+      last_seen_reg <= last_seen_next;
+      ready_reg <= run_next && !header_next && !last_seen_next && accept_next;
+      if (s_start) count_reg <= 12'd0;
+      else if (take_sample) count_reg <= count_reg + 12'd1;
     end
   end
+
+  assign s_ready = ready_reg;
 
   // input registers
   reg [`GD_IQ_W-1:0] in_x_reg;

@@ -29,9 +29,7 @@ module gd_solve_coef (
     output wire                       m_job_valid,
     input  wire                       s_job_ready,
     output wire [`GD_COEF_CPLX_W-1:0] m_job_coef,
-    output wire                       m_job_last,
-    output wire                       m_job_pop,
-    output wire                       m_job_end
+    output wire                       m_job_last
 );
 
   localparam NUM_COEF = `GD_NUM_COEF;
@@ -40,11 +38,13 @@ module gd_solve_coef (
   localparam SEND_DEPTH = 4;
   localparam ACQ_W = `GD_ACQ_W;
 
-  reg             acc_slot_reg;
-  reg             fact_slot_reg;
-  reg [IDX_W-1:0] crd_count_reg;
-  reg [ACQ_W-1:0] slot_count_reg[0:1];
-  reg [      1:0] crd_done_reg;
+  reg              acc_slot_reg;
+  reg              fact_slot_reg;
+  reg  [IDX_W-1:0] crd_count_reg;
+  reg  [ACQ_W-1:0] slot_count_reg                                           [0:1];
+  reg  [      1:0] crd_done_reg;
+
+  wire             acc_slot_next = s_handoff ? !acc_slot_reg : acc_slot_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -58,28 +58,45 @@ module gd_solve_coef (
 
   // active set of the stream into the slot of the accumulation side
 
+  reg [      1:0] crd_done_next;
+  reg [ACQ_W-1:0] slot_count_next   [0:1];
+  reg             crd_done_out_reg;
+  reg [ACQ_W-1:0] crd_count_out_reg;
+
+  always @(*) begin
+    crd_done_next = crd_done_reg;
+    slot_count_next[0] = slot_count_reg[0];
+    slot_count_next[1] = slot_count_reg[1];
+    if (s_crd_start) begin
+      crd_done_next[acc_slot_reg] = 1'b0;
+    end else if (s_crd_valid && s_crd_last) begin
+      slot_count_next[acc_slot_reg] = s_crd_count;
+      crd_done_next[acc_slot_reg]   = 1'b1;
+    end
+  end
+
+  // the flag and count of the accumulation side are kept selected in registers of their own
   always @(posedge clk) begin
     if (!rst_n) begin
       crd_count_reg <= {IDX_W{1'b0}};
       slot_count_reg[0] <= {ACQ_W{1'b0}};
       slot_count_reg[1] <= {ACQ_W{1'b0}};
       crd_done_reg <= 2'b00;
+      crd_done_out_reg <= 1'b0;
+      crd_count_out_reg <= {ACQ_W{1'b0}};
     end else begin
-      if (s_crd_start) begin
-        crd_count_reg <= {IDX_W{1'b0}};
-        crd_done_reg[acc_slot_reg] <= 1'b0;
-      end else if (s_crd_valid) begin
-        crd_count_reg <= crd_count_reg + 1'b1;
-        if (s_crd_last) begin
-          slot_count_reg[acc_slot_reg] <= s_crd_count;
-          crd_done_reg[acc_slot_reg]   <= 1'b1;
-        end
-      end
+      if (s_crd_start) crd_count_reg <= {IDX_W{1'b0}};
+      else if (s_crd_valid) crd_count_reg <= crd_count_reg + 1'b1;
+      slot_count_reg[0] <= slot_count_next[0];
+      slot_count_reg[1] <= slot_count_next[1];
+      crd_done_reg <= crd_done_next;
+      crd_done_out_reg <= crd_done_next[acc_slot_next];
+      crd_count_out_reg <= slot_count_next[acc_slot_next];
     end
   end
 
-  assign m_crd_done  = crd_done_reg[acc_slot_reg];
-  assign m_crd_count = slot_count_reg[acc_slot_reg];
+  assign m_crd_done  = crd_done_out_reg;
+  assign m_crd_count = crd_count_out_reg;
 
   // coefficient slots: the accumulation side fills one, the factorization side owns the other
   reg               send_rd_en;
@@ -154,11 +171,16 @@ module gd_solve_coef (
     end
   end
 
-  assign m_upd_rd_data = slot_rd_data[fact_slot_reg];
+  // the read of the update leaves through a register, one cycle after the slot's own
+  reg [COEF_W-1:0] upd_rd_data_reg;
+
+  always @(posedge clk) begin
+    upd_rd_data_reg <= slot_rd_data[fact_slot_reg];
+  end
+
+  assign m_upd_rd_data = upd_rd_data_reg;
   assign m_job_valid = send_valid;
   assign m_job_coef = send_data[COEF_W-1:0];
   assign m_job_last = send_data[COEF_W];
-  assign m_job_pop = send_pop;
-  assign m_job_end = send_pop && send_data[COEF_W];
 
 endmodule

@@ -195,6 +195,23 @@ module gd_solve_update #(
     s1_keep_reg <= keep_col;
   end
 
+  // the active coefficient leaves gd_solve_coef through a register, so the column waits a
+  // cycle for it
+  reg wait_valid_reg;
+  reg [5:0] wait_col_reg;
+  reg [CPX_W-1:0] wait_y_reg;
+  reg signed [SHIFT_W-1:0] wait_shift_reg;
+  reg wait_keep_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) wait_valid_reg <= 1'b0;
+    else wait_valid_reg <= s1_valid_reg;
+    wait_col_reg <= s1_col_reg;
+    wait_y_reg <= s1_y_reg;
+    wait_shift_reg <= s1_shift_reg;
+    wait_keep_reg <= s1_keep_reg;
+  end
+
   // stage 2: scaled step and the active coefficient; the add has a stage of its own,
   // because the shift, its saturation and the add miss the clock in one
   reg s2_valid_reg;
@@ -205,10 +222,14 @@ module gd_solve_update #(
 
   always @(posedge clk) begin
     if (!rst_n) s2_valid_reg <= 1'b0;
-    else s2_valid_reg <= s1_valid_reg;
-    s2_col_reg <= s1_col_reg;
-    s2_step_i_reg <= s1_keep_reg ? scale_step(s1_y_reg[FX_W-1:0], s1_shift_reg) : {DW_W{1'b0}};
-    s2_step_q_reg <= s1_keep_reg ? scale_step(s1_y_reg[CPX_W-1:FX_W], s1_shift_reg) : {DW_W{1'b0}};
+    else s2_valid_reg <= wait_valid_reg;
+    s2_col_reg <= wait_col_reg;
+    s2_step_i_reg <= wait_keep_reg ? scale_step(
+        wait_y_reg[FX_W-1:0], wait_shift_reg
+    ) : {DW_W{1'b0}};
+    s2_step_q_reg <= wait_keep_reg ? scale_step(
+        wait_y_reg[CPX_W-1:FX_W], wait_shift_reg
+    ) : {DW_W{1'b0}};
     s2_coef_reg <= s_rd_data;
   end
 
