@@ -135,3 +135,91 @@ bind gd_solve_store gd_solve_store_sva u_gd_solve_store_sva (
     .s_wr_en   (s_wr_en),
     .m_rd_valid(m_rd_valid)
 );
+
+// scaling of the preparation: columns 0 to 40 in order, each once, all before the done
+module gd_solve_prep_sva #(
+    parameter int NUM_COLS = 41
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_start,
+    input logic       m_done,
+    input logic       m_col_valid,
+    input logic [5:0] m_col_index
+);
+
+  int next_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || s_start) next_col <= 0;
+    else if (m_col_valid) next_col <= next_col + 1;
+  end
+
+  a_col_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_col_valid |-> !s_start && int'(m_col_index) == next_col);
+
+  a_cols_before_done :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |-> next_col == NUM_COLS);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_col_valid && !m_done);
+
+endmodule
+
+bind gd_solve_prep gd_solve_prep_sva #(
+    .NUM_COLS(NUM_COLS)
+) u_gd_solve_prep_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_start    (s_start),
+    .m_done     (m_done),
+    .m_col_valid(m_col_valid),
+    .m_col_index(m_col_index)
+);
+
+// solution of the factorization: rows 39 down to 0, each once, all before a done without
+// rank failure
+module gd_solve_chol_sva #(
+    parameter int NUM_COLS = 41
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       s_start,
+    input logic       m_done,
+    input logic       m_rank_fail,
+    input logic       m_y_valid,
+    input logic [5:0] m_y_index
+);
+
+  int rows_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || s_start) rows_sent <= 0;
+    else if (m_y_valid) rows_sent <= rows_sent + 1;
+  end
+
+  a_row_order :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_y_valid |-> !s_start && int'(m_y_index) == NUM_COLS - 2 - rows_sent);
+
+  a_rows_before_done :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      m_done && !m_rank_fail |-> rows_sent == NUM_COLS - 1);
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !m_y_valid && !m_done);
+
+endmodule
+
+bind gd_solve_chol gd_solve_chol_sva #(
+    .NUM_COLS(NUM_COLS)
+) u_gd_solve_chol_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_start    (s_start),
+    .m_done     (m_done),
+    .m_rank_fail(m_rank_fail),
+    .m_y_valid  (m_y_valid),
+    .m_y_index  (m_y_index)
+);
