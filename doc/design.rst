@@ -795,6 +795,75 @@ rank deficient. In the unit test the full-rank cases reach ``2^-22.4`` to
 with every ``|x|^2`` in the first segment of the power table, has a pivot of
 zero or below and is withheld.
 
+Block boundaries
+~~~~~~~~~~~~~~~~
+
+The solver blocks are laid out one by one, so the values that pass between
+them once per solve travel one column per cycle with the column index, and
+the receiving block keeps them in registers of its own. No block port carries
+a vector over all 40 columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Fields
+     - Timing
+   * - column scaling
+     - ``gd_solve_prep`` to ``gd_solve_chol`` and ``gd_solve_update``
+     - index, both shifts, both diagonals, threshold, keep flag, column
+       exponent
+     - one column per scaling step, columns 0 to 40, the last one cycle
+       before ``m_done``
+   * - solution
+     - ``gd_solve_chol`` to ``gd_solve_update``
+     - row index, ``y``
+     - each row as the back substitution finds it, rows 39 down to 0, the
+       last one cycle before ``m_done``
+
+Every output of a solver block leaves a register with no logic after it.
+Where an output was a function of several registers (the pick of
+``gd_solve_arb``, the ready of ``gd_solve_basis``, the flag and count of the
+accumulation side in ``gd_solve_coef``), the register is loaded from the next
+state, so the port shows the same value in the same cycle. Two reads take one
+cycle more: the store read of the factorization, which the fetch counts in a
+read delay of four cycles, and the read of the active set by the update,
+which holds each column one more cycle to meet it. The glue forms the
+handshake of the update job from ``m_upd_valid`` and ``m_upd_ready``. The
+update registers its guard and bound, and the factorization its guard,
+because they are static during a solve and the bound enters a 46-bit carry
+chain.
+
+The signal pins of each block, without clock and reset, elaborated as in the
+4-chain build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Signal pins
+   * - ``gd_solve_arb``
+     - 5
+   * - ``gd_solve_basis``
+     - 2,186
+   * - ``gd_solve_store``
+     - 1,118
+   * - ``gd_solve_prep``
+     - 508
+   * - ``gd_solve_chol``
+     - 343
+   * - ``gd_solve_update``
+     - 281
+   * - ``gd_solve_coef``
+     - 285
+   * - ``gd_solve_lane``
+     - 342
+
+Most pins of ``gd_solve_basis`` carry the column broadcast to the lanes,
+which takes a new column every cycle of the accumulation, and most of
+``gd_solve_store`` the drain of the lanes, so both stay wide.
+
 Results and timing
 ~~~~~~~~~~~~~~~~~~
 
