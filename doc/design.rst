@@ -826,14 +826,19 @@ Every output of a solver block leaves a register with no logic after it.
 Where an output was a function of several registers (the pick of
 ``gd_solve_arb``, the ready of ``gd_solve_basis``, the flag and count of the
 accumulation side in ``gd_solve_coef``), the register is loaded from the next
-state, so the port shows the same value in the same cycle. Two reads take one
-cycle more: the store read of the factorization, which the fetch counts in a
-read delay of four cycles, and the read of the active set by the update,
-which holds each column one more cycle to meet it. The glue forms the
-handshake of the update job from ``m_upd_valid`` and ``m_upd_ready``. The
-update registers its guard and bound, and the factorization its guard,
-because they are static during a solve and the bound enters a 46-bit carry
-chain.
+state, so the port shows the same value in the same cycle. The glue forms the
+handshake of the update job from ``m_upd_valid`` and ``m_upd_ready``.
+
+Inputs whose first logic takes most of the cycle are registered at the port.
+The store data enter ``gd_solve_prep`` (normalization and the scaled compare)
+and ``gd_solve_chol`` (the scaling in the fetch) through a register, and the
+read of the factorization also leaves through one, so the fetch counts a read
+delay of five cycles. The preparation registers its job settings, the update
+its guard and bound, and the factorization its guard, because they are
+static during a solve and the bound enters a 46-bit carry chain. The update
+holds each column one more cycle to meet the registered read of
+``gd_solve_coef``. Together these add 4 cycles to the factorization side of a
+solve and none to the accumulation.
 
 The signal pins of each block, without clock and reset, elaborated as in the
 4-chain build:

@@ -144,6 +144,8 @@ module gd_solve_chol #(
   wire [               9:0] fetch_rd_entry;
   reg                       rd_en_reg;
   reg  [               9:0] rd_entry_reg;
+  reg                       rd_valid_reg;
+  reg  [       2*ACC_W-1:0] rd_data_reg;
   wire                      conv_valid_reg;
   wire [               2:0] conv_unit_reg;
   wire [         CPX_W-1:0] conv_data_reg;
@@ -164,19 +166,27 @@ module gd_solve_chol #(
       .s_keep     (keep),
       .m_rd_en    (fetch_rd_en),
       .m_rd_entry (fetch_rd_entry),
-      .s_rd_valid (s_rd_valid),
-      .s_rd_data  (s_rd_data),
+      .s_rd_valid (rd_valid_reg),
+      .s_rd_data  (rd_data_reg),
       .s_pop      (a_pop),
       .m_push     (conv_valid_reg),
       .m_push_unit(conv_unit_reg),
       .m_push_data(conv_data_reg)
   );
 
-  // store reads leave through a register, which the fetch counts in its read delay
+  // store reads leave through a register and their data enter through one, both counted
+  // in the read delay of the fetch
+
   always @(posedge clk) begin
-    if (!rst_n) rd_en_reg <= 1'b0;
-    else rd_en_reg <= fetch_rd_en;
+    if (!rst_n) begin
+      rd_en_reg <= 1'b0;
+      rd_valid_reg <= 1'b0;
+    end else begin
+      rd_en_reg <= fetch_rd_en;
+      rd_valid_reg <= s_rd_valid;
+    end
     rd_entry_reg <= fetch_rd_entry;
+    rd_data_reg  <= s_rd_data;
   end
 
   // sequencer of the dot products

@@ -128,9 +128,9 @@ module gd_solve_fetch #(
   assign m_rd_en = pf_issue;
   assign m_rd_entry = pf_entry_reg;
 
-  // side band for the store read, three cycles in the store and one in the register at the
-  // read port of gd_solve_chol
-  localparam RD_DELAY = 4;
+  // side band for the store read, three cycles in the store and one in each register at the
+  // ports of gd_solve_chol
+  localparam RD_DELAY = 5;
   reg        [     2:0] pf_unit_reg [0:RD_DELAY-1];
   reg                   pf_diag_reg [0:RD_DELAY-1];
   reg                   pf_zero_reg [0:RD_DELAY-1];

@@ -60,6 +60,25 @@ module gd_solve_prep #(
     end
   endfunction
 
+  // settings of the job and the store data are registered at the port, because the
+  // normalization and the scaled compare take most of the cycle
+  reg [4:0] tikh_reg;
+  reg [4:0] pivot_reg;
+  reg [NUM_COLS-2:0] keep_reg;
+  reg [NUM_COLS*6-1:0] col_exp_reg;
+  reg rd_valid_reg;
+  reg [ACC_W-1:0] rd_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) rd_valid_reg <= 1'b0;
+    else rd_valid_reg <= s_rd_valid;
+    rd_data_reg <= s_rd_data;
+    tikh_reg <= s_tikh;
+    pivot_reg <= s_pivot;
+    keep_reg <= s_keep;
+    col_exp_reg <= s_col_exp;
+  end
+
   reg [2:0] state_reg;
   reg [5:0] col_reg;
   reg [5:0] rd_col_reg;
@@ -67,8 +86,8 @@ module gd_solve_prep #(
   reg rd_en_reg;
 
   // index space padded to 64 columns
-  wire [64*6-1:0] col_exp_pad = {{((64 - NUM_COLS) * 6) {1'b0}}, s_col_exp};
-  wire [63:0] keep_pad = {{(65 - NUM_COLS) {1'b0}}, s_keep};
+  wire [64*6-1:0] col_exp_pad = {{((64 - NUM_COLS) * 6) {1'b0}}, col_exp_reg};
+  wire [63:0] keep_pad = {{(65 - NUM_COLS) {1'b0}}, keep_reg};
 
   // diagonal of every column as a float
   reg [MANT_W-1:0] diag_mant_reg[0:63];
@@ -78,7 +97,7 @@ module gd_solve_prep #(
   reg max_found_reg;
 
   // returned diagonal
-  wire [ACC_W-1:0] ret_value = s_rd_data[ACC_W-1:0];
+  wire [ACC_W-1:0] ret_value = rd_data_reg;
   wire ret_zero = ret_value[ACC_W-1] || ret_value == {ACC_W{1'b0}};
   wire [5:0] ret_lead = lead_one(ret_value);
   /* verilator lint_off UNUSEDSIGNAL */
@@ -133,13 +152,13 @@ module gd_solve_prep #(
   // unregularized diagonal and rank threshold
   wire [FX_W-1:0] cur_diag_u = cur_zero ? {FX_W{1'b0}} :
       (cur_exp[0] ? cur_mant >> 2 : cur_mant >> 3);
-  wire [FX_W-1:0] pivot_mask = ~({FX_W{1'b1}} << s_pivot);
+  wire [FX_W-1:0] pivot_mask = ~({FX_W{1'b1}} << pivot_reg);
 
   // regularization term
   wire signed [EXP_W-1:0] lambda_exp = max_exp_reg + $signed(
       {3'd0, cur_col_exp, 1'b0}
   ) - $signed(
-      {5'd0, s_tikh}
+      {5'd0, tikh_reg}
   );
 
   // regularized diagonal: diag plus lambda, aligned to the larger exponent
@@ -198,7 +217,7 @@ module gd_solve_prep #(
         end
 
         STATE_WAIT: begin
-          if (s_rd_valid && rd_col_reg == LAST_COL) begin
+          if (rd_valid_reg && rd_col_reg == LAST_COL) begin
             state_reg <= STATE_SCALE;
             col_reg   <= 6'd0;
           end
@@ -208,7 +227,7 @@ module gd_solve_prep #(
           op_mant_reg <= cur_mant;
           op_exp_reg <= cur_exp;
           shift_u_exp_reg <= cur_half;
-          threshold_reg <= cur_diag_u >> s_pivot;
+          threshold_reg <= cur_diag_u >> pivot_reg;
           threshold_round_reg <= |(cur_diag_u & pivot_mask);
           lambda_exp_reg <= lambda_exp;
           state_reg <= STATE_SUM;
@@ -285,7 +304,7 @@ module gd_solve_prep #(
       endcase
 
       // returned diagonals and the largest scaled diagonal of the live columns
-      if (s_rd_valid) begin
+      if (rd_valid_reg) begin
         diag_mant_reg[rd_col_reg] <= ret_mant;
         diag_exp_reg[rd_col_reg] <= ret_lead;
         rd_col_reg <= rd_col_reg + 6'd1;
