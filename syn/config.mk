@@ -61,7 +61,7 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # The units with many macros get a lower utilization, so that the channels between the
 # macros keep room for the cells that feed them.
-ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store),)
+ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store gd_solve_chol),)
 export CORE_UTILIZATION = 30
 endif
 
@@ -72,12 +72,6 @@ endif
 ifneq ($(filter $(GD_UNIT),gd_bank),)
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 2 2
-endif
-
-# gd_solve_chol: 64 fakeregfile_64x64 and over 7,000 port bits. At 45 % the pins crowded
-# one edge, and global routing left an overflow of about 1,000 tracks next to them.
-ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
-export CORE_UTILIZATION = 30
 endif
 
 # gd_top: the blocks are placed along the data flow by syn/gd_top_macros.tcl, with channels of
@@ -112,15 +106,6 @@ endif
 
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
-
-# Several solver units have more port bits than an edge at every second track can hold, so
-# their pins take every track, and the two smallest of them also get a lower utilization.
-ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update gd_solve_prep gd_solve_post gd_solve_chol),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update),)
-export CORE_UTILIZATION = 20
-endif
 
 # gd_solve: the solver blocks and the 128 lanes are placed by syn/gd_solve_macros.tcl, which
 # syn/gd_solve_floorplan.py writes together with the die below. The operand and broadcast nets
