@@ -65,6 +65,13 @@ ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store gd_solv
 export CORE_UTILIZATION = 30
 endif
 
+# gd_solve_chol: the macro placer packs the 64 fakeregfile_64x64 of the factor banks 2 to 3 um
+# apart, and at a halo of 2 um global routing left 9,000 tracks over capacity in the channels
+# between them, where the read data of the banks meet the row buffer.
+ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
+export MACRO_PLACE_HALO = 8 8
+endif
+
 # gd_bank: one fakeregfile_64x64 per bank, 48 macros, which route clean from 30 to 38 %.
 # The fakeregfile_128x64 that held two banks before left router violations at its pins at
 # both halos and utilizations tried (2 and 10 um, 30 and 20 %): its M4 supply straps begin
