@@ -119,8 +119,8 @@ export TNS_END_PERCENT ?= 100
 # over the lanes need M7 and M8, so its grid adds M8 stripes, which become the supply pins of its
 # abstract, and the part above it reaches them from M9 (syn/gd_blocks_pdn.tcl).
 ifneq ($(filter $(GD_UNIT),gd_solve),)
-export DIE_AREA            = 0 0 1219.888 1308.230
-export CORE_AREA           = 2 2 1217.888 1306.230
+export DIE_AREA            = 0 0 1219.888 1317.124
+export CORE_AREA           = 2 2 1217.888 1315.124
 export CORE_UTILIZATION    =
 export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
 export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl

@@ -6,12 +6,12 @@ import argparse
 # block sizes in um, from the abstracts of the block layouts, the smaller ones rounded
 LANE = 54.243
 SIZES = {
-    "u_chol": 401.286,
+    "u_chol": 410.180,
     "u_store": 144.209,
     "u_coef": 106.0,
-    "u_basis": 98.607,
-    "u_prep": 96.0,
-    "u_update": 56.0,
+    "u_basis": 98.637,
+    "u_prep": 68.0,
+    "u_update": 73.0,
     "u_arb": 6.0,
 }
 
@@ -31,7 +31,6 @@ BOTTOM_MARGIN = 25.0
 TOP_MARGIN = 20.0
 BAND = 240.0
 BLOCK_GAP = 40.0
-PREP_GAP = 150.0
 CORE_MARGIN = 2.0
 
 
@@ -86,15 +85,14 @@ def lanes(origin_x, origin_y):
 
 
 def blocks(origin_x, origin_y, strip):
-    # The factorization takes the outputs of prep on its west edge and drives its solution
-    # from its north edge, so prep sits to its west with a wide gap for the fan-out along
-    # that edge, and the update in the band above it, beside the coefficient store.
+    # prep sits to the west of the factorization, and the update in the band above it,
+    # beside the coefficient store
     chol = SIZES["u_chol"]
     x = origin_x
     places = [("u_store", x, origin_y + strip - SIZES["u_store"])]
     x += SIZES["u_store"] + BLOCK_GAP
     places.append(("u_prep", x, origin_y + (strip - SIZES["u_prep"]) / 2))
-    x += SIZES["u_prep"] + PREP_GAP
+    x += SIZES["u_prep"] + BLOCK_GAP
     places.append(("u_chol", x, origin_y))
     update_x = x + (chol - SIZES["u_update"]) / 2
     update_y = origin_y + strip + (BAND - SIZES["u_update"]) / 2
