@@ -61,8 +61,15 @@ export MACRO_PLACE_HALO ?= 2 2
 
 # The units with many macros get a lower utilization, so that the channels between the
 # macros keep room for the cells that feed them.
-ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store),)
+ifneq ($(filter $(GD_UNIT),gd_bank gd_lutb gd_cap gd_temp gd_solve_store gd_solve_chol),)
 export CORE_UTILIZATION = 30
+endif
+
+# gd_solve_chol: the macro placer packs the 64 fakeregfile_64x64 of the factor banks 2 to 3 um
+# apart, and at a halo of 2 um global routing left 9,000 tracks over capacity in the channels
+# between them, where the read data of the banks meet the row buffer.
+ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
+export MACRO_PLACE_HALO = 8 8
 endif
 
 # gd_bank: one fakeregfile_64x64 per bank, 48 macros, which route clean from 30 to 38 %.
@@ -72,12 +79,6 @@ endif
 ifneq ($(filter $(GD_UNIT),gd_bank),)
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 2 2
-endif
-
-# gd_solve_chol: 64 fakeregfile_64x64 and over 7,000 port bits. At 45 % the pins crowded
-# one edge, and global routing left an overflow of about 1,000 tracks next to them.
-ifneq ($(filter $(GD_UNIT),gd_solve_chol),)
-export CORE_UTILIZATION = 30
 endif
 
 # gd_top: the blocks are placed along the data flow by syn/gd_top_macros.tcl, with channels of
@@ -113,22 +114,13 @@ endif
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
 
-# Several solver units have more port bits than an edge at every second track can hold, so
-# their pins take every track, and the two smallest of them also get a lower utilization.
-ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update gd_solve_prep gd_solve_post gd_solve_chol),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-ifneq ($(filter $(GD_UNIT),gd_solve_fetch gd_solve_update),)
-export CORE_UTILIZATION = 20
-endif
-
 # gd_solve: the solver blocks and the 128 lanes are placed by syn/gd_solve_macros.tcl, which
 # syn/gd_solve_floorplan.py writes together with the die below. The operand and broadcast nets
 # over the lanes need M7 and M8, so its grid adds M8 stripes, which become the supply pins of its
 # abstract, and the part above it reaches them from M9 (syn/gd_blocks_pdn.tcl).
 ifneq ($(filter $(GD_UNIT),gd_solve),)
-export DIE_AREA            = 0 0 1219.888 1308.230
-export CORE_AREA           = 2 2 1217.888 1306.230
+export DIE_AREA            = 0 0 1219.888 1317.124
+export CORE_AREA           = 2 2 1217.888 1315.124
 export CORE_UTILIZATION    =
 export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
 export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl
