@@ -3,6 +3,8 @@
 # Compiles and runs one test in the simulator with assertions on. ARGS are passed on
 # (plusargs, +define+NAME=VALUE, -GNAME=VALUE), except random-start=MODULE, which starts
 # every instance of MODULE from a random state drawn from the seed.
+# SIM_THREADS (1 unless set) caps the threads of the build and of the run. Poppy takes about
+# four by default, which costs more CPU time than it saves once the pools fill every core.
 set -euo pipefail
 
 if [ $# -lt 3 ]; then
@@ -23,4 +25,6 @@ for arg in "$@"; do
   esac
 done
 
-exec "${POPPY:-poppy}" sim -f "$filelist" --top "$top" --seed "$seed" "${args[@]}"
+threads=${SIM_THREADS:-1}
+exec "${POPPY:-poppy}" sim -f "$filelist" --top "$top" --seed "$seed" --threads "$threads" \
+  --build-threads "$threads" "${args[@]}"
