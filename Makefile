@@ -67,7 +67,8 @@ FORCE:
 
 test:
 	$(PYTHON) dv/run_tests.py --list dv/tests.list --known-failing dv/known_failing.list \
-	  --out $(BUILD)/tests --jobs $(JOBS) --sim $(SIM_RUN) $(if $(TESTS),--only $(TESTS))
+	  --out $(BUILD)/tests --hint dv/test_seconds.txt --jobs $(JOBS) --sim $(SIM_RUN) \
+	  $(if $(TESTS),--only $(TESTS))
 
 coverage:
 	$(PYTHON) dv/coverage.py --list dv/tests.list --known-failing dv/known_failing.list \

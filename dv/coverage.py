@@ -410,14 +410,16 @@ def main():
     (args.out / "builds").mkdir(parents=True, exist_ok=True)
     (args.out / "runs").mkdir(parents=True, exist_ok=True)
 
-    # builds run half the cores at a time with half the cores each, except the largest, which sets
-    # the critical path and takes them all, and runs start as soon as their build ends
-    build_jobs = max(1, args.jobs // 2)
+    # Builds run a quarter of the cores at a time with four cores each, except the largest, which
+    # sets the critical path and takes them all, and runs start as soon as their build ends. A
+    # top-level build holds about a gigabyte per compile beside the pools of make test.
+    build_jobs = max(1, args.jobs // 4)
+    build_threads = min(args.jobs, 4)
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         pending = {build_pool.submit(build_one, build, args.build, args.out,
-                                     args.jobs if index == 0 else build_jobs, args.timeout): build
+                                     args.jobs if index == 0 else build_threads, args.timeout): build
                    for index, build in enumerate(builds)}
         for future in concurrent.futures.as_completed(pending):
             build = pending[future]
@@ -447,6 +449,9 @@ def main():
             last[build["name"]] = build["seconds"] + sum(test.get("seconds", 0.0)
                                                          for test in build["tests"])
     times_path.write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in sorted(last.items())))
+    (args.out / "items.txt").write_text(
+        "".join(f"build {build['name']} {build['seconds']:.0f}\n" for build in builds if "seconds" in build)
+        + "".join(f"run {test['name']} {test['seconds']:.0f}\n" for test in runs.values()))
 
     # a failed run's data is left out, whether or not the failure is known
     data = [str(test["data"]) for test in runs.values() if test["passed"]]

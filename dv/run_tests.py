@@ -94,6 +94,25 @@ def source_size(filelist, seen):
     return size
 
 
+def read_seconds(path):
+    seconds = {}
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if len(words) == 3:
+            seconds[(words[0], words[1])] = float(words[2])
+    return seconds
+
+
+def hinted(test, seed, hint, tests):
+    """Seconds of this test and seed in the hint, or else the longest hinted seed of the tests on
+    the same file list and top, so that a new test is not left for the end."""
+    if (test["name"], seed) in hint:
+        return hint[(test["name"], seed)]
+    alike = {other["name"] for other in tests
+             if (other["filelist"], other["top"]) == (test["filelist"], test["top"])}
+    return max([seconds for (name, _), seconds in hint.items() if name in alike], default=None)
+
+
 def estimate(test, seconds):
     """Seconds of the last run of this test and seed, or else the size of its sources scaled by
     the largest number of a define or parameter (the chain count)."""
@@ -113,6 +132,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per seed")
     parser.add_argument("--only", help="comma-separated test names")
+    parser.add_argument("--hint", type=pathlib.Path,
+                        help="seconds per seed of an earlier run, for the order of a first run")
     args = parser.parse_args()
 
     tests = read_tests(args.list)
@@ -129,11 +150,7 @@ def main():
 
     # every seed is a run of its own, the longest first, with the seconds of the last run
     times_path = args.out / "seconds.txt"
-    last = {}
-    if times_path.exists():
-        for line in times_path.read_text().splitlines():
-            name, seed, seconds = line.split()
-            last[(name, seed)] = float(seconds)
+    last = read_seconds(times_path) if times_path.exists() else {}
     for test in tests:
         if not pathlib.Path(test["filelist"]).exists():
             test["failure"] = f"no file list {test['filelist']}"
@@ -143,7 +160,9 @@ def main():
         test["seconds"] = 0.0
         test["failures"] = []
     runs = [(test, seed) for test in tests if test["left"] for seed in test["seeds"]]
-    runs.sort(key=lambda run: estimate(run[0], last.get((run[0]["name"], run[1]))), reverse=True)
+    hint = read_seconds(args.hint) if args.hint and args.hint.exists() else {}
+    runs.sort(key=lambda run: estimate(run[0], last.get((run[0]["name"], run[1]))
+                                       or hinted(run[0], run[1], hint, tests)), reverse=True)
 
     counts = {"passed": 0, "failed": 0, "known passed": 0, "known failed": 0}
 

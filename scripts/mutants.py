@@ -29,6 +29,7 @@ import subprocess
 import sys
 import concurrent.futures
 import fnmatch
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
@@ -174,6 +175,12 @@ def find_line(lines, index, text):
 
 
 def run_one(row, tests, out):
+    started = time.monotonic()
+    result = apply_and_run(row, tests, out)
+    return result + (time.monotonic() - started,)
+
+
+def apply_and_run(row, tests, out):
     work = out / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -243,13 +250,15 @@ def run(only_tests, jobs, out):
     proofs = mutant_equiv.read_list()
     table = {row["id"]: row for row in rows}
     results = {}
+    durations = {}
     proving = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         runs = [pool.submit(run_one, row, tests, out) for row in joined]
         for future in concurrent.futures.as_completed(runs):
-            mutant, status, log = future.result()
+            mutant, status, log, seconds = future.result()
             results[mutant] = status
-            print(f"{mutant}  {status:<9} {log}", flush=True)
+            durations[mutant] = seconds
+            print(f"{mutant}  {status:<9} {seconds:6.0f} s  {log}", flush=True)
             if status == "survived" and mutant in proofs:
                 proof = pool.submit(mutant_equiv.prove, mutant, out / "equiv", proofs, table)
                 proving[proof] = mutant
@@ -259,6 +268,10 @@ def run(only_tests, jobs, out):
             if verdict == "equivalent":
                 results[mutant] = "equivalent"
             print(f"{mutant}  {verdict:<9} {out / 'equiv' / mutant / 'equiv.log'}", flush=True)
+
+    out.mkdir(parents=True, exist_ok=True)
+    (out / "seconds.txt").write_text("".join(f"{mutant} {table[mutant]['test']} {seconds:.1f}\n"
+                                             for mutant, seconds in sorted(durations.items())))
 
     # a row whose line is gone has left the table; anything else must be killed or proved
     waived = read_waived()
