@@ -410,17 +410,17 @@ def main():
     (args.out / "builds").mkdir(parents=True, exist_ok=True)
     (args.out / "runs").mkdir(parents=True, exist_ok=True)
 
-    # Builds run a quarter of the cores at a time with four cores each, except the largest, which
-    # sets the critical path and takes them all, and runs start as soon as their build ends. A
-    # top-level build holds about a gigabyte per compile beside the pools of make test.
+    # Builds run a quarter of the cores at a time with four cores each, and runs start as soon as
+    # their build ends. Each compile of a top-level build holds over a gigabyte, beside the pools
+    # of make test.
     build_jobs = max(1, args.jobs // 4)
     build_threads = min(args.jobs, 4)
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
         pending = {build_pool.submit(build_one, build, args.build, args.out,
-                                     args.jobs if index == 0 else build_threads, args.timeout): build
-                   for index, build in enumerate(builds)}
+                                     build_threads, args.timeout): build
+                   for build in builds}
         for future in concurrent.futures.as_completed(pending):
             build = pending[future]
             failure, seconds = future.result()
