@@ -410,10 +410,9 @@ def main():
     (args.out / "builds").mkdir(parents=True, exist_ok=True)
     (args.out / "runs").mkdir(parents=True, exist_ok=True)
 
-    # Builds run a quarter of the cores at a time with four cores each, and runs start as soon as
-    # their build ends. Each compile of a top-level build holds over a gigabyte, beside the pools
-    # of make test.
-    build_jobs = max(1, args.jobs // 4)
+    # One build at a time on up to four cores, beside the pools of make test, because each
+    # compile of a top-level build holds over a gigabyte. Runs start as soon as their build ends.
+    build_jobs = 1
     build_threads = min(args.jobs, 4)
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \

@@ -20,6 +20,7 @@ neither proved nor waived in dv/mutants_waived.list.
 """
 
 import argparse
+import collections
 import os
 import pathlib
 import re
@@ -29,6 +30,7 @@ import subprocess
 import sys
 import concurrent.futures
 import fnmatch
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -59,6 +61,9 @@ HEADER = "id\tfile\tline\tclass\told\tnew\ttest\n"
 
 # wall clock of one test; a mutant that runs past it is not killed
 TIME_LIMIT = 3600
+LOG_LIMIT = 1 << 24
+BUILD_ERROR = re.compile(r"(syntax error|not found|unknown module|Cannot find|compile failed)",
+                         re.IGNORECASE)
 
 
 def changed_lines(path, since):
@@ -206,21 +211,47 @@ def apply_and_run(row, tests, out):
         return row["id"], "no build", str(log)
     words = tests[row["test"]]
     command = ["tools/sim_run.sh", words[1], words[2], words[3].split(",")[0]] + words[4:]
-    try:
-        result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace", timeout=TIME_LIMIT)
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        log.write_text(output if isinstance(output, str) else output.decode(errors="replace"))
+    code, last, passed, build_error = run_logged(command, work, log)
+    if code is None:
         return row["id"], "time-out", str(log)
-    log.write_text(result.stdout)
-    output = [line.strip() for line in result.stdout.splitlines() if line.strip()]
-    if re.search(r"(syntax error|not found|unknown module|Cannot find|compile failed)",
-                 result.stdout, re.IGNORECASE) and "PASS" not in output:
+    if build_error and not passed:
         return row["id"], "no build", str(log)
-    if result.returncode == 0 and output and output[-1] == "PASS":
+    if code == 0 and last == "PASS":
         return row["id"], "survived", str(log)
     return row["id"], "killed", str(log)
+
+
+def run_logged(command, cwd, log_path):
+    """Exit code (None past the time limit), last line, whether any line is PASS and whether a
+    build error was printed. The output streams to the log, which keeps its first LOG_LIMIT
+    characters and its last lines, because a mutant can print gigabytes before it stops."""
+    timed_out = []
+    last, passed, build_error, written = "", False, False, 0
+    tail = collections.deque(maxlen=200)
+    with log_path.open("w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace")
+        timer = threading.Timer(TIME_LIMIT, lambda: (timed_out.append(1), process.kill()))
+        timer.start()
+        try:
+            for line in process.stdout:
+                if written < LOG_LIMIT:
+                    log.write(line)
+                    written += len(line)
+                else:
+                    tail.append(line)
+                text = line.strip()
+                if text:
+                    last = text
+                    passed = passed or text == "PASS"
+                    build_error = build_error or BUILD_ERROR.search(text) is not None
+            code = process.wait()
+        finally:
+            timer.cancel()
+        if tail:
+            log.write(f"... output cut after {LOG_LIMIT} characters, its last lines:\n")
+            log.writelines(tail)
+    return (None if timed_out else code), last, passed, build_error
 
 
 def read_waived():
