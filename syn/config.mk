@@ -125,4 +125,9 @@ export CORE_UTILIZATION    =
 export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
 export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl
 export MAX_ROUTING_LAYER   = M8
+
+# The lanes of a chain pass their sums from one block to the next with no cell between, and
+# the tree reaches neighbouring lanes up to 90 ps apart. Hold repair with no margin left
+# -11 ps at BC after routing, 30 ps left -4 ps, and 60 ps met hold at both corners.
+export HOLD_SLACK_MARGIN = 60
 endif
