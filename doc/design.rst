@@ -187,6 +187,11 @@ the register file, and every output leaves a register.
   ``m_tap_tag``. ``m_done`` comes with the last tap of stage 2, 271 cycles
   after the start.
 
+Between a reset and the first start every output except ``m_tap_data`` reads
+zero, from the first cycle after the reset for the outputs with a reset and
+from the eighth clock edge after ``rst_n`` is asserted for ``m_tap_stage`` and
+``m_tap_index``, which are flushed through the six steps.
+
 A run issues one carrier of one tap per cycle, carriers inside taps inside
 stages, 264 items in all. Each carrier keeps its phase in an accumulator
 that restarts at tap 0 and adds ``phi_k`` once per tap, so no ``phi * j``

@@ -141,6 +141,37 @@ module tb_gd_cfr_shape;
     end
   endfunction
 
+  // reset state, until the first start
+  // reset_age counts clock edges from the first one in reset, and is -1 once a start is taken
+  logic rst_n_q;
+  int   reset_age;
+
+  always @(posedge clk) begin
+    rst_n_q <= rst_n;
+    if (!rst_n && rst_n_q !== 1'b0) begin
+      reset_age <= 1;
+    end else if (rst_n && s_start) begin
+      reset_age <= -1;
+    end else if (reset_age > 0) begin
+      reset_age <= reset_age + 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && reset_age > 0) begin
+      if (m_tap_valid !== 1'b0 || m_done !== 1'b0 || m_tap_tag !== '0 || m_done_tag !== '0 ||
+          m_rd_carrier !== '0 || m_rd_tap !== '0) begin
+        $error("reset state: valid %b done %b tags %h %h read %h %h in cycle %0d", m_tap_valid,
+               m_done, m_tap_tag, m_done_tag, m_rd_carrier, m_rd_tap, cycle);
+        errors++;
+      end
+      if (reset_age >= 8 && (m_tap_stage !== 1'b0 || m_tap_index !== '0)) begin
+        $error("reset state: stage %b index %h in cycle %0d", m_tap_stage, m_tap_index, cycle);
+        errors++;
+      end
+    end
+  end
+
   // monitor, in the middle of each cycle
   always @(negedge clk) begin
     if (rst_n && m_tap_valid) begin
