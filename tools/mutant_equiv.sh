@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: [RESET=NAME] tools/mutant_equiv.sh WORK TOP GOLDEN.f MUTANT.f
+# usage: [RESET=NAME [RESET_CYCLES=N]] tools/mutant_equiv.sh WORK TOP GOLDEN.f MUTANT.f
 # Exits 0 only when the mutated RTL of MUTANT.f is proved equal to GOLDEN.f at the ports of TOP.
 set -euo pipefail
 
@@ -58,7 +58,7 @@ for lib in "${libs[@]}"; do lib_args+=(--lib "$lib"); done
   echo "hints: ['in/stages']"
   if [ -n "${RESET:-}" ]; then
     echo "reset: {$RESET: 0}"
-    echo "reset_cycles: 1"
+    echo "reset_cycles: ${RESET_CYCLES:-1}"
   fi
   echo "budget_wall_s: ${BUDGET_SECONDS:-1800}"
 } > job.yaml
