@@ -3,9 +3,10 @@
 
 Each line of dv/mutants/equivalent.list names a mutant, the method, the module at whose
 ports the two are compared and its sources. The original and the mutated sources are copied
-apart and proved equal, by tools/mutant_equiv.sh (method netlist) or by the Yosys equivalence
-commands with induction over matched signals (method induct). A mutant counts as equivalent
-only when its proof passes.
+apart and proved equal, by tools/mutant_equiv.sh (method netlist), by the Yosys equivalence
+commands with induction over matched signals (method induct), or by sequential equivalence of a
+miter from the state with every register at zero in ABC (method sec). A mutant counts as
+equivalent only when its proof passes.
 """
 
 import argparse
@@ -18,7 +19,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 LIST = ROOT / "dv" / "mutants" / "equivalent.list"
-METHODS = ("netlist", "induct")
+METHODS = ("netlist", "induct", "sec")
 sys.path.insert(0, str(ROOT / "scripts"))
 import mutants  # noqa: E402
 
@@ -89,6 +90,23 @@ def induct_command(work, entry):
     return ["yosys", "-q", "-l", str(work / "yosys.log"), str(work / "equiv.ys")]
 
 
+def sec_command(work, entry):
+    script = []
+    for side, name in (("golden", "gold"), ("mutant", "gate")):
+        folder = work / "in" / side
+        script += [f"read_verilog -I {folder / 'rtl'} " +
+                   " ".join(str(folder / source) for source in entry["sources"]),
+                   f"rename {entry['top']} {name}"]
+    script += ["proc", "opt_clean", "miter -equiv -flatten -ignore_gold_x gold gate miter",
+               "hierarchy -top miter", "setundef -init -zero", "techmap", "opt -fast",
+               "dffunmap", "abc -g AND", f"write_aiger -zinit {work / 'miter.aig'}"]
+    (work / "miter.ys").write_text("\n".join(script) + "\n")
+    # ABC prints its verdict and exits 0 either way, so the verdict line decides
+    return ["sh", "-c", f"yosys -q {work / 'miter.ys'} && "
+            f"yosys-abc -c 'read_aiger {work / 'miter.aig'}; dprove' | tee {work / 'abc.log'} && "
+            f"grep -q '^Networks are equivalent' {work / 'abc.log'}"]
+
+
 def prove(mutant, out, entries=None, rows=None):
     """Returns 'equivalent', 'not proved' or why the proof could not be set up."""
     entries = entries if entries is not None else read_list()
@@ -110,6 +128,8 @@ def prove(mutant, out, entries=None, rows=None):
         return problem
     if entry["method"] == "netlist":
         command = netlist_command(work, entry)
+    elif entry["method"] == "sec":
+        command = sec_command(work, entry)
     else:
         command = induct_command(work, entry)
     environment = dict(os.environ, TMPDIR="/tmp")
