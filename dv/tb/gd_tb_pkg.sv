@@ -269,8 +269,12 @@ package gd_tb_pkg;
   endfunction
 
   // value of a CH_ERR error code
+  // Halving in a loop keeps the value exact and avoids a real power, on which the coverage
+  // build stopped with an internal error.
   function automatic real error_value(bit [15:0] code);
-    return real'(2048 + int'(code[10:0])) * (2.0 ** (int'(code[15:11]) - 43));
+    real value = real'(2048 + int'(code[10:0]));
+    repeat (43 - int'(code[15:11])) value = value / 2.0;
+    return value;
   endfunction
 
   function automatic bit [15:0] chain_reg(int chain, bit [15:0] offset);

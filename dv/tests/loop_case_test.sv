@@ -702,7 +702,7 @@ package loop_case_pkg;
       real gain_i = 1.0, gain_q = 0.0;
       active_set(chain, coef_i, coef_q);
       case (kind)
-        "gain":  gain_i = 10.0 ** (1.0 / 20.0);
+        "gain":  gain_i = 1.1220184543019633;  // 1 dB
         "phase": begin
           gain_i = $cos(10.0 * 3.14159265358979 / 180.0);
           gain_q = $sin(10.0 * 3.14159265358979 / 180.0);
