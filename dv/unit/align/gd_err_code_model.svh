@@ -87,7 +87,10 @@ function automatic expect_t code_of_sums(input logic [43:0] xx, input logic [43:
   return result;
 endfunction
 
+// halving keeps the value exact, and a real power stopped the coverage build
 function automatic real value_of(input logic [15:0] c);
-  return real'(2048 + c[10:0]) * (2.0 ** (int'(c[15:11]) - 43));
+  real value = real'(2048 + c[10:0]);
+  repeat (43 - int'(c[15:11])) value = value / 2.0;
+  return value;
 endfunction
 

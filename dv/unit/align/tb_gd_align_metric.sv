@@ -127,10 +127,10 @@ module tb_gd_align_metric;
     case ($urandom_range(
         3
     ))
-      0: e = 2.0 ** (-40.0 * real'($urandom) / 4294967295.0);
+      0: e = $pow(2.0, -40.0 * real'($urandom) / 4294967295.0);
       1: e = real'($urandom) / 4294967295.0;
-      2: e = 2.0 ** (-20.0 * real'($urandom) / 4294967295.0);
-      default: e = 1.0 - 2.0 ** (-30.0 * real'($urandom) / 4294967295.0);
+      2: e = $pow(2.0, -20.0 * real'($urandom) / 4294967295.0);
+      default: e = 1.0 - $pow(2.0, -30.0 * real'($urandom) / 4294967295.0);
     endcase
     magnitude = $sqrt(p * (1.0 - e));
     angle = 6.283185307179586 * real'($urandom) / 4294967295.0;
