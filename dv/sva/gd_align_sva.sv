@@ -1,3 +1,5 @@
+// Every property that looks ahead also requires the unit out of reset in its first cycle,
+// because a one-cycle reset is over before the look-ahead cycle and the disable never sees it.
 module gd_align_metric_sva #(
     parameter int LATENCY_MAX = 140
 ) (
@@ -32,7 +34,7 @@ module gd_align_metric_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_start |-> state_reg == STATE_IDLE);
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |=> !m_done);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && m_done |=> !m_done);
 
   a_done_requested :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_done |-> busy);
@@ -41,7 +43,7 @@ module gd_align_metric_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> cycles <= LATENCY_MAX);
 
   a_code_steady :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !busy && !$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !busy && !$past(
       m_done
   ) && !(s_start && state_reg == STATE_IDLE) |=> $stable(
       m_code
@@ -76,11 +78,11 @@ module gd_align_track_sva #(
 );
 
   a_latency :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) s_valid |-> ##4 m_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && s_valid |-> ##4 m_valid);
 
   a_init_restarts :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      s_cmd_valid && s_cmd_init && s_cmd_chain < NUM_CHAINS |=> !known_reg[$past(
+      rst_n && s_cmd_valid && s_cmd_init && s_cmd_chain < NUM_CHAINS |=> !known_reg[$past(
       s_cmd_chain
   )]);
 
