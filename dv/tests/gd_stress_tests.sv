@@ -1566,6 +1566,11 @@ package gd_stress_tests_pkg;
       write(RegObsSettle, Settle);
       write(RegObsCdelay, 4);
 
+      // The stand-in receiver copies the actuator output, so E is the small error of the delay
+      // estimate and the interpolation. FLOOR 12 (2^-20) lets every verdict pass, which is not
+      // under test here.
+      write(RegGuardMargin, 32'h0000_0c60);
+
       // the image arrives after the update is ready and replaces it
       update_ready(status);
       if (status[11]) gd_model_set_judged(0);
