@@ -1607,8 +1607,10 @@ Guard
 For every chain the guard keeps per slot the output power
 ``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
 compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
-``GUARD_SAT_LIMIT``. Allocator overflows are counted in ``CH_OVF`` and have no
-limit.
+``GUARD_SAT_LIMIT``. Each of the three limits decides the strobe in cycle ``t``
+with the value of the last write that completes in cycle ``t + 1`` or earlier,
+and a write that completes in cycle ``t + 2`` or later applies from the next
+strobe. Allocator overflows are counted in ``CH_OVF`` and have no limit.
 
 The counts compared at the strobe in cycle ``t`` are those of the samples that
 entered ``s_tx_data`` in cycles ``t' - 95`` to ``t - 96``, where ``t'`` is the
@@ -1621,7 +1623,11 @@ saturation counts of a slot saturate at ``2^17 - 1``, so even a limit of
 ``2^32 - 1``.
 
 A count above its limit at the strobe in cycle ``t`` mutes the chain in cycle
-``t + 4`` and sets ``CH_STATUS.MUTED`` and ``IRQ_STATUS.FAULT``. The chain's
+``t + 4`` and sets ``CH_STATUS.MUTED``, and ``IRQ_STATUS.FAULT`` is set in
+cycle ``t + 6``. The counts are checked in cycle ``t + 3``, and the check mutes
+only a chain that is not muted then. A strobe over a limit sets
+``IRQ_STATUS.FAULT`` only when its check mutes the chain, so one that finds the
+chain muted already does not set it again after a W1C. The chain's
 ``m_tx_data`` is zero from cycle ``t + 5`` (Output gating). Its samples leave
 the crosstalk inputs of its neighbors where they cross between chains, eight
 cycles ahead of the output, so they are zero there from the sample whose own
@@ -1632,7 +1638,12 @@ output would leave in cycle ``t + 13``.
 chain's samples leave ``m_tx_data`` again from cycle ``w + 3``, and its
 neighbors take them again from the sample whose own output leaves in cycle
 ``w + 11``. The next strobe whose counts are above a limit mutes the chain
-again.
+again. Near a strobe in cycle ``t`` over a limit of a muted chain that is not
+on probation, a write with ``w <= t + 1`` is served before the check, so the
+mute is dropped in cycle ``w + 2`` and the chain is muted again in cycle
+``t + 4``. A write with ``w >= t + 2`` drops the mute in cycle ``w + 2``, and
+the strobe neither mutes the chain nor sets ``IRQ_STATUS.FAULT``, because the
+check found it muted.
 
 If the chain is on probation at a strobe whose counts are above a limit, its
 rollback is requested, also when the chain is muted already, as it is when a
