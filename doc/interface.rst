@@ -1809,13 +1809,15 @@ Global registers
        table load, 5 table export), [13:8] CHAIN for an image or a table
        command, [8] input for a capture, [18:16] POINT for a table load; a
        write queues the command with ``DMA_ADDR`` and ``DMA_LEN``, refused
-       when the 4-entry queue is full or KIND is 0, 6 or 7
+       when four commands wait behind the one being served or KIND is 0, 6
+       or 7
    * - 0x06C
      - ``DMA_STATUS``
      - RO
      - 0
-     - [2:0] queue level, [8] BUSY, [16] ERROR of the last command,
-       [31:24] completed commands
+     - [2:0] queue level, the commands waiting behind the one being
+       served (0 to 4), [8] BUSY, [16] ERROR of the last command,
+       [31:24] completed commands, held at 255 once reached until a reset
    * - 0x070
      - ``IRQ_STATUS``
      - W1C
@@ -2004,12 +2006,18 @@ swap.
 DMA
 ---
 
-Commands are served in order. An image load reads 320 bytes from
+Commands are served in order. A ``DMA_CMD`` write that completes in cycle
+``w`` shows in the queue level of ``DMA_STATUS`` from cycle ``w + 2`` at the
+latest, and the command leaves the level when it is served.
+
+An image load reads 320 bytes from
 ``DMA_ADDR`` (40 coefficients, each a 64-bit word with I in the low half,
 column 0 first) in INCR bursts of at most 16 beats that never cross a 4 KiB
 boundary, with up to 4 bursts outstanding. When every beat has arrived with
-OKAY the set is handed to the builder like an update. An error response
-aborts the command after the outstanding beats drain, leaves every bank and
+OKAY the set is handed to the builder like an update. The command ends when
+the builder takes the set in its order (LUT banks), which can be a whole
+build or more after the last beat, and the commands behind it wait until
+then. An error response aborts the command after the outstanding beats drain, leaves every bank and
 coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 ``IRQ_STATUS.DMA_ERROR``. Every command that ends, with or without an error,
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
@@ -2046,7 +2054,8 @@ half. Sample index ``n`` counts from the capture start (Capture).
      - Contents
    * - 0 to 4,095
      - beat ``n``: ``x``, ``y``, ``xA`` and ``xB`` of sample index ``n`` in
-       words 0 to 3
+       words 0 to 3, with ``xA`` and ``xB`` as the actuator takes them, so
+       zero for a neighbor that is not live
    * - 4,096 to 5,119
      - beat ``4,096 + m``: observation samples ``4m`` to ``4m + 3`` in words 0
        to 3

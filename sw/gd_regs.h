@@ -196,7 +196,7 @@
 #define GD_DMA_KIND_TABLE_EXPORT    5u
 #define GD_DMA_QUEUE_DEPTH          4u
 
-/* DMA_STATUS */
+/* DMA_STATUS, LEVEL leaves out the command being served, DONE holds at 255 */
 #define GD_DMA_STATUS_LEVEL_SHIFT   0
 #define GD_DMA_STATUS_LEVEL_MASK    0x00000007u
 #define GD_DMA_STATUS_BUSY_SHIFT    8
