@@ -1048,6 +1048,28 @@ starting at capture index 128 accumulates ``Syy = sum |y~|^2``,
 (Error metric code). The solver receives ``x``, ``xA``, ``xB`` and
 ``e = x - y~ / G`` over the same window.
 
+With ``o(m)`` the observation sample ``m`` of the capture and ``y(n)`` the
+actuator output of sample index ``n``, the correlation at lag ``l`` is::
+
+   R(l) = sum over m = 128..3967 of o(m) * conj(y(m - l))      l = -64..+63
+
+Every ``R(l)`` is exact and then shifted left by one common amount ``s``, the
+least for which a component of some ``R(l)``, taken as a 44-bit signed value,
+has its two top bits unequal, and at most 28. With ``r_i`` and ``r_q`` bits
+[43:28] of the shifted components, the lag power is
+``K(l) = r_i^2 + r_q^2``. The peak lag ``lp`` has the largest ``K``, and ties
+go to the lower lag. With ``a``, ``b`` and ``c`` the powers at ``lp - 1``,
+``lp`` and ``lp + 1``, the fresh estimate in units of ``2^-16`` samples is::
+
+   den     = 2 * (2b - a - c)
+   z       = 47 - floor(log2(den))
+   rcp     = floor(2^70 / (den * 2^z))
+   num     = floor((c - a) * 2^z / 2^23)
+   delta   = floor((num * rcp + 2^30) / 2^31)
+   d_fresh = lp * 2^16 + delta
+
+``delta`` is 0 when ``lp`` is -64 or +63 or ``den`` is 0.
+
 Delay estimate
 ~~~~~~~~~~~~~~
 
@@ -1069,6 +1091,47 @@ also starts the estimate again. A restart that arrives while a capture's
 estimate is being formed takes effect for that capture. An aborted capture
 never reaches the aligner and changes no estimate. The update is made 4
 cycles after the fresh estimate, and the interpolation starts from it.
+
+Interpolator
+~~~~~~~~~~~~
+
+The observation is interpolated at the estimate ``d`` of the capture. With
+``D = floor(d / 2^16)`` and ``mu = floor((d mod 2^16) / 4)``, the fraction in
+units of ``2^-14``, the aligned observation is, separately for I and Q::
+
+   y~(n) = sat16((sum over k = 0..7 of h_k * o(n + D + k - 3) + 2^15) >> 16)
+
+The tap ``h_k`` is the Lagrange weight of the node ``k - 3``, a signed 18-bit
+value in units of ``2^-16``, formed from the node values
+``v_j = mu - (j - 3) * 2^14`` for ``j`` from 0 to 7 other than ``k``. The
+first of them in increasing ``j`` is taken as ``p``, and each of the other
+six, in increasing ``j``, is multiplied in as
+``p = (p * v_j + 2^13) >> 14``. Then ``h_k = (p * W_k + 2^21) >> 22``, with
+``W_k`` the weight ``2^24 / prod over j != k of (k - j)`` rounded to nearest:
+
+.. list-table:: Lagrange weights
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``W_k``
+     - -3,329
+     - 23,302
+     - -69,905
+     - 116,508
+     - -116,508
+     - 69,905
+     - -23,302
+     - 3,329
+
+Every product and sum is exact, and the shifts are arithmetic.
 
 Error metric code
 ~~~~~~~~~~~~~~~~~
