@@ -41,6 +41,13 @@ Clock and reset
 Everything runs on ``clk`` at 368.64 MHz. ``rst_n`` is the only reset. It is
 synchronous and active low, and every port belongs to this one domain.
 
+``rst_n`` is also the reset of the AXI interface, and the subordinate and the
+interconnect must be reset with it. After a reset the DMA takes write
+responses and read data at once, every AXI ID is zero and its counts of
+outstanding bursts start at zero, so a response to a burst issued before the
+reset would be taken as part of a new command. A write command could then
+never end, or old read data could be written into a new image.
+
 ``rst_n`` reaches the registers through a reset tree of two register stages
 (``GD_RESET_DELAY``), so every register sees it two rising edges late, on
 assertion and on release alike. Every register enters and leaves reset at the
@@ -650,8 +657,9 @@ not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
 it. An init, image load or adaptive update whose result is cancelled or whose
 build is aborted this way shows ``CH_STATUS.RESULT`` 7 (superseded), and the
-chain of such an update leaves flight. A step's result is not a result of the
-loop and leaves ``RESULT`` as it was (When a step runs). A second rollback is
+chain of such an update leaves flight. A step cancelled or aborted this way
+shows its result in ``CH_TSTAT.STEP_RESULT`` alone and leaves ``RESULT`` as it
+was (When a step runs). A second rollback is
 refused until a swap has made last-good valid again.
 
 A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
@@ -684,9 +692,10 @@ read and is answered after it.
 
 The builder writes only the shadow bank. A write to the active bank, or to the
 shadow while it is ready, is never made. A build that starts while the shadow
-is ready replaces the waiting result, and the replaced update counts as
-superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
-would start in the cycle of the chain's boundary read waits one cycle.
+is ready replaces the waiting result, which then shows as superseded
+(``CH_STATUS.RESULT`` 7) whichever job built it. A replaced step is the one
+step that sets ``RESULT``, and its ``CH_TSTAT.STEP_RESULT`` stays 1. A build
+that would start in the cycle of the chain's boundary read waits one cycle.
 
 With the builder idle and no job waiting in its order, the banks take the
 start of an init whose ``CH_CMD`` write completes in cycle ``w`` in cycle
@@ -854,8 +863,10 @@ serves:
 4. then the chain with the oldest last observation.
 
 Within a class the lowest chain index wins ties. At most one pick of classes
-2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest
-pick of a chain whose abort count is not zero (a retry) earns no share credit,
+2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). The
+scheduler leaves reset with one credit at hand, so the first pick of class 2
+or 3 needs no oldest pick before it. An oldest pick of a chain whose abort
+count is not zero (a retry) earns no share credit,
 because otherwise a flagged or forced pick could follow every retry. A pick of
 class 1 needs no share credit, uses none and earns none.
 
@@ -995,8 +1006,10 @@ time of ``OBS_SETTLE`` cycles is counted from the rise. A capture starts in
 the first cycle in which settle has elapsed, ``dl_gate`` is high and the
 capture buffer is free. Select and enable hold until the capture ends or
 aborts, and ``m_obs_en`` then falls for at least one cycle before the select
-moves again. The receiver is never sampled while the switch settles or while
-``dl_gate`` is low.
+moves again. A reset is the one exception, because ``m_obs_en`` falls and
+``m_obs_sel`` takes its reset value in the same cycle, cycle 3 of the reset
+(Clock and reset). The receiver is never sampled while the switch settles or
+while ``dl_gate`` is low.
 
 Capture
 ~~~~~~~
@@ -1019,6 +1032,10 @@ the capture:
   is muted for the whole capture aborts nothing,
 * a commit boundary B enters the actuator,
 * a swap or rollback of the chain takes effect.
+
+A pick whose chain is disabled, muted or faulted while the switch settles
+ends before its capture starts and counts as an abort in ``CH_OBS``, so every
+pick counts once there.
 
 An aborted capture leaves in the buffer the samples it has written, over those
 of the capture before it, and the export trailer of the buffer then has
@@ -1508,8 +1525,11 @@ Outcome where requests meet
        the rollback and no swap. A result of an init, image load or update
        shows ``CH_STATUS.RESULT`` 7 (superseded) from cycle
        ``r + 6 + NUM_CHAINS`` at the latest, ``r`` being the cycle in which
-       the request is raised (LUT banks), and the chain of an update leaves
-       flight, as when the rollback is accepted during the build
+       the request is raised (LUT banks). The chain of an update leaves
+       flight as when the rollback is accepted during the build, and
+       ``CH_STATUS.IN_FLIGHT`` is clear from cycle ``r + 8 + NUM_CHAINS`` at
+       the latest. A chain that is eligible then can be picked again at once
+       and then shows ``IN_FLIGHT`` set again
    * - rollback accepted while the builder writes that chain's shadow
      - the build stops in that cycle and the shadow is empty. An init, image
        load or update shows ``CH_STATUS.RESULT`` 7 (superseded)
@@ -1533,7 +1553,8 @@ Outcome where requests meet
        in cycle ``w + 5`` (LUT banks). An init written in cycle ``t - 3`` or
        later, including one written in the commit's boundary read window, is
        built and swapped in at a later boundary. One written in cycle
-       ``t - 4`` or earlier is aborted with ``CH_STATUS.RESULT`` 7
+       ``t - 4`` or earlier is aborted, and ``CH_STATUS.RESULT`` shows 7 from
+       cycle ``t + 66`` at the latest
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued. Its build replaces the result, which counts as
        superseded, only if that result is still ready when the init starts.
@@ -1567,7 +1588,7 @@ Outcome where requests meet
      - the step is dropped (result 4) and the init or image is served
    * - ``CH_CMD.INIT`` or an image load while a step of the chain is started
      - the init or image is queued, and its build replaces the step's result
-       if that is still ready (the step counts as superseded)
+       if that is still ready (``CH_STATUS.RESULT`` 7, ``STEP_RESULT`` stays 1)
    * - image or table load for a chain in transfer when a step of it is due
      - the step is not handed over until the load has written its set or
        point, or ended with an error
@@ -1769,12 +1790,12 @@ Global registers
      - ``CFR_THR1``
      - SH
      - 0x7fff
-     - [15:0] stage 1 threshold T, Q1.15
+     - [15:0] stage 1 threshold T, unsigned Q1.15 (0 to 0xffff)
    * - 0x014
      - ``CFR_THR2``
      - SH
      - 0x7fff
-     - [15:0] stage 2 threshold T
+     - [15:0] stage 2 threshold T, unsigned Q1.15
    * - 0x018
      - ``CFR_WIN``
      - SH
@@ -1785,7 +1806,7 @@ Global registers
      - ``CLIP_LEVEL``
      - SH
      - 0x7fff
-     - [15:0] clip level C
+     - [15:0] clip level C, unsigned Q1.15
    * - 0x020
      - ``OBS_CTRL``
      - RW
@@ -2063,7 +2084,8 @@ Step results (``CH_TSTAT.STEP_RESULT``), for the last step of the chain: 0
 none, 1 written and built, 2 failed the bound check, 3 dropped as stale, 4
 dropped (INIT, image load, no longer eligible, or a commit of ``ADAPT_EN``
 or ``TEMP_EN``), 5 aborted by a rollback. ``CH_STATUS.RESULT`` shows only
-results of the loop, and a step's swap counts in ``CH_UPDATES`` like any
+results of the loop, except for a ready step replaced by a later build (LUT
+banks), and a step's swap counts in ``CH_UPDATES`` like any
 swap.
 
 DMA

@@ -1635,8 +1635,10 @@ cannot be taken for the chain's own.
      - ``RESULT`` superseded, the shadow empty and the rollback pending in a
        status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write, the
        chain out of flight afterwards, then the rollback at the boundary. The
-       specification gives no cycle for the end of flight, and the test
-       prints it (44,850 to 89,688 cycles after the write in both builds)
+       scheduler stays on and picks the chain again at once, so the first
+       read out of flight that the test prints (44,850 to 89,688 cycles
+       after the write in both builds) ends the next pick, and the end of
+       flight of the specification is not checked
    * - ``outcome_init_invalidation``
      - ``CH_CMD.INIT`` with the builder idle, completing in cycle ``t + d``
        for ``d`` from -7 to 2 around the strobe in cycle ``t`` of a commit

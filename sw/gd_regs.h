@@ -107,7 +107,7 @@
 /* longest hold of a COMMIT write behind a pulse synthesis, in cycles */
 #define GD_PULSE_SYNTH_CYCLES       272u
 
-/* CFR thresholds and clip level, Q1.15 */
+/* CFR thresholds and clip level, unsigned Q1.15 */
 #define GD_CFR_THR_SHIFT            0
 #define GD_CFR_THR_MASK             0x0000FFFFu
 #define GD_CLIP_LEVEL_SHIFT         0
