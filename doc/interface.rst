@@ -41,6 +41,13 @@ Clock and reset
 Everything runs on ``clk`` at 368.64 MHz. ``rst_n`` is the only reset. It is
 synchronous and active low, and every port belongs to this one domain.
 
+``rst_n`` is also the reset of the AXI interface, and the subordinate and the
+interconnect must be reset with it. After a reset the DMA takes write
+responses and read data at once, every AXI ID is zero and its counts of
+outstanding bursts start at zero, so a response to a burst issued before the
+reset would be taken as part of a new command. A write command could then
+never end, or old read data could be written into a new image.
+
 ``rst_n`` reaches the registers through a reset tree of two register stages
 (``GD_RESET_DELAY``), so every register sees it two rising edges late, on
 assertion and on release alike. Every register enters and leaves reset at the
@@ -650,8 +657,9 @@ not. Acceptance cancels a ready shadow and aborts a build in progress for that
 chain in the cycle of acceptance, and the builder writes no further word of
 it. An init, image load or adaptive update whose result is cancelled or whose
 build is aborted this way shows ``CH_STATUS.RESULT`` 7 (superseded), and the
-chain of such an update leaves flight. A step's result is not a result of the
-loop and leaves ``RESULT`` as it was (When a step runs). A second rollback is
+chain of such an update leaves flight. A step cancelled or aborted this way
+shows its result in ``CH_TSTAT.STEP_RESULT`` alone and leaves ``RESULT`` as it
+was (When a step runs). A second rollback is
 refused until a swap has made last-good valid again.
 
 A judge or rollback request raised in cycle ``r`` reaches the banks in cycle
@@ -684,9 +692,10 @@ read and is answered after it.
 
 The builder writes only the shadow bank. A write to the active bank, or to the
 shadow while it is ready, is never made. A build that starts while the shadow
-is ready replaces the waiting result, and the replaced update counts as
-superseded (``CH_STATUS.RESULT`` 7), whichever job built it. A build that
-would start in the cycle of the chain's boundary read waits one cycle.
+is ready replaces the waiting result, which then shows as superseded
+(``CH_STATUS.RESULT`` 7) whichever job built it. A replaced step is the one
+step that sets ``RESULT``, and its ``CH_TSTAT.STEP_RESULT`` stays 1. A build
+that would start in the cycle of the chain's boundary read waits one cycle.
 
 With the builder idle and no job waiting in its order, the banks take the
 start of an init whose ``CH_CMD`` write completes in cycle ``w`` in cycle
@@ -854,8 +863,10 @@ serves:
 4. then the chain with the oldest last observation.
 
 Within a class the lowest chain index wins ties. At most one pick of classes
-2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). An oldest
-pick of a chain whose abort count is not zero (a retry) earns no share credit,
+2 and 3 is made per ``OBS_CTRL.SHARE`` oldest picks (default 16). The
+scheduler leaves reset with one credit at hand, so the first pick of class 2
+or 3 needs no oldest pick before it. An oldest pick of a chain whose abort
+count is not zero (a retry) earns no share credit,
 because otherwise a flagged or forced pick could follow every retry. A pick of
 class 1 needs no share credit, uses none and earns none.
 
@@ -995,8 +1006,10 @@ time of ``OBS_SETTLE`` cycles is counted from the rise. A capture starts in
 the first cycle in which settle has elapsed, ``dl_gate`` is high and the
 capture buffer is free. Select and enable hold until the capture ends or
 aborts, and ``m_obs_en`` then falls for at least one cycle before the select
-moves again. The receiver is never sampled while the switch settles or while
-``dl_gate`` is low.
+moves again. A reset is the one exception, because ``m_obs_en`` falls and
+``m_obs_sel`` takes its reset value in the same cycle, cycle 3 of the reset
+(Clock and reset). The receiver is never sampled while the switch settles or
+while ``dl_gate`` is low.
 
 Capture
 ~~~~~~~
@@ -1019,6 +1032,10 @@ the capture:
   is muted for the whole capture aborts nothing,
 * a commit boundary B enters the actuator,
 * a swap or rollback of the chain takes effect.
+
+A pick whose chain is disabled, muted or faulted while the switch settles
+ends before its capture starts and counts as an abort in ``CH_OBS``, so every
+pick counts once there.
 
 An aborted capture leaves in the buffer the samples it has written, over those
 of the capture before it, and the export trailer of the buffer then has
@@ -1048,6 +1065,28 @@ starting at capture index 128 accumulates ``Syy = sum |y~|^2``,
 (Error metric code). The solver receives ``x``, ``xA``, ``xB`` and
 ``e = x - y~ / G`` over the same window.
 
+With ``o(m)`` the observation sample ``m`` of the capture and ``y(n)`` the
+actuator output of sample index ``n``, the correlation at lag ``l`` is::
+
+   R(l) = sum over m = 128..3967 of o(m) * conj(y(m - l))      l = -64..+63
+
+Every ``R(l)`` is exact and then shifted left by one common amount ``s``, the
+least for which a component of some ``R(l)``, taken as a 44-bit signed value,
+has its two top bits unequal, and at most 28. With ``r_i`` and ``r_q`` bits
+[43:28] of the shifted components, the lag power is
+``K(l) = r_i^2 + r_q^2``. The peak lag ``lp`` has the largest ``K``, and ties
+go to the lower lag. With ``a``, ``b`` and ``c`` the powers at ``lp - 1``,
+``lp`` and ``lp + 1``, the fresh estimate in units of ``2^-16`` samples is::
+
+   den     = 2 * (2b - a - c)
+   z       = 47 - floor(log2(den))
+   rcp     = floor(2^70 / (den * 2^z))
+   num     = floor((c - a) * 2^z / 2^23)
+   delta   = floor((num * rcp + 2^30) / 2^31)
+   d_fresh = lp * 2^16 + delta
+
+``delta`` is 0 when ``lp`` is -64 or +63 or ``den`` is 0.
+
 Delay estimate
 ~~~~~~~~~~~~~~
 
@@ -1069,6 +1108,47 @@ also starts the estimate again. A restart that arrives while a capture's
 estimate is being formed takes effect for that capture. An aborted capture
 never reaches the aligner and changes no estimate. The update is made 4
 cycles after the fresh estimate, and the interpolation starts from it.
+
+Interpolator
+~~~~~~~~~~~~
+
+The observation is interpolated at the estimate ``d`` of the capture. With
+``D = floor(d / 2^16)`` and ``mu = floor((d mod 2^16) / 4)``, the fraction in
+units of ``2^-14``, the aligned observation is, separately for I and Q::
+
+   y~(n) = sat16((sum over k = 0..7 of h_k * o(n + D + k - 3) + 2^15) >> 16)
+
+The tap ``h_k`` is the Lagrange weight of the node ``k - 3``, a signed 18-bit
+value in units of ``2^-16``, formed from the node values
+``v_j = mu - (j - 3) * 2^14`` for ``j`` from 0 to 7 other than ``k``. The
+first of them in increasing ``j`` is taken as ``p``, and each of the other
+six, in increasing ``j``, is multiplied in as
+``p = (p * v_j + 2^13) >> 14``. Then ``h_k = (p * W_k + 2^21) >> 22``, with
+``W_k`` the weight ``2^24 / prod over j != k of (k - j)`` rounded to nearest:
+
+.. list-table:: Lagrange weights
+   :header-rows: 1
+
+   * - k
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - ``W_k``
+     - -3,329
+     - 23,302
+     - -69,905
+     - 116,508
+     - -116,508
+     - 69,905
+     - -23,302
+     - 3,329
+
+Every product and sum is exact, and the shifts are arithmetic.
 
 Error metric code
 ~~~~~~~~~~~~~~~~~
@@ -1445,8 +1525,11 @@ Outcome where requests meet
        the rollback and no swap. A result of an init, image load or update
        shows ``CH_STATUS.RESULT`` 7 (superseded) from cycle
        ``r + 6 + NUM_CHAINS`` at the latest, ``r`` being the cycle in which
-       the request is raised (LUT banks), and the chain of an update leaves
-       flight, as when the rollback is accepted during the build
+       the request is raised (LUT banks). The chain of an update leaves
+       flight as when the rollback is accepted during the build, and
+       ``CH_STATUS.IN_FLIGHT`` is clear from cycle ``r + 8 + NUM_CHAINS`` at
+       the latest. A chain that is eligible then can be picked again at once
+       and then shows ``IN_FLIGHT`` set again
    * - rollback accepted while the builder writes that chain's shadow
      - the build stops in that cycle and the shadow is empty. An init, image
        load or update shows ``CH_STATUS.RESULT`` 7 (superseded)
@@ -1470,7 +1553,8 @@ Outcome where requests meet
        in cycle ``w + 5`` (LUT banks). An init written in cycle ``t - 3`` or
        later, including one written in the commit's boundary read window, is
        built and swapped in at a later boundary. One written in cycle
-       ``t - 4`` or earlier is aborted with ``CH_STATUS.RESULT`` 7
+       ``t - 4`` or earlier is aborted, and ``CH_STATUS.RESULT`` shows 7 from
+       cycle ``t + 66`` at the latest
    * - ``CH_CMD.INIT`` while the chain's shadow is building
      - the init is queued. Its build replaces the result, which counts as
        superseded, only if that result is still ready when the init starts.
@@ -1504,7 +1588,7 @@ Outcome where requests meet
      - the step is dropped (result 4) and the init or image is served
    * - ``CH_CMD.INIT`` or an image load while a step of the chain is started
      - the init or image is queued, and its build replaces the step's result
-       if that is still ready (the step counts as superseded)
+       if that is still ready (``CH_STATUS.RESULT`` 7, ``STEP_RESULT`` stays 1)
    * - image or table load for a chain in transfer when a step of it is due
      - the step is not handed over until the load has written its set or
        point, or ended with an error
@@ -1607,8 +1691,10 @@ Guard
 For every chain the guard keeps per slot the output power
 ``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
 compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
-``GUARD_SAT_LIMIT``. Allocator overflows are counted in ``CH_OVF`` and have no
-limit.
+``GUARD_SAT_LIMIT``. Each of the three limits decides the strobe in cycle ``t``
+with the value of the last write that completes in cycle ``t + 1`` or earlier,
+and a write that completes in cycle ``t + 2`` or later applies from the next
+strobe. Allocator overflows are counted in ``CH_OVF`` and have no limit.
 
 The counts compared at the strobe in cycle ``t`` are those of the samples that
 entered ``s_tx_data`` in cycles ``t' - 95`` to ``t - 96``, where ``t'`` is the
@@ -1621,7 +1707,11 @@ saturation counts of a slot saturate at ``2^17 - 1``, so even a limit of
 ``2^32 - 1``.
 
 A count above its limit at the strobe in cycle ``t`` mutes the chain in cycle
-``t + 4`` and sets ``CH_STATUS.MUTED`` and ``IRQ_STATUS.FAULT``. The chain's
+``t + 4`` and sets ``CH_STATUS.MUTED``, and ``IRQ_STATUS.FAULT`` is set in
+cycle ``t + 6``. The counts are checked in cycle ``t + 3``, and the check mutes
+only a chain that is not muted then. A strobe over a limit sets
+``IRQ_STATUS.FAULT`` only when its check mutes the chain, so one that finds the
+chain muted already does not set it again after a W1C. The chain's
 ``m_tx_data`` is zero from cycle ``t + 5`` (Output gating). Its samples leave
 the crosstalk inputs of its neighbors where they cross between chains, eight
 cycles ahead of the output, so they are zero there from the sample whose own
@@ -1632,7 +1722,12 @@ output would leave in cycle ``t + 13``.
 chain's samples leave ``m_tx_data`` again from cycle ``w + 3``, and its
 neighbors take them again from the sample whose own output leaves in cycle
 ``w + 11``. The next strobe whose counts are above a limit mutes the chain
-again.
+again. Near a strobe in cycle ``t`` over a limit of a muted chain that is not
+on probation, a write with ``w <= t + 1`` is served before the check, so the
+mute is dropped in cycle ``w + 2`` and the chain is muted again in cycle
+``t + 4``. A write with ``w >= t + 2`` drops the mute in cycle ``w + 2``, and
+the strobe neither mutes the chain nor sets ``IRQ_STATUS.FAULT``, because the
+check found it muted.
 
 If the chain is on probation at a strobe whose counts are above a limit, its
 rollback is requested, also when the chain is muted already, as it is when a
@@ -1695,12 +1790,12 @@ Global registers
      - ``CFR_THR1``
      - SH
      - 0x7fff
-     - [15:0] stage 1 threshold T, Q1.15
+     - [15:0] stage 1 threshold T, unsigned Q1.15 (0 to 0xffff)
    * - 0x014
      - ``CFR_THR2``
      - SH
      - 0x7fff
-     - [15:0] stage 2 threshold T
+     - [15:0] stage 2 threshold T, unsigned Q1.15
    * - 0x018
      - ``CFR_WIN``
      - SH
@@ -1711,7 +1806,7 @@ Global registers
      - ``CLIP_LEVEL``
      - SH
      - 0x7fff
-     - [15:0] clip level C
+     - [15:0] clip level C, unsigned Q1.15
    * - 0x020
      - ``OBS_CTRL``
      - RW
@@ -1798,13 +1893,15 @@ Global registers
        table load, 5 table export), [13:8] CHAIN for an image or a table
        command, [8] input for a capture, [18:16] POINT for a table load; a
        write queues the command with ``DMA_ADDR`` and ``DMA_LEN``, refused
-       when the 4-entry queue is full or KIND is 0, 6 or 7
+       when four commands wait behind the one being served or KIND is 0, 6
+       or 7
    * - 0x06C
      - ``DMA_STATUS``
      - RO
      - 0
-     - [2:0] queue level, [8] BUSY, [16] ERROR of the last command,
-       [31:24] completed commands
+     - [2:0] queue level, the commands waiting behind the one being
+       served (0 to 4), [8] BUSY, [16] ERROR of the last command,
+       [31:24] completed commands, held at 255 once reached until a reset
    * - 0x070
      - ``IRQ_STATUS``
      - W1C
@@ -1987,18 +2084,25 @@ Step results (``CH_TSTAT.STEP_RESULT``), for the last step of the chain: 0
 none, 1 written and built, 2 failed the bound check, 3 dropped as stale, 4
 dropped (INIT, image load, no longer eligible, or a commit of ``ADAPT_EN``
 or ``TEMP_EN``), 5 aborted by a rollback. ``CH_STATUS.RESULT`` shows only
-results of the loop, and a step's swap counts in ``CH_UPDATES`` like any
+results of the loop, except for a ready step replaced by a later build (LUT
+banks), and a step's swap counts in ``CH_UPDATES`` like any
 swap.
 
 DMA
 ---
 
-Commands are served in order. An image load reads 320 bytes from
+Commands are served in order. A ``DMA_CMD`` write that completes in cycle
+``w`` shows in the queue level of ``DMA_STATUS`` from cycle ``w + 2`` at the
+latest, and the command leaves the level when it is served.
+
+An image load reads 320 bytes from
 ``DMA_ADDR`` (40 coefficients, each a 64-bit word with I in the low half,
 column 0 first) in INCR bursts of at most 16 beats that never cross a 4 KiB
 boundary, with up to 4 bursts outstanding. When every beat has arrived with
-OKAY the set is handed to the builder like an update. An error response
-aborts the command after the outstanding beats drain, leaves every bank and
+OKAY the set is handed to the builder like an update. The command ends when
+the builder takes the set in its order (LUT banks), which can be a whole
+build or more after the last beat, and the commands behind it wait until
+then. An error response aborts the command after the outstanding beats drain, leaves every bank and
 coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 ``IRQ_STATUS.DMA_ERROR``. Every command that ends, with or without an error,
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
@@ -2035,7 +2139,8 @@ half. Sample index ``n`` counts from the capture start (Capture).
      - Contents
    * - 0 to 4,095
      - beat ``n``: ``x``, ``y``, ``xA`` and ``xB`` of sample index ``n`` in
-       words 0 to 3
+       words 0 to 3, with ``xA`` and ``xB`` as the actuator takes them, so
+       zero for a neighbor that is not live
    * - 4,096 to 5,119
      - beat ``4,096 + m``: observation samples ``4m`` to ``4m + 3`` in words 0
        to 3

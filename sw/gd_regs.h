@@ -107,7 +107,7 @@
 /* longest hold of a COMMIT write behind a pulse synthesis, in cycles */
 #define GD_PULSE_SYNTH_CYCLES       272u
 
-/* CFR thresholds and clip level, Q1.15 */
+/* CFR thresholds and clip level, unsigned Q1.15 */
 #define GD_CFR_THR_SHIFT            0
 #define GD_CFR_THR_MASK             0x0000FFFFu
 #define GD_CLIP_LEVEL_SHIFT         0
@@ -196,7 +196,7 @@
 #define GD_DMA_KIND_TABLE_EXPORT    5u
 #define GD_DMA_QUEUE_DEPTH          4u
 
-/* DMA_STATUS */
+/* DMA_STATUS, LEVEL leaves out the command being served, DONE holds at 255 */
 #define GD_DMA_STATUS_LEVEL_SHIFT   0
 #define GD_DMA_STATUS_LEVEL_MASK    0x00000007u
 #define GD_DMA_STATUS_BUSY_SHIFT    8
