@@ -233,7 +233,8 @@ instances, so the unit testbenches and the top-level testbench run the same
 assertions. ``dv/sva/gd_lib_sva.f`` holds the checkers of the library and
 ``dv/sva/gd_sva.f`` adds those of the other units. A checker is disabled while
 the reset of its unit is low, and it takes that reset from the unit's own
-reset stage.
+reset stage. The exception is ``gd_top_port_sva``, which checks the
+handshakes at the ports of ``gd_top`` against ``rst_n`` at the pin.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +263,8 @@ reset stage.
      - ``gd_temp``, ``gd_temp_table``
    * - ``gd_dma_sva``
      - ``gd_dma``
+   * - ``gd_top_port_sva``
+     - ``gd_top``
 
 The simulator evaluates ``disable iff`` on current values. The reset of a unit
 is a register output and rises at the edge that ends the unit's last cycle of
@@ -274,9 +277,12 @@ therefore keep two rules:
 * A property that looks ahead (``|=>`` or ``##``) also requires ``rst_n`` in
   its first cycle, as sampled.
 * A property that compares a cycle with an earlier one (``$past``,
-  ``$stable``, ``$changed``) also requires ``$past(rst_n)`` where the earlier
-  value can come from a cycle of reset. ``gd_bank_sva`` and
-  ``gd_chain_gen_sva`` use the monitor register ``rst_n_last`` for it.
+  ``$stable``, ``$changed``, ``$rose``, ``$fell``) also requires ``rst_n`` in
+  every earlier cycle it reaches, because the edge that applies a reset of one
+  cycle already loads the reset values. One cycle back this is
+  ``$past(rst_n)``. ``gd_bank_sva`` and ``gd_chain_gen_sva`` use the monitor
+  register ``rst_n_last`` for it, and ``gd_guard_sva`` counts the cycles since
+  its unit left reset (``run_cycles``) for the look-backs of 3 and 5 cycles.
 
 Neither rule changes a check in a cycle in which the reset is high. The checks
 of the reset itself (``!rst_n |=> ...``) have no disable. Note that
@@ -284,6 +290,19 @@ of the reset itself (``!rst_n |=> ...``) have no disable. Note that
 the select takes its reset value at the edge at which the enable falls, as
 the specification (Clock and reset) prescribes. The port assertion
 ``switch_still_a`` leaves out the cycles around a reset as well.
+
+``gd_top`` closes ``s_apb_pready``, the AXI valid and ready outputs and
+``m_tx_valid`` in the first cycle of a reset at the pin, two cycles before the
+units see it. The protocol of these handshakes is therefore checked where they
+leave ``gd_top``, by ``gd_top_port_sva``: every handshake output low from the
+first cycle of a reset to cycle R+2, ``PREADY`` only in an access phase and
+for one cycle, and every AXI valid held with a stable payload until its
+ready. The unit checkers keep their checks of the unit's own outputs, which
+the unit testbenches rely on. ``gd_regs_sva`` leaves out a ``PREADY`` of an
+access whose ``PSEL`` the manager dropped before it, because in ``gd_top``
+that happens only in the first cycles of a reset, while the register file
+still runs and may answer. The DMA needs no such exception, because
+``gd_top`` closes its AXI inputs over the same cycles.
 
 The RAM wrappers ``gd_ram_1r1w`` and ``gd_ram_1rw`` have no reset. Both of
 their checkers take their start from one module, ``gd_ram_start``, and check

@@ -43,7 +43,9 @@ module gd_align_metric_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy |-> cycles <= LATENCY_MAX);
 
   a_code_steady :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !busy && !$past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && $past(
+      rst_n
+  ) && !busy && !$past(
       m_done
   ) && !(s_start && state_reg == STATE_IDLE) |=> $stable(
       m_code

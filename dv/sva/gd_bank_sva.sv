@@ -231,8 +231,11 @@ module gd_bank_sva #(
 
   // the guard's clear of the sticky bits counts on this answer time
   rollback_answer_time :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-      rollback_ack || rollback_refused |-> $past(rollback_req));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && (rollback_ack || rollback_refused) |-> $past(
+      rollback_req
+  ));
 
 endmodule
 

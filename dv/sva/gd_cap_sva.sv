@@ -36,7 +36,11 @@ module gd_cap_sva (
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted && s_exp_lock |-> !m_free);
 
   grant_needs_lock :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted |-> $past(s_exp_lock));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && m_exp_granted |-> $past(
+      s_exp_lock
+  ));
 
   // completion
   done_pulse :
@@ -50,7 +54,9 @@ module gd_cap_sva (
 
   // one port per memory, so writes only while capturing and reads only while held or exported
   write_while_capturing :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ref_we || obs_we |-> capturing || $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && (ref_we || obs_we) |-> capturing || $past(
       capturing
   ));
 
@@ -66,7 +72,9 @@ module gd_cap_sva (
 
   // the export trailer reads the metadata, so it holds while the export owns the buffer
   export_metadata_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_exp_granted && $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && m_exp_granted && $past(
       m_exp_granted
   ) |-> $stable(
       metadata

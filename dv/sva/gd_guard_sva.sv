@@ -43,6 +43,19 @@ module gd_guard_sva #(
 
   localparam int CMD_CLEAR_FAULT = 3;
 
+  // Cycles since the unit left reset, up to the deepest look-back. A property that compares with
+  // earlier cycles starts only once every cycle it reaches was out of reset, because the edge
+  // that applies a reset of one cycle already changes the registers it compares.
+  int run_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_cycles <= 0;
+    end else if (run_cycles < 5) begin
+      run_cycles <= run_cycles + 1;
+    end
+  end
+
   // verdict handshake
   for (genvar obs = 0; obs < NUM_OBS; obs++) begin : g_obs
     a_go_with_ack :
@@ -52,7 +65,9 @@ module gd_guard_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && vrd_ack[obs] |=> !vrd_ack[obs]);
 
     a_ack_requested :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) vrd_ack[obs] |-> $past(vrd_valid[obs], 5));
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) run_cycles >= 5 && vrd_ack[obs] |-> $past(
+        vrd_valid[obs], 5
+    ));
   end
 
   // status and metrics reads answer in time
@@ -137,8 +152,9 @@ module gd_guard_sva #(
 
     // a rollback names the capture of a failed verdict or the chain's generation at the event
     a_rollback_tag :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-        rollback_req[chain] |-> rollback_gen[8*chain+:8] == $past(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+        rst_n
+    ) && rollback_req[chain] |-> rollback_gen[8*chain+:8] == $past(
         ch_gen[8*chain+:8]
     ) || $past(
         done_chain[chain]
@@ -154,7 +170,8 @@ module gd_guard_sva #(
 
     // a mute rises only in the third cycle after a boundary
     a_mute_at_check :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && !mute[chain] ##1 mute[chain] |-> $past(
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+        rst_n && run_cycles >= 2 && !mute[chain] ##1 mute[chain] |-> $past(
         bnd, 3
     ));
 
@@ -163,7 +180,11 @@ module gd_guard_sva #(
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && go_chain[chain] |=> judge[chain]);
 
     a_judge_after_go :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) judge[chain] |-> $past(go_chain[chain]));
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+        rst_n
+    ) && judge[chain] |-> $past(
+        go_chain[chain]
+    ));
 
     // probation starts at a swap, and only with a stored metric, unless a mute's rollback
     // request in the same cycle ends it (checked inside the chain)
@@ -285,10 +306,18 @@ module gd_guard_chain_sva (
 
   // the scheduler sees exactly the clears that the guard takes, and only they drop a mute
   a_fault_clear_taken :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) ##1 fault_clear == $past(clear_take));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n |=> fault_clear == $past(
+      clear_take
+  ));
 
   a_unmute_taken :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $fell(mute) |-> $past(clear_take));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && $fell(
+      mute
+  ) |-> $past(
+      clear_take
+  ));
 
 endmodule
 

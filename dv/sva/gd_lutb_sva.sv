@@ -76,7 +76,9 @@ module gd_lutb_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_bld_start |-> !asked_reg && !building_reg);
 
   a_chain_held :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (asked_reg || building_reg) |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && (asked_reg || building_reg) |-> $stable(
       m_bld_chain
   ));
 

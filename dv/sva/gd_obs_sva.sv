@@ -104,7 +104,11 @@ module gd_obs_sva #(
   ));
 
   enable_after_pick :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rising |-> $past(m_pick));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && rising |-> $past(
+      m_pick
+  ));
 
   pick_while_idle :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_pick |-> !m_obs_en && !running);
@@ -122,7 +126,11 @@ module gd_obs_sva #(
 
   // the switch never moves during a capture
   capture_holds_select :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) running |-> $stable(m_obs_sel));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && running |-> $stable(
+      m_obs_sel
+  ));
 
   capture_holds_enable :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) running && !m_cap_abort |-> m_obs_en);

@@ -62,12 +62,31 @@ module gd_regs_sva #(
     end
   end
 
+  // In the top the manager drops PSEL in the first cycle of a reset at the pin, while this
+  // unit enters reset two cycles later and may still answer. An access dropped before PREADY
+  // is therefore left to the port checker of gd_top, which sees PREADY closed.
+  logic open_reg;
+  logic dropped_reg;
+  logic dropped;
+
+  assign dropped = dropped_reg || (open_reg && !psel);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pready) begin
+      open_reg    <= 1'b0;
+      dropped_reg <= 1'b0;
+    end else begin
+      open_reg    <= psel;
+      dropped_reg <= dropped;
+    end
+  end
+
   // apb handshake, never ready while reset is applied
   a_pready_reset :
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   a_pready_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pready && !dropped |-> psel && penable);
 
   a_pslverr_ready :
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pslverr |-> pready);
@@ -112,7 +131,9 @@ module gd_regs_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rst_n && slot_strobe && requested |=> commit && bnd);
 
   a_commit_only_requested :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) commit |-> $past(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && commit |-> $past(
       slot_strobe && requested
   ));
 

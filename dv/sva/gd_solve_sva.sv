@@ -66,7 +66,9 @@ module gd_solve_sva #(
   ));
 
   a_upd_chain_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_upd_valid && beats != 0 |-> $stable(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && m_upd_valid && beats != 0 |-> $stable(
       m_upd_chain
   ) && $stable(
       m_upd_count
@@ -118,10 +120,22 @@ module gd_solve_store_sva (
 
   // the banks are one-port, so a read registered last cycle never meets a write
   no_write_after_read :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(s_wr_en && $past(s_rd_en)));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) |-> !(s_wr_en && $past(
+      s_rd_en
+  )));
 
   answer_after_read :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) m_rd_valid |-> $past(s_rd_en, 3));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n, 3
+  ) && m_rd_valid |-> $past(
+      s_rd_en, 3
+  ));
 
   reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_rd_valid);

@@ -20,3 +20,4 @@ dv/sva/gd_dma_sva.sv
 dv/sva/gd_top_array_sva.sv
 dv/sva/gd_align_sva.sv
 dv/sva/gd_top_cancel_sva.sv
+dv/sva/gd_top_port_sva.sv

@@ -57,7 +57,9 @@ module gd_temp_sva #(
   assign step_chain_adapting = (m_step_chain < NUM_CHAINS) ? s_ch_adapt_en[m_step_chain] : 1'b0;
 
   a_no_step_for_adapting :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $rose(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $past(
+      rst_n
+  ) && $rose(
       m_step_valid
   ) |-> m_step_chain < NUM_CHAINS && !$past(
       step_chain_adapting

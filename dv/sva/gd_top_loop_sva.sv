@@ -53,6 +53,8 @@ module gd_top_loop_sva #(
 
     pick_not_blocked :
     assert property (@(posedge clk) disable iff (rst_n !== 1'b1) obs_pick[obs] && $past(
+        rst_n
+    ) && $past(
         rst_n, 2
     ) |-> !block_before[chain])
     else $error("chain %0d picked with its step block high", chain);
