@@ -1476,6 +1476,24 @@ cannot be taken for the chain's own.
        from the reset cycle on and none owed, registers at reset values, the
        write offered in reset without effect, latency 96 after the reset, no
        checker firing
+   * - ``top_reset_muted``, ``top_reset_muted_obs2``
+     - ``GUARD_PWR_LIMIT`` 0 and peaky traffic on every chain, two strobes so
+       that every chain is muted, then a reset of 1, 2 and 3 cycles, each
+       preceded by muting every chain again
+     - ``CH_STATUS.MUTED`` set on every chain before each reset, ``MUTED``
+       and ``FAULTED`` clear after it, status as the model gives, no checker
+       firing
+   * - ``top_reset_apb_access``, ``top_reset_apb_access_obs2``
+     - a read of ``CH_STATUS`` of a random chain set up in cycle ``s`` and a
+       reset from cycle ``s + 1`` to ``s + 8`` (every cycle before the read is
+       answered), a read of ``ID`` set up in cycle ``s`` and a reset from
+       ``s + 1``, each for 1 and 2 cycles, with ``PSEL`` and ``PENABLE``
+       dropped in the first reset cycle, then the same read set up in the
+       first cycle after the reset
+     - no ``PREADY`` before the reset, the read after it completed
+       ``GD_RESET_DELAY`` + 1 cycles after its setup (``ID``) or within 8
+       cycles of the start at cycle R+2 (``CH_STATUS``), status as the model
+       gives, no checker firing
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after

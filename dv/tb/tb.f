@@ -11,6 +11,7 @@ dv/tests/gd_agree_tests.sv
 dv/tests/gd_guard_tests.sv
 dv/tests/gd_recheck_tests.sv
 dv/tests/gd_shape_tests.sv
+dv/tests/gd_reset_tests.sv
 dv/tb/gd_tb_dut.sv
 dv/tb/tb_top.sv
 dv/model/gd_model.c

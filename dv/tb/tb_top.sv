@@ -13,6 +13,7 @@ module tb_top;
   import gd_guard_tests_pkg::*;
   import gd_recheck_tests_pkg::*;
   import gd_shape_tests_pkg::*;
+  import gd_reset_tests_pkg::*;
 
   gd_tb_if tb_if ();
 
@@ -38,6 +39,7 @@ module tb_top;
     if (test == null) test = gd_make_guard_test(name, env);
     if (test == null) test = gd_make_recheck_test(name, env);
     if (test == null) test = gd_make_shape_test(name, env);
+    if (test == null) test = gd_make_reset_test(name, env);
     if (test == null) $fatal(1, "no test named %s", name);
     env.start();
     test.run();
