@@ -1457,6 +1457,26 @@ cannot be taken for the chain's own.
        from the reset cycle on and none owed, registers at reset values, the
        write offered in reset without effect, latency 96 after the reset, no
        checker firing
+   * - ``top_reset_leak``, ``top_reset_leak_obs2``
+     - six resets, two each of 1, 2 and 3 cycles in random order, at random
+       points of peaky traffic near -15 dBFS on every chain, with the CFR on
+       every chain at ``CLIP_LEVEL`` 9000, strobes every 700 to 1,500 cycles
+       that go on through the reset, and the APB idle. In turn a round leaves
+       a pulse synthesis running (``CFR_SHAPE.EN`` written 1 to 250 cycles
+       before), ``CH_CMD.INIT`` written on every chain, a metrics export with
+       write bursts outstanding, or nothing. A read of ``COMMIT_STATUS``, a
+       ``CH_STATUS``, ``DMA_STATUS`` or ``ID`` is set up in cycle R.
+     - no handshake output high from the reset cycle to R+2, and
+       ``m_tx_data``, ``m_obs_en`` and ``irq`` at reset values from cycle 3.
+       The read returns the reset value, and a global register completes in
+       cycle R+3.
+       ``CH_POWER`` of the first slot after the reset equals the model and
+       the power of ``m_tx_data`` from cycle R+98 to the strobe, with
+       ``CH_CANCEL1`` and ``CH_CANCEL2`` zero. The same registers match the
+       model for a full slot after the CFR is committed again. No AXI
+       transfer after the reset, counters and ``CH_STATUS`` equal to the
+       model, ``CFR_SHAPE`` and ``DMA_STATUS`` zero, latency 96, and the
+       interrupted init or export runs through afterwards
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after
