@@ -1466,8 +1466,11 @@ cannot be taken for the chain's own.
        before), ``CH_CMD.INIT`` written on every chain, a metrics export with
        write bursts outstanding, or nothing. A read of ``COMMIT_STATUS``, a
        ``CH_STATUS``, ``DMA_STATUS`` or ``ID`` is set up in cycle R.
+       Temperature readings of chains 0 to 3 arrive in the reset cycle and in
+       cycles R, R+1 and R+2.
      - no handshake output high from the reset cycle to R+2, and
        ``m_tx_data``, ``m_obs_en`` and ``irq`` at reset values from cycle 3.
+       Only the reading of cycle R+2 is kept in ``CH_TEMP``.
        The read returns the reset value, and a global register completes in
        cycle R+3.
        ``CH_POWER`` of the first slot after the reset equals the model and

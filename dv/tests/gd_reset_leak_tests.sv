@@ -24,6 +24,7 @@ package gd_reset_leak_tests_pkg;
     bit [7:0] handshake[longint];
     bit [Chains-1:0] data_nonzero[longint];
     bit quiet_outputs[longint];
+    bit [11:0] temperature[Chains];
 
     function new(gd_env env);
       super.new(env, "reset_leak");
@@ -192,10 +193,17 @@ package gd_reset_leak_tests_pkg;
       endcase
     endtask
 
+    // Readings are planned a cycle ahead of the reset, so that the one of its first cycle
+    // reaches the port whatever order the driver and this task take at the falling edge.
     task reset_pulse(int length, output longint first);
       env.apb.lock.get();
       @(negedge vif.clk);
-      first = vif.cycle + 1;
+      first = vif.cycle + 2;
+      for (int c = 0; c < Chains; c++) begin
+        temperature[c] = 12'($urandom_range(100, 1000));
+        env.temp.offer_at(first + (c == 0 ? 0 : length + c - 1), c, temperature[c]);
+      end
+      @(negedge vif.clk);
       vif.rst_n = 0;
       repeat (length) @(negedge vif.clk);
       vif.rst_n = 1;
@@ -239,6 +247,29 @@ package gd_reset_leak_tests_pkg;
                      ));
     endtask
 
+    // readings in the reset cycle, in R and in R+1 are lost, the one in R+2 is taken
+    task check_temperatures(string where, longint first, longint reset_end);
+      for (int c = 0; c < Chains && c < 4; c++) begin
+        bit [31:0] value;
+        bit [31:0] expected = c == 3 ? {20'h00800, temperature[c]} : 32'h0080_0800;
+        int model_mask;
+        int from_model = gd_model_ch_temp(c, model_mask);
+        read(chain_reg(c, ChTemp), value);
+        if (value != expected || ((value ^ from_model) & model_mask) != 0)
+          report_error($sformatf(
+                       "%s: chain %0d CH_TEMP 0x%08h after a reading of 0x%03h in cycle %0d, expected 0x%08h, model 0x%08h under 0x%08h",
+                       where,
+                       c,
+                       value,
+                       temperature[c],
+                       c == 0 ? first : reset_end + c - 1,
+                       expected,
+                       from_model,
+                       model_mask
+                       ));
+      end
+    endtask
+
     // every taken strobe after the cycle given, the first one returned
     task next_strobe(longint after, output longint strobe, output longint previous);
       previous = env.radio.last_strobe;
@@ -262,6 +293,7 @@ package gd_reset_leak_tests_pkg;
       first_access(kind, reset_end, where);
 
       check_reset_window(where, first, reset_end);
+      check_temperatures(where, first, reset_end);
       if (count_after(
               ar_cycles, first
           ) + count_after(
@@ -329,6 +361,11 @@ package gd_reset_leak_tests_pkg;
       int lengths[$] = {1, 2, 3, 1, 2, 3};
       lengths.shuffle();
       set_budget(400000);
+      env.temp = new(vif);
+      env.temp.idle();
+      fork
+        env.temp.run();
+      join_none
       bring_up_strobes($urandom_range(700, 1500), $urandom_range(10, 700));
       start_watch();
       watch_outputs();
