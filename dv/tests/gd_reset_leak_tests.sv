@@ -3,25 +3,20 @@ package gd_reset_leak_tests_pkg;
   import gd_top_tests_pkg::*;
   import gd_stress_tests_pkg::*;
 
-  // Resets of 1 to 3 cycles at random points of peaky traffic with the CFR clipping hard and
-  // strobes every 700 to 1,500 cycles. A round may also leave a pulse synthesis, an init job
-  // or a metrics export running at the reset. After it come an access set up in cycle R, the
-  // slot registers of the first slot and of the first slot with the CFR committed again, and
-  // the counters against the model.
+  // resets of 1 to 3 cycles in clipped traffic, some with work left running
   class gd_test_reset_leak extends gd_stress_test;
     localparam int ClipLevel = 9000;
     localparam int Rounds = 6;
     localparam int SlotRead = 90;
     localparam int Keep = 8000;
 
-    localparam int BusyNone = 0;
     localparam int BusyShape = 1;
     localparam int BusyInit = 2;
     localparam int BusyExport = 3;
     localparam int BusyKinds = 4;
 
     gd_cfr_settings settings = new;
-    bit [7:0] handshake[longint];
+    bit [6:0] handshake[longint];
     bit [Chains-1:0] data_nonzero[longint];
     bit quiet_outputs[longint];
     bit [11:0] temperature[Chains];
@@ -45,8 +40,7 @@ package gd_reset_leak_tests_pkg;
             vif.wvalid_s === 1'b1,
             vif.rready_s === 1'b1,
             vif.bready_s === 1'b1,
-            vif.m_tx_valid_s === 1'b1,
-            1'b0
+            vif.m_tx_valid_s === 1'b1
           };
           for (int c = 0; c < Chains; c++) nonzero[c] = vif.m_tx_data_s[32*c+:32] !== 32'h0;
           data_nonzero[k]  = nonzero;
@@ -146,7 +140,7 @@ package gd_reset_leak_tests_pkg;
           report_error($sformatf(
                        "%s: handshake outputs %b in cycle %0d of the reset window %0d to %0d",
                        where,
-                       handshake[k][7:1],
+                       handshake[k],
                        k,
                        first,
                        reset_end + ResetDelay
