@@ -1480,6 +1480,17 @@ cannot be taken for the chain's own.
        transfer after the reset, counters and ``CH_STATUS`` equal to the
        model, ``CFR_SHAPE`` and ``DMA_STATUS`` zero, latency 96, and the
        interrupted init or export runs through afterwards
+   * - ``top_reset_temp_step``
+     - three resets of 1, 2 and 3 cycles in random order, each 0 to 400
+       cycles after readings have made every chain due for an absolute
+       temperature step (``TEMP_EN`` set, points 1 and 3 loaded, identity
+       sets swapped in), with a ``CH_TSTAT`` read set up in cycle R
+     - the read starts in cycle R+2 and returns 0 within 8 wait states, every
+       ``CH_TEMP`` and ``CH_TSTAT`` at reset values, ``CH_STATUS`` and
+       ``CH_TEMP`` equal to the model, ``TEMP_GRID``, ``DMA_STATUS`` and
+       ``IRQ_STATUS`` at reset values, nothing left on the bus, and after
+       the last reset the same steps built, swapped in and the counters equal
+       to the model
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after

@@ -4,9 +4,9 @@ dv/tests/gd_top_tests.sv
 dv/tests/gd_safety_tests.sv
 dv/tests/gd_corner_tests.sv
 dv/tests/gd_stress_tests.sv
-dv/tests/gd_reset_leak_tests.sv
 dv/tests/gd_outcome_tests.sv
 dv/tests/gd_temp_tests.sv
+dv/tests/gd_reset_leak_tests.sv
 dv/tests/gd_sched_tests.sv
 dv/tests/gd_agree_tests.sv
 dv/tests/gd_guard_tests.sv

@@ -2,6 +2,7 @@ package gd_reset_leak_tests_pkg;
   import gd_tb_pkg::*;
   import gd_top_tests_pkg::*;
   import gd_stress_tests_pkg::*;
+  import gd_temp_tests_pkg::*;
 
   // resets of 1 to 3 cycles in clipped traffic, some with work left running
   class gd_test_reset_leak extends gd_stress_test;
@@ -371,10 +372,90 @@ package gd_reset_leak_tests_pkg;
     endtask
   endclass
 
+  // one-cycle to three-cycle resets while temperature steps compute and build
+  class gd_test_reset_temp_step extends gd_temp_test;
+    localparam bit [31:0] Control = CtrlEnable | CtrlDpdEn | CtrlTempEn;
+
+    function new(gd_env env);
+      super.new(env, "reset_temp_step");
+    endfunction
+
+    task configure(string where);
+      int points[$] = '{1, 3};
+      set_grid(0, 4, 8);
+      for (int c = 0; c < Chains; c++) set_ctrl(c, Control);
+      commit_held();
+      init_chains();
+      swap({where, ", identity swapped in"});
+      for (int c = 0; c < Chains; c++) load_points(c, points);
+      for (int c = 0; c < Chains; c++) reading(c, grid_point(1) + 5 + 3 * c);
+    endtask
+
+    task round(int index, int length);
+      string where = $sformatf("round %0d (reset of %0d)", index, length);
+      bit [Chains-1:0] started;
+      gd_apb_item item = new;
+      longint reset_end;
+
+      configure(where);
+      env.wait_cycles($urandom_range(0, 400));
+      for (int c = 0; c < Chains; c++) begin
+        bit [31:0] tstat;
+        tstat_of(c, tstat);
+        started[c] = tstat[2];
+      end
+      env.reset(length);
+      reset_end = vif.cycle + 1;
+      $display("%s: steps started on chains %b at the reset", where, started);
+
+      // a chain register read set up in cycle R
+      item.write = 0;
+      item.addr = chain_reg($urandom_range(0, Chains - 1), ChTstat);
+      item.start_cycle = reset_end;
+      env.apb.transfer(item);
+      if (item.setup_cycle != reset_end || item.slverr || item.rdata != 0 ||
+          item.done_cycle < reset_end + ResetDelay + 1 ||
+          item.done_cycle > reset_end + ResetDelay + 9)
+        report_error($sformatf("%s: first access after the reset: %s", where, item.describe()));
+
+      // no temperature, no step and no valid point after the reset
+      for (int c = 0; c < Chains; c++) begin
+        read_expect(chain_reg(c, ChTemp), 32'h0080_0800, '1, {where, ", CH_TEMP"});
+        read_expect(chain_reg(c, ChTstat), 0, '1, {where, ", CH_TSTAT"});
+        check_status(c, where);
+        check_temp(c, where);
+      end
+      read_expect(RegTempGrid, 32'h0007_0ec0, '1, {where, ", TEMP_GRID"});
+      read_expect(RegDmaStatus, 0, '1, {where, ", DMA_STATUS"});
+      read_expect(RegIrqStatus, 0, '1, {where, ", IRQ_STATUS"});
+      check_bus_drained(where);
+      generation = 0;
+    endtask
+
+    task run();
+      int lengths[$] = {1, 2, 3};
+      lengths.shuffle();
+      start_temp(0, 4, 8, Control, 2000000);
+      start_watch();
+      foreach (lengths[r]) round(r, lengths[r]);
+
+      // steps of the same settings run through after the last reset
+      configure("after the resets");
+      follow_steps('1, "steps after the resets");
+      swap("steps after the resets swapped in");
+      check_latency("after the resets");
+      check_counters_quiet();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_reset_leak_test(string name, gd_env env);
     case (name)
       "reset_leak": begin
         gd_test_reset_leak test = new(env);
+        return test;
+      end
+      "reset_temp_step": begin
+        gd_test_reset_temp_step test = new(env);
         return test;
       end
       default: return null;
