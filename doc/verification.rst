@@ -1470,16 +1470,16 @@ cannot be taken for the chain's own.
        cycles R, R+1 and R+2.
      - no handshake output high from the reset cycle to R+2, and
        ``m_tx_data``, ``m_obs_en`` and ``irq`` at reset values from cycle 3.
-       Only the reading of cycle R+2 is kept in ``CH_TEMP``.
        The read returns the reset value, and a global register completes in
-       cycle R+3.
-       ``CH_POWER`` of the first slot after the reset equals the model and
-       the power of ``m_tx_data`` from cycle R+98 to the strobe, with
-       ``CH_CANCEL1`` and ``CH_CANCEL2`` zero. The same registers match the
-       model for a full slot after the CFR is committed again. No AXI
-       transfer after the reset, counters and ``CH_STATUS`` equal to the
-       model, ``CFR_SHAPE`` and ``DMA_STATUS`` zero, latency 96, and the
-       interrupted init or export runs through afterwards
+       cycle R+3. Only the reading of cycle R+2 is kept in ``CH_TEMP``, and
+       ``FAULT_LO`` reads 0. ``CH_POWER`` of the first slot after the reset
+       equals the model and the power of ``m_tx_data`` from cycle R+98 to
+       the strobe, with ``CH_CANCEL1`` and ``CH_CANCEL2`` zero. The same
+       registers match the model for a full slot after the CFR is committed
+       again. No AXI transfer after the reset, counters and ``CH_STATUS``
+       equal to the model, ``CFR_SHAPE`` and ``DMA_STATUS`` zero, latency
+       96, and the interrupted init (with the strobes held) or export runs
+       through afterwards
    * - ``top_reset_temp_step``
      - three resets of 1, 2 and 3 cycles in random order, each 0 to 400
        cycles after readings have made every chain due for an absolute

@@ -289,6 +289,7 @@ package gd_reset_leak_tests_pkg;
 
       check_reset_window(where, first, reset_end);
       check_temperatures(where, first, reset_end);
+      read_expect(RegFaultLo, 0, '1, {where, ", FAULT_LO"});
       if (count_after(
               ar_cycles, first
           ) + count_after(
@@ -326,10 +327,15 @@ package gd_reset_leak_tests_pkg;
 
       // work of the same kind runs through after the reset
       case (kind)
-        BusyInit:
-        for (int c = 0; c < Chains; c++) begin
-          command(c, CmdInit);
-          wait_ready(c);
+        // strobes held, because a strobe soon after the build would swap the set in before the
+        // ready shadow is seen and handed to the model
+        BusyInit: begin
+          env.radio.hold();
+          for (int c = 0; c < Chains; c++) begin
+            command(c, CmdInit);
+            wait_ready(c);
+          end
+          env.radio.start($urandom_range(10, 700));
         end
         BusyExport: begin
           int count;
