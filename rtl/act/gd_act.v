@@ -95,10 +95,9 @@ module gd_act (
 
   integer             tap;
 
-  // The envelope and the samples are registered as they enter, with no logic and no reset in
-  // front, because the ports are timed as flop to flop. A sample of a cycle without valid is
-  // used as the clipper left it, since the clipper output of the zero sample carries the pulse
-  // tails of the peaks around it.
+  // The envelope and the samples are registered as they enter, because the ports are timed as
+  // flop to flop. A sample of a cycle without valid is used as the clipper left it, since the
+  // clipper output of the zero sample carries the pulse tails of the peaks around it.
   reg     [ENV_W-1:0] env_in_reg;
 
   always @(posedge clk) begin
@@ -214,8 +213,18 @@ module gd_act (
   reg [IQ_W-1:0] nbr_a_in_reg;
   reg [IQ_W-1:0] nbr_b_in_reg;
 
+  // The own sample is reset, or after a one-cycle reset the sample presented in the reset cycle
+  // would reach the bypass tap and the output power. The neighbor and envelope inputs feed only
+  // the predistortion terms, and no commit can turn those on before the lines have refilled.
   always @(posedge clk) begin
-    data_in_reg  <= s_data;
+    if (!rst_n) begin
+      data_in_reg <= {IQ_W{1'b0}};
+    end else begin
+      data_in_reg <= s_data;
+    end
+  end
+
+  always @(posedge clk) begin
     nbr_a_in_reg <= s_nbr_a;
     nbr_b_in_reg <= s_nbr_b;
   end

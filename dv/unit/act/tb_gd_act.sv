@@ -452,8 +452,9 @@ module tb_gd_act;
   end
 
   // reference model
+  // a sample presented in a reset cycle is never taken, so it reads as zero
   function automatic logic [31:0] sample_x(int k, int reset_cycle, int which);
-    if (k < 0 || k + LEAD <= reset_cycle) begin
+    if (k < 0 || k + LEAD - 1 <= reset_cycle) begin
       return 32'd0;
     end
     case (which)
