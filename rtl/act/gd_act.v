@@ -95,10 +95,9 @@ module gd_act (
 
   integer             tap;
 
-  // The envelope and the samples are registered as they enter, with no logic in front, because
-  // the ports are timed as flop to flop. A sample of a cycle without valid is used as the
-  // clipper left it, since the clipper output of the zero sample carries the pulse tails of the
-  // peaks around it.
+  // The envelope and the samples are registered as they enter, because the ports are timed as
+  // flop to flop. A sample of a cycle without valid is used as the clipper left it, since the
+  // clipper output of the zero sample carries the pulse tails of the peaks around it.
   reg     [ENV_W-1:0] env_in_reg;
 
   always @(posedge clk) begin
@@ -214,9 +213,9 @@ module gd_act (
   reg [IQ_W-1:0] nbr_a_in_reg;
   reg [IQ_W-1:0] nbr_b_in_reg;
 
-  // The own sample is reset because the bypass tap carries it to the output power in the first
-  // cycle after a one-cycle reset. The neighbor and envelope inputs reach only the predistortion
-  // terms, which no commit can turn on before these lines have refilled.
+  // The own sample is reset, or after a one-cycle reset the sample presented in the reset cycle
+  // would reach the bypass tap and the output power. The neighbor and envelope inputs feed only
+  // the predistortion terms, and no commit can turn those on before the lines have refilled.
   always @(posedge clk) begin
     if (!rst_n) begin
       data_in_reg <= {IQ_W{1'b0}};
