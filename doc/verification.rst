@@ -1494,6 +1494,40 @@ cannot be taken for the chain's own.
        ``GD_RESET_DELAY`` + 1 cycles after its setup (``ID``) or within 8
        cycles of the start at cycle R+2 (``CH_STATUS``), status as the model
        gives, no checker firing
+   * - ``top_reset_leak``, ``top_reset_leak_obs2``
+     - six resets, two each of 1, 2 and 3 cycles in random order, at random
+       points of peaky traffic near -15 dBFS on every chain, with the CFR on
+       every chain at ``CLIP_LEVEL`` 9000, strobes every 700 to 1,500 cycles
+       that go on through the reset, and the APB idle. In turn a round leaves
+       a pulse synthesis running (``CFR_SHAPE.EN`` written 1 to 250 cycles
+       before), ``CH_CMD.INIT`` written on every chain, a metrics export with
+       write bursts outstanding, or nothing. A read of ``COMMIT_STATUS``, a
+       ``CH_STATUS``, ``DMA_STATUS`` or ``ID`` is set up in cycle R.
+       Temperature readings of chains 0 to 3 arrive in the reset cycle and in
+       cycles R, R+1 and R+2.
+     - no handshake output high from the reset cycle to R+2, and
+       ``m_tx_data``, ``m_obs_en`` and ``irq`` at reset values from cycle 3.
+       The read returns the reset value, and a global register completes in
+       cycle R+3. Only the reading of cycle R+2 is kept in ``CH_TEMP``, and
+       ``FAULT_LO`` reads 0. ``CH_POWER`` of the first slot after the reset
+       equals the model and the power of ``m_tx_data`` from cycle R+98 to
+       the strobe, with ``CH_CANCEL1`` and ``CH_CANCEL2`` zero. The same
+       registers match the model for a full slot after the CFR is committed
+       again. No AXI transfer after the reset, counters and ``CH_STATUS``
+       equal to the model, ``CFR_SHAPE`` and ``DMA_STATUS`` zero, latency
+       96, and the interrupted init (with the strobes held) or export runs
+       through afterwards
+   * - ``top_reset_temp_step``
+     - three resets of 1, 2 and 3 cycles in random order, each 0 to 400
+       cycles after readings have made every chain due for an absolute
+       temperature step (``TEMP_EN`` set, points 1 and 3 loaded, identity
+       sets swapped in), with a ``CH_TSTAT`` read set up in cycle R
+     - the read starts in cycle R+2 and returns 0 within 8 wait states, every
+       ``CH_TEMP`` and ``CH_TSTAT`` at reset values, ``CH_STATUS`` and
+       ``CH_TEMP`` equal to the model, ``TEMP_GRID``, ``DMA_STATUS`` and
+       ``IRQ_STATUS`` at reset values, nothing left on the bus, and after
+       the last reset the same steps built, swapped in and the counters equal
+       to the model
    * - ``top_obs2_capture``
      - two observation inputs, both scheduling with a settle time of 64
        cycles for 200,000 cycles, then an export of each input just after
