@@ -38,6 +38,14 @@ package loop_case_pkg;
     localparam int CaptureLength = `GD_CAP_LEN;
     localparam int Served = Chains / Obs;
 
+    // pick times at the default settings (interface specification, Scheduling)
+    localparam int PickOneInput = 40100;
+    localparam int SolveTwoInputs = 27000;
+
+    // revisit targets of the requirements, with the downlink gate held open
+    localparam int TargetOneInput = 4000000;
+    localparam int TargetTwoInputs = 2200000;
+
     string case_name = "uplink";
     pick_t picks[$];
     poll_t polls[$];
@@ -951,8 +959,6 @@ package loop_case_pkg;
         fail($sformatf("recheck picked %0d cycles after the rollback", picked - rolled));
     endtask
 
-    // revisit in picks and in cycles against the bounds of the specification, the second one for
-    // an interval in which a verdict failed and rolled the chain back
     // An identity image on a converged chain, on probation with its stored metric, so that the
     // chain's next verdict fails.
     task plant_verdict(int chain);
@@ -973,15 +979,21 @@ package loop_case_pkg;
       $display("cycle %0d: identity image loaded on chain %0d", vif.cycle, chain);
     endtask
 
+    // revisit in picks and in cycles against the bounds that the pick times of the specification
+    // give, the second one for an interval in which a verdict failed and rolled the chain back,
+    // and every other interval against the requirements' target
     task case_revisit();
       localparam int TAbort = Settle + CaptureLength;
       counts_t now;
-      longint  t_obs[Obs];
-      longint bound_cycles[Obs], bound_failed[Obs];
-      int aborted[Obs];
+      longint t_obs[Obs];
+      int captures[Obs];
+      longint longest[Obs], longest_failed[Obs];
+      longint t_obs_limit = Obs == 1 ? PickOneInput : 2 * SolveTwoInputs;
+      longint target = Obs == 1 ? TargetOneInput : TargetTwoInputs;
+      longint bound_cycles, bound_failed, resolution = 0, previous = -1;
       int updates = 3;
       int p_full = Served + (Served + Share - 1) / Share;
-      int p_abort = Retries * Served;
+      int p_abort = Obs == 1 ? Retries * Served : 0;
       int planted = -1;
       judge_verdicts = 1;
       void'($value$plusargs("PLANT_VERDICT=%d", planted));
@@ -993,33 +1005,46 @@ package loop_case_pkg;
       for (int c = 0; c < Chains; c++)
         wait_counts(c, base[c] + updates, 0, 0, now, 500000 * Chains);
       scheduler(0);
-      foreach (t_obs[i]) t_obs[i] = 0;
-      foreach (picks[k])
-        for (int j = k + 1; j < picks.size(); j++)
-          if (picks[j].obs_input == picks[k].obs_input) begin
-            if (picks[j].rise - picks[k].rise > t_obs[picks[k].obs_input])
-              t_obs[picks[k].obs_input] = picks[j].rise - picks[k].rise;
-            break;
-          end
 
-      // L of the bound: chains of the input that aborted at any time of the case
-      foreach (aborted[i]) aborted[i] = 0;
-      for (int c = 0; c < Chains; c++) begin
-        counts(c, now);
-        if (now.aborts > 0) aborted[c/Served]++;
-      end
+      // t_obs from one capture end to the next on the input
+      // Only a capture that waited for the buffer counts, because the switch then stays on past
+      // settle and capture, and the time between the two ends is the pipeline's own. A pick made
+      // late because no chain of the input was eligible is idle time, not t_obs.
       foreach (t_obs[i]) begin
-        bound_cycles[i] = p_full * t_obs[i] + p_abort * (TAbort + delay_setting) + slot_period
-            + 1000;
-        bound_failed[i] = (p_full + 2) * t_obs[i] + p_abort * (TAbort + delay_setting)
-            + 2 * slot_period + 1000;
+        t_obs[i] = 0;
+        captures[i] = 0;
+        longest[i] = 0;
+        longest_failed[i] = 0;
       end
+      foreach (picks[k])
+        if (picks[k].fall - picks[k].rise > TAbort + delay_setting + 16)
+          for (int j = k - 1; j >= 0; j--)
+            if (picks[j].obs_input == picks[k].obs_input) begin
+              if (picks[j].fall >= 0) begin
+                captures[picks[k].obs_input]++;
+                if (picks[k].fall - picks[j].fall > t_obs[picks[k].obs_input])
+                  t_obs[picks[k].obs_input] = picks[k].fall - picks[j].fall;
+              end
+              break;
+            end
+
+      // a swap is seen up to one poll interval late
+      foreach (polls[p])
+        if (polls[p].chain == 0) begin
+          if (previous >= 0 && polls[p].cycle - previous > resolution)
+            resolution = polls[p].cycle - previous;
+          previous = polls[p].cycle;
+        end
+
+      bound_cycles = p_full * t_obs_limit + p_abort * (TAbort + delay_setting) + slot_period;
+      bound_failed = (p_full + 2) * t_obs_limit + p_abort * (TAbort + delay_setting)
+          + 2 * slot_period;
 
       $display(
           "chain  picks  mean on  max on  swaps  rollbacks  max cycles between swaps  bound  max waited picks");
       for (int c = 0; c < Chains; c++) begin
         int count = 0, worst = 0, input_index = c / Served, rolled = 0;
-        longint on_total = 0, on_max = 0, gap = 0, last = enabled_at, limit = 0;
+        longint on_total = 0, on_max = 0, gap = 0, gap_failed = 0, last = enabled_at, limit = 0;
         int seen = base[c], rolled_at_swap = 0;
         foreach (picks[k])
         if (picks[k].chain == c && picks[k].fall >= 0) begin
@@ -1032,18 +1057,31 @@ package loop_case_pkg;
         if (polls[p].chain == c) begin
           if (polls[p].swaps > seen) begin
             bit failed = polls[p].rollbacks > rolled_at_swap;
-            longint allowed = failed ? bound_failed[input_index] : bound_cycles[input_index];
-            if (polls[p].cycle - last > allowed)
+            longint interval = polls[p].cycle - last;
+            longint allowed = failed ? bound_failed : bound_cycles;
+            if (interval > allowed + resolution)
               fail($sformatf(
                    "chain %0d: %0d cycles between updates up to cycle %0d, bound %0d%s",
                    c,
-                   polls[p].cycle - last,
+                   interval,
                    polls[p].cycle,
                    allowed,
                    failed ? " with a failed verdict" : ""
                    ));
-            if (polls[p].cycle - last > gap) begin
-              gap   = polls[p].cycle - last;
+            if (!failed && interval > target)
+              fail($sformatf(
+                   "chain %0d: %0d cycles between updates up to cycle %0d, requirements' target %0d",
+                   c,
+                   interval,
+                   polls[p].cycle,
+                   target
+                   ));
+            if (failed && interval > longest_failed[input_index])
+              longest_failed[input_index] = interval;
+            if (!failed && interval > longest[input_index]) longest[input_index] = interval;
+            if (failed && interval > gap_failed) gap_failed = interval;
+            if (interval > gap) begin
+              gap   = interval;
               limit = allowed;
             end
             last = polls[p].cycle;
@@ -1057,22 +1095,28 @@ package loop_case_pkg;
         $fdisplay(fd_events, "revisit %0d %0d %0d %0d %0d %0d %0d %0d", c, count, on_max,
                   seen - base[c], gap, limit, worst, rolled);
         if (c == planted) begin
-          $display("chain %0d: planted failed verdict, longest interval %0d cycles, bound %0d", c,
-                   gap, bound_failed[input_index]);
+          $display(
+              "chain %0d: planted failed verdict, interval with it %0d cycles, bound %0d, requirements' target %0d%s",
+              c, gap_failed, bound_failed, target, gap_failed > target ? ", exceeded" : "");
           if (rolled == 0) fail($sformatf("chain %0d: the planted set was not rolled back", c));
         end
         if (worst > pick_bound())
           fail($sformatf(
                "chain %0d: %0d picks of others while eligible, bound %0d", c, worst, pick_bound()));
       end
-      foreach (t_obs[i])
+
+      foreach (t_obs[i]) begin
+        $display("input %0d: t_obs %0d cycles over %0d waiting captures, specification %0d", i,
+                 t_obs[i], captures[i], t_obs_limit);
         $display(
-            "input %0d: longest pick to pick %0d cycles, bound %0d, with a failed verdict %0d",
-            i,
-            t_obs[i],
-            bound_cycles[i],
-            bound_failed[i]
-        );
+            "input %0d: longest interval %0d cycles, bound %0d, requirements' target %0d, with a failed verdict %0d, bound %0d",
+            i, longest[i], bound_cycles, target, longest_failed[i], bound_failed);
+        if (captures[i] == 0) fail($sformatf("input %0d: no capture waited for the buffer", i));
+        if (t_obs[i] > t_obs_limit)
+          fail($sformatf("input %0d: t_obs %0d cycles, specification %0d", i, t_obs[i], t_obs_limit
+               ));
+      end
+      $display("poll interval %0d cycles", resolution);
     endtask
 
     task run();
