@@ -851,17 +851,16 @@ receivers while it runs.
        that observation leads to an update
    * - ``revisit``
      - every chain adapting for three updates
-     - picks and cycles between updates within the bounds of the
-       specification, with ``t_obs`` taken as the longest time from one pick
-       to the next on the input, the bound with a failed verdict
-       (``(P_full + 2) * t_obs + P_abort * t_abort + 2 * slot``) for an
-       interval in which ``CH_UPDATES`` counted a rollback, and a plant
-       window of 8,192 cycles before and after the rollback of every failed
-       verdict. With ``+PLANT_VERDICT=c`` an identity image is loaded on
-       chain ``c`` once its first update has been judged, and the chain's
-       longest interval is printed beside the bound with a failed verdict
-       (``loop_case_revisit_verdict``: 277,050 cycles against 377,854 with
-       one input, 154,269 against 515,655 with two)
+     - the measured ``t_obs`` of each input no longer than the
+       specification's pick time for the variant, picks and cycles between
+       updates within the bounds that the specification computes from that
+       pick time, the bound with a failed verdict for an interval in which
+       ``CH_UPDATES`` counted a rollback, every other interval within the
+       requirements' revisit target, and a plant window of 8,192 cycles
+       before and after the rollback of every failed verdict. With
+       ``+PLANT_VERDICT=c`` an identity image is loaded on chain ``c`` once
+       its first update has been judged, and the chain's interval with the
+       failed verdict is printed beside its bound and the target
    * - ``bad_images``
      - chain 1 after two updates, with its updates then withheld, gets three
        images made from its own set, read back by ``CH_CMD.SAVE`` and a
@@ -888,6 +887,21 @@ polls, which differs between the simulator and Verilator. The settle returns
 to 1,024 when the capture ends. With two inputs a chain of the other input
 can fail too, which does not matter, because each input keeps its own share
 count.
+
+In ``revisit`` the measured ``t_obs`` of an input is the longest time from the
+end of one capture to the end of the next on that input, counted only where
+the later capture waited for the capture buffer (its switch stayed on more
+than 16 cycles past settle, ``OBS_CDELAY`` and capture). That time is set by
+the alignment and solve of the earlier pick. A pick that comes late because
+every chain of the input is in flight adds idle time, which is not part of
+``t_obs``, and its capture is counted only if it still waits for the buffer.
+The check fails when no capture of an input waited. The bounds take
+``t_abort`` as ``OBS_SETTLE + OBS_CDELAY + 4096`` at the test's settings
+and the test's slot period, and with two inputs they leave out the retries,
+as the specification does. An interval between updates is measured between
+the polls that saw the two swaps, so it can read long by up to one poll
+interval (about 1,100 cycles at 4 chains). That interval is added to the
+bounds of the specification but not to the requirements' target.
 
 In the loop tests, ``revisit`` and ``bad_images`` a poll that finds a failed
 verdict (``RESULT`` 6 newly read, or read again with a rollback pending that
