@@ -1062,10 +1062,25 @@ Every granted stream ends with exactly one pulse on ``m_res_valid``.
 
 The step is 1 when the update count of the active set (``s_crd_count``) is
 below ``s_acq`` and ``2^-s_mu`` otherwise, and ``m_upd_count`` carries that
-count plus one, saturating at 7. ``m_busy_acc`` is high from the grant of an
-accumulated stream to the end of its drain (27,030 cycles per stream in the
-unit test), and ``m_busy_fact`` from the hand-over to the result (about
-5,400 cycles, of which about 4,400 are the two factorizations).
+count plus one, saturating at 7. ``m_busy_acc`` is high from the fourth cycle
+after the grant of an accumulated stream to the end of its drain, and
+``m_busy_fact`` from the hand-over to the result (about 5,400 cycles, of which
+about 4,400 are the two factorizations).
+
+Grants of accumulated streams that wait for each other are 27,034 cycles
+apart, which is the specification's ``t_solve``. The lookup and the check
+pass the start to the basis 4 cycles after the grant, and the header item
+waits up to 6 more cycles for the next 7-cycle step. The header and each of
+the 3,840 samples take one step, so the last sample is taken 26,880 cycles
+after the header. The done flag leaves the basis and lane pipeline 28 cycles
+later, and the drain starts in the next cycle, which the fixed phase of the
+two step counters makes a drain step. The drain takes a cycle to register its
+start, 112 cycles of writes, and two cycles to end and hand over. The
+factorization of the previous stream and the active-set read both end long
+before the last sample, so neither holds the drain. In the unit test
+``m_busy_acc`` was high for 27,025 to 27,031 cycles per stream, 3 cycles less
+than from grant to grant, and the spread is the phase of the grant against
+the step.
 
 ``gd_solve_update`` selects the column of the solution, its shift and its
 exponent through a one-hot copy of the column count, so each select bit

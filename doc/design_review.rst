@@ -828,9 +828,10 @@ listed here with its fix, including one that turned out to lie in the test.
      - No pick rule removes the second slot. With the verdict recheck picked
        within two picks, the bound with one failed verdict is
        ``70 * 40,100 + 128 * 5,375 + 2 * 184,320`` = 3,863,640 cycles with
-       one input, inside 4 M, and ``36 * 54,000 + 2 * 184,320`` =
-       2,312,640 with two, which stays a known issue. The target for
-       intervals without a failed verdict is unchanged.
+       one input, inside 4 M, and
+       ``36 * 54,068 + 2 * 13,066 + 2 * 184,320`` = 2,341,220 with two,
+       which stays a known issue. The target for intervals without a failed
+       verdict is unchanged.
      - ``loop_case_revisit_verdict`` and its two-input build at 4 chains,
        with a planted failed verdict and that chain's interval checked
        against the bound. The 64-chain runs of both variants with a planted

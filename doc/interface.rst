@@ -935,13 +935,52 @@ held open and no failed verdict at the input, a chain is updated within::
    P_full * t_obs + P_abort * t_abort + slot
 
 cycles, with ``P_full = N + ceil(N / R)``, ``P_abort = T * N`` and ``slot``
-the strobe period, because a swap waits for a boundary. With one input, 64
-chains and the default settings this is at most
-``68 * 40,100 + 128 * 5,375 + 184,320``, about 3.60 M cycles. With two inputs
-the solver is the bottleneck at about 27,000 cycles per chain, retries of one
-input are hidden behind the accumulation of the other, and the bound is
-``68 * 27,000 + 184,320``, about 2.02 M cycles. A failed verdict on another
-chain adds at most one full pick, its verdict recheck, to the wait.
+the strobe period, because a swap waits for a boundary. With one input and
+the default settings ``t_obs`` is at most 40,100 cycles (``t_obs1``), and with
+64 chains the bound is ``68 * 40,100 + 128 * 5,375 + 184,320``, about 3.60 M
+cycles. A failed
+verdict on another chain adds at most one full pick, its verdict recheck, to
+the wait.
+
+With two inputs the solver is the bottleneck. It accumulates one stream at a
+time and takes one sample every 7 cycles, because each of its 128 lanes forms
+7 of the 861 sums of a sample. A stream of 3,840 samples occupies it from its
+grant to the next grant for at most::
+
+   t_solve = 3,840 * 7 + 112 + 42 = 27,034
+
+cycles. The 112 cycles drain the lanes into the factorization store, and the
+42 cycles are the pipeline and the hand-over: up to 10 from the grant to the
+header item at the next 7-cycle step, 29 from the last sample through the
+basis and lane pipeline to the start of the drain, and 3 after the drain. The
+factorization of a stream runs while the next one accumulates. While the
+solver alternates between the inputs, each input gets a grant every
+``2 * t_solve`` cycles, and the capture and alignment of its next pick are
+hidden behind the accumulation of the other input, so ``t_obs`` is
+``2 * t_solve``, 54,068 cycles. An input's next stream is ready at least
+``2 * t_solve - t_obs1`` = 13,968 cycles before its grant, which hides up to
+two retries of the input (``2 * 5,375``) between two completed captures.
+
+When the streams of both inputs reach an idle solver close together, the
+later one waits for the whole accumulation of the other, and its own capture,
+alignment and solve are no longer hidden. This is the case at the first picks
+of a run, whose captures end in the same cycle on both inputs. Such a pick
+takes up to ``t_obs1 + t_solve`` = 67,134 cycles, and it starts from a
+capture end less than ``t_obs1 - t_solve`` = 13,066 cycles from a capture end
+of the other input.
+While the solver alternates, the capture ends of the two inputs are
+``t_solve`` apart, so such a pick follows only a time in which the solver was
+idle: the start of a run, a completed capture that the solver does not
+accumulate (failed verdict, stale or low drive), or more than two retries of
+an input between completed captures. With two inputs, no failed verdict at
+either input and at most two retries between completed captures, a chain is
+therefore updated within::
+
+   P_full * 2 * t_solve + (t_obs1 - t_solve) + slot
+
+cycles, ``34 * 54,068 + 13,066 + 184,320`` = 2,035,698 at 64 chains. A failed
+verdict on another chain adds one more such pick, and its verdict recheck when
+the chain is served by the same input.
 
 A failed verdict of the chain in the interval adds the rollback boundary and
 a second pick. The chain stays in flight until its rollback takes effect at
@@ -973,9 +1012,12 @@ within::
 
 cycles of the previous update, with one full pick for a pick that is under
 way or decided when the chain becomes eligible and one for the recheck, and
-one ``slot`` each for the rollback and for the swap. With two inputs ``t_obs`` is ``2 * 27,000``,
-because the solver alternates between the inputs, and the retries are hidden.
-At the default settings the bounds are:
+one ``slot`` each for the rollback and for the swap. With two inputs
+``t_obs`` is ``2 * t_solve`` and the retries are hidden, and
+``2 * (t_obs1 - t_solve)`` is added for two picks that wait for a whole
+accumulation, at the start of the run and after the failed verdict, whose
+capture the solver skips. A failed verdict at the other input adds one more
+such pick. At the default settings the bounds are:
 
 .. list-table::
    :header-rows: 1
@@ -990,7 +1032,7 @@ At the default settings the bounds are:
      - 4,000,000
    * - 64 chains, two inputs (N = 32 each)
      - 98, 2, 52
-     - ``36 * 54,000 + 2 * 184,320``, 2,312,640
+     - ``36 * 54,068 + 2 * 13,066 + 2 * 184,320``, 2,341,220
      - 2,200,000, exceeded
 
 With two inputs an interval with a failed verdict can exceed the target,
