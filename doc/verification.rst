@@ -851,13 +851,15 @@ receivers while it runs.
        that observation leads to an update
    * - ``revisit``
      - every chain adapting for three updates
-     - the measured ``t_obs`` of each input no longer than the
-       specification's pick time for the variant, picks and cycles between
-       updates within the bounds that the specification computes from that
-       pick time, the bound with a failed verdict for an interval in which
-       ``CH_UPDATES`` counted a rollback, every other interval within the
-       requirements' revisit target, and a plant window of 8,192 cycles
-       before and after the rollback of every failed verdict. With
+     - every measured pick time of an input no longer than the
+       specification's ``t_obs`` for the variant, or with two inputs its
+       ``t_obs1 + t_solve`` for a pick that starts near a capture end of the
+       other input, picks and cycles between updates within the bounds that
+       the specification computes from those times, the bound with a failed
+       verdict for an interval in which ``CH_UPDATES`` counted a rollback,
+       every other interval within the requirements' revisit target, and a
+       plant window of 8,192 cycles before and after the rollback of every
+       failed verdict. With
        ``+PLANT_VERDICT=c`` an identity image is loaded on chain ``c`` once
        its first update has been judged, and the chain's interval with the
        failed verdict is printed beside its bound and the target
@@ -888,20 +890,29 @@ to 1,024 when the capture ends. With two inputs a chain of the other input
 can fail too, which does not matter, because each input keeps its own share
 count.
 
-In ``revisit`` the measured ``t_obs`` of an input is the longest time from the
-end of one capture to the end of the next on that input, counted only where
-the later capture waited for the capture buffer (its switch stayed on more
-than 16 cycles past settle, ``OBS_CDELAY`` and capture). That time is set by
-the alignment and solve of the earlier pick. A pick that comes late because
-every chain of the input is in flight adds idle time, which is not part of
+In ``revisit`` a pick time of an input is the time from the end of one
+capture to the end of the next on that input, counted only where the later
+capture waited for the capture buffer (its switch stayed on more than 16
+cycles past settle, ``OBS_CDELAY`` and capture). That time is set by the
+alignment and solve of the earlier pick. A pick that comes late because every
+chain of the input is in flight adds idle time, which is not part of
 ``t_obs``, and its capture is counted only if it still waits for the buffer.
-The check fails when no capture of an input waited. The bounds take
-``t_abort`` as ``OBS_SETTLE + OBS_CDELAY + 4096`` at the test's settings
-and the test's slot period, and with two inputs they leave out the retries,
-as the specification does. An interval between updates is measured between
-the polls that saw the two swaps, so it can read long by up to one poll
-interval (about 1,100 cycles at 4 chains). That interval is added to the
-bounds of the specification but not to the requirements' target.
+With one input every pick time is checked against ``t_obs``. With two inputs
+a pick whose earlier capture end lies less than ``t_obs1 - t_solve`` from a
+capture end of the other input is checked against ``t_obs1 + t_solve`` and
+reported apart, and every other pick against ``2 * t_solve``. A capture end
+of the other input counts there only when its switch stayed on for settle,
+``OBS_CDELAY`` and capture, so an abort does not widen the allowance. The
+check fails when no capture of an input waited outside such picks. The bounds
+take ``t_abort`` as ``OBS_SETTLE + OBS_CDELAY + 4096`` at the test's settings
+and the test's slot period. With two inputs they leave out the retries, as
+the specification does, and add ``t_obs1 - t_solve`` once, or twice with a
+failed verdict. A failed verdict of another chain adds nothing to a chain's
+bound here, which keeps the check stricter than the specification. An
+interval between updates is measured between the polls that saw the two
+swaps, so it can read long by up to one poll interval (about 1,100 cycles at
+4 chains). That interval is added to the bounds of the specification but
+not to the requirements' target.
 
 In the loop tests, ``revisit`` and ``bad_images`` a poll that finds a failed
 verdict (``RESULT`` 6 newly read, or read again with a rollback pending that

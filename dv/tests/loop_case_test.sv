@@ -40,7 +40,8 @@ package loop_case_pkg;
 
     // pick times at the default settings (interface specification, Scheduling)
     localparam int PickOneInput = 40100;
-    localparam int SolveTwoInputs = 27000;
+    localparam int SolveTime = 27034;
+    localparam int FillTime = PickOneInput - SolveTime;
 
     // revisit targets of the requirements, with the downlink gate held open
     localparam int TargetOneInput = 4000000;
@@ -985,10 +986,12 @@ package loop_case_pkg;
     task case_revisit();
       localparam int TAbort = Settle + CaptureLength;
       counts_t now;
-      longint t_obs[Obs];
-      int captures[Obs];
+      longint t_obs[Obs], t_fill[Obs];
+      int captures[Obs], fills[Obs];
       longint longest[Obs], longest_failed[Obs];
-      longint t_obs_limit = Obs == 1 ? PickOneInput : 2 * SolveTwoInputs;
+      longint t_obs_limit = Obs == 1 ? PickOneInput : 2 * SolveTime;
+      longint fill_limit = PickOneInput + SolveTime;
+      longint fill_extra = Obs == 1 ? 0 : FillTime;
       longint target = Obs == 1 ? TargetOneInput : TargetTwoInputs;
       longint bound_cycles, bound_failed, resolution = 0, previous = -1;
       int updates = 3;
@@ -1010,9 +1013,14 @@ package loop_case_pkg;
       // Only a capture that waited for the buffer counts, because the switch then stays on past
       // settle and capture, and the time between the two ends is the pipeline's own. A pick made
       // late because no chain of the input was eligible is idle time, not t_obs.
+      // With two inputs a pick that starts from a capture end within FillTime of a capture end
+      // of the other input may take up to PickOneInput + SolveTime. Both streams then reach the
+      // solver close together, and the later one waits for the whole accumulation of the other.
       foreach (t_obs[i]) begin
         t_obs[i] = 0;
+        t_fill[i] = 0;
         captures[i] = 0;
+        fills[i] = 0;
         longest[i] = 0;
         longest_failed[i] = 0;
       end
@@ -1021,9 +1029,39 @@ package loop_case_pkg;
           for (int j = k - 1; j >= 0; j--)
             if (picks[j].obs_input == picks[k].obs_input) begin
               if (picks[j].fall >= 0) begin
-                captures[picks[k].obs_input]++;
-                if (picks[k].fall - picks[j].fall > t_obs[picks[k].obs_input])
-                  t_obs[picks[k].obs_input] = picks[k].fall - picks[j].fall;
+                int input_index = picks[k].obs_input;
+                longint pick_time = picks[k].fall - picks[j].fall;
+                bit fill = 0;
+                if (Obs > 1)
+                  foreach (picks[m])
+                  if (picks[m].obs_input != input_index &&
+                        picks[m].fall - picks[m].rise >= TAbort + delay_setting &&
+                        picks[m].fall > picks[j].fall - FillTime &&
+                        picks[m].fall < picks[j].fall + FillTime)
+                    fill = 1;
+                captures[input_index]++;
+                if (fill) begin
+                  fills[input_index]++;
+                  if (pick_time > t_fill[input_index]) t_fill[input_index] = pick_time;
+                  if (pick_time > fill_limit)
+                    fail($sformatf(
+                         "input %0d: pick after the capture end at cycle %0d took %0d cycles, specification %0d with the fill",
+                         input_index,
+                         picks[j].fall,
+                         pick_time,
+                         fill_limit
+                         ));
+                end else begin
+                  if (pick_time > t_obs[input_index]) t_obs[input_index] = pick_time;
+                  if (pick_time > t_obs_limit)
+                    fail($sformatf(
+                         "input %0d: pick after the capture end at cycle %0d took %0d cycles, specification %0d",
+                         input_index,
+                         picks[j].fall,
+                         pick_time,
+                         t_obs_limit
+                         ));
+                end
               end
               break;
             end
@@ -1036,9 +1074,11 @@ package loop_case_pkg;
           previous = polls[p].cycle;
         end
 
-      bound_cycles = p_full * t_obs_limit + p_abort * (TAbort + delay_setting) + slot_period;
-      bound_failed = (p_full + 2) * t_obs_limit + p_abort * (TAbort + delay_setting)
-          + 2 * slot_period;
+      // the fill once, and once more after the failed verdict, which leaves the solver idle
+      bound_cycles = p_full * t_obs_limit + fill_extra + p_abort * (TAbort + delay_setting)
+          + slot_period;
+      bound_failed = (p_full + 2) * t_obs_limit + 2 * fill_extra
+          + p_abort * (TAbort + delay_setting) + 2 * slot_period;
 
       $display(
           "chain  picks  mean on  max on  swaps  rollbacks  max cycles between swaps  bound  max waited picks");
@@ -1107,14 +1147,20 @@ package loop_case_pkg;
 
       foreach (t_obs[i]) begin
         $display("input %0d: t_obs %0d cycles over %0d waiting captures, specification %0d", i,
-                 t_obs[i], captures[i], t_obs_limit);
+                 t_obs[i], captures[i] - fills[i], t_obs_limit);
+        if (Obs > 1)
+          $display(
+              "input %0d: %0d picks with the fill, longest %0d cycles, specification %0d",
+              i,
+              fills[i],
+              t_fill[i],
+              fill_limit
+          );
         $display(
             "input %0d: longest interval %0d cycles, bound %0d, requirements' target %0d, with a failed verdict %0d, bound %0d",
             i, longest[i], bound_cycles, target, longest_failed[i], bound_failed);
-        if (captures[i] == 0) fail($sformatf("input %0d: no capture waited for the buffer", i));
-        if (t_obs[i] > t_obs_limit)
-          fail($sformatf("input %0d: t_obs %0d cycles, specification %0d", i, t_obs[i], t_obs_limit
-               ));
+        if (captures[i] == fills[i])
+          fail($sformatf("input %0d: no capture waited for the buffer outside the fill", i));
       end
       $display("poll interval %0d cycles", resolution);
     endtask
