@@ -33,6 +33,15 @@ through an access. An access already started completes inside the register
 file, but its ``PREADY`` never reaches the port, and the reset two cycles
 later clears the registers it wrote.
 
+A register is reset when its content could reach an output, a status
+register, a counter or a control decision before it is overwritten from cycle
+R+2 on. The other datapath registers are not reset, and their contents are
+masked by a valid or fill flag, or unused, until they have refilled. The
+actuator's own sample input is reset for this reason, because after a reset of
+one cycle it would carry the sample of the reset cycle into the bypass tap and
+the slot power. Its envelope and neighbor inputs reach only the predistortion
+terms, which no commit can turn on before those lines have refilled.
+
 Chain pipeline
 --------------
 
