@@ -427,14 +427,22 @@ The guard is modeled by sample index. The slot counts take the power
 ``(y_i^2 + y_q^2) >> 16`` of the actuator output ahead of the output gating,
 the clip hits and the saturations of the samples that leave from the cycle
 after the previous strobe up to the strobe cycle. The clip and saturation
-counts saturate at ``2^17 - 1``. A count above its limit at the strobe in cycle
-``t`` raises the mute in cycle ``t + 4``, and the chain's output is zero from
-the sample that leaves in cycle ``t + 5``. Its samples as a neighbor are gated
-eight samples later, from the sample whose own output would leave in cycle
-``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT`` write
-completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
-returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
-eight samples later. The probation check of a strobe over a limit is made in
+counts saturate at ``2^17 - 1``. The counts of the strobe in cycle ``t`` are
+compared once the register writes of cycle ``t + 1`` are in, so a limit
+written up to ``t + 1`` decides that strobe. A count above its limit is
+checked in cycle ``t + 3`` against the mute of that cycle, after a mute
+dropped in that cycle. If the chain is not muted then, the mute is raised in
+cycle ``t + 4`` and ``IRQ_STATUS.FAULT`` is set in cycle ``t + 6``. A chain
+muted already stays muted and sets no ``FAULT``. The chain's output is zero
+from the sample that leaves in cycle ``t + 5``. Its samples as a neighbor are
+gated eight samples later, from the sample whose own output would leave in
+cycle ``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT``
+write completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the
+output returns from the sample that leaves in cycle ``w + 3`` and the neighbor
+samples eight samples later. Near a strobe over a limit of a muted chain off
+probation, a clear up to ``t + 1`` is therefore followed by the mute of
+``t + 4``, and a later one leaves the chain unmuted. An ``IRQ_STATUS`` read is
+compared with ``FAULT`` as it stood in the read's setup cycle. The probation check of a strobe over a limit is made in
 cycle ``t + 3``. A swap that shows in that cycle is on probation for the
 check, and an accepted rollback removes the set it brought in. The request is
 raised in ``t + 4`` with the generation of the check and answered in
@@ -491,7 +499,10 @@ readings, a saturating delta step, a bound failure with its hold,
 ``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
 strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
 ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
-``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, the sticky bits
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, limits written in
+``t`` to ``t + 2`` around a strobe, ``IRQ_STATUS.FAULT`` read set up in
+``t + 5`` and ``t + 6`` and not set by a strobe that finds the chain muted,
+clears from ``t - 2`` to ``t + 4`` of a muted chain off probation, the sticky bits
 after a ``CLEAR_FAULT`` written while a software rollback waits for its
 answer, an init and an image
 behind a pending rollback, and the temperature of an update with the

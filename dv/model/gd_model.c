@@ -47,6 +47,8 @@
 #define BOUNDARY_DELAY 90
 #define STATUS_SETTLE 16
 #define MUTE_DELAY 4
+#define LIMIT_DELAY 1
+#define FAULT_DELAY 6
 #define FEED_LEAD 8
 #define SLOT_COUNT_MAX 0x1ffffu
 #define UNMUTE_DELAY 2
@@ -157,6 +159,13 @@ typedef struct {
   int muted;
   int mute_due;
   int64_t mute_cycle;
+  int compare_due;
+  int64_t compare_cycle;
+  int64_t strobe_cycle;
+  int check_due;
+  int64_t check_cycle;
+  int fault_due;
+  int64_t fault_cycle;
   int unmute_due;
   int64_t unmute_cycle;
   int mute_rb_wait;
@@ -217,6 +226,7 @@ typedef struct {
   int64_t active_change;
   int irq_commit;
   int irq_fault;
+  int64_t irq_fault_rise;
   int64_t fault_change;
   int64_t power_change;
   int guard_checks;
@@ -926,22 +936,37 @@ static void guard_strobe(void) {
   int c;
   for (c = 0; c < model.n_chains; c++) {
     chain_t *ch = &chains[c];
-    int over = ch->slot_power > model.guard_pwr_limit ||
-               ch->slot_clip > (model.guard_clip_limit & 0xffffu) ||
-               ch->slot_sat > (model.guard_sat_limit & 0xffffu);
     ch->last_power = (uint32_t)ch->slot_power;
     ch->last_clip = ch->slot_clip;
     ch->last_sat = ch->slot_sat;
     ch->slot_power = 0;
     ch->slot_clip = 0;
     ch->slot_sat = 0;
-    if (!over) continue;
-    ch->mute_due = 1;
-    ch->mute_cycle = model.t + MUTE_DELAY;
-    ch->rb_check_due = 1;
-    ch->rb_check_cycle = model.t + GUARD_CHECK_DELAY;
+    ch->compare_due = 1;
+    ch->compare_cycle = model.t + LIMIT_DELAY;
+    ch->strobe_cycle = model.t;
   }
   model.power_change = model.t + 1;
+}
+
+/* The limits that decide a strobe are those written up to the cycle after it, so the counts
+   are compared once the register writes of that cycle are in. */
+static void guard_compare(void) {
+  int c;
+  for (c = 0; c < model.n_chains; c++) {
+    chain_t *ch = &chains[c];
+    int over;
+    if (!ch->compare_due || model.t < ch->compare_cycle) continue;
+    ch->compare_due = 0;
+    over = ch->last_power > model.guard_pwr_limit ||
+           ch->last_clip > (model.guard_clip_limit & 0xffffu) ||
+           ch->last_sat > (model.guard_sat_limit & 0xffffu);
+    if (!over) continue;
+    ch->check_due = 1;
+    ch->check_cycle = ch->strobe_cycle + GUARD_CHECK_DELAY;
+    ch->rb_check_due = 1;
+    ch->rb_check_cycle = ch->strobe_cycle + GUARD_CHECK_DELAY;
+  }
 }
 
 /* A request reaches the banks one cycle after it is raised and is answered there, behind a
@@ -1051,7 +1076,7 @@ static void answer_requests(void) {
 static void clear_fault(int c, int sticky_later) {
   chain_t *ch = &chains[c];
   if (ch->mute_rb_wait || guard_request_open(c)) return;
-  if (ch->rb_check_due && ch->bank.probation && model.t + UNMUTE_DELAY >= ch->mute_cycle) return;
+  if (ch->rb_check_due && ch->bank.probation && model.t + 1 >= ch->rb_check_cycle) return;
   if (sticky_later) {
     ch->sticky_clear_cycle = model.t + STICKY_CLEAR_DELAY;
   } else {
@@ -1389,7 +1414,9 @@ static void register_read(int64_t setup, uint32_t addr, int *err_expected, uint3
       case 0x06c: return;
       case 0x070: {
         int hold_known;
-        *rdata = ((uint32_t)model.irq_commit << 4) | (uint32_t)model.irq_fault;
+        /* the fault bit as it stood in the setup cycle */
+        *rdata = ((uint32_t)model.irq_commit << 4) |
+                 (uint32_t)(model.irq_fault && model.irq_fault_rise <= setup);
         *rdata |= (uint32_t)temp_irq_hold(&hold_known) << 8;
         *rmask = pending_changed ? 0 : 0x10u;
         if (hold_known) *rmask |= 0x100u;
@@ -1564,12 +1591,27 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
       ch->muted = 0;
       model.fault_change = t + 1;
     }
+
+    /* the check sees a mute dropped in its own cycle, but not one dropped a cycle later */
+    if (ch->check_due && t >= ch->check_cycle) {
+      ch->check_due = 0;
+      if (!ch->muted && !ch->mute_due) {
+        ch->mute_due = 1;
+        ch->mute_cycle = ch->strobe_cycle + MUTE_DELAY;
+        ch->fault_due = 1;
+        ch->fault_cycle = ch->strobe_cycle + FAULT_DELAY;
+      }
+    }
     if (ch->mute_due && t >= ch->mute_cycle) {
       ch->mute_due = 0;
       ch->muted = 1;
       temp_muted(c);
-      model.irq_fault = 1;
       model.fault_change = t + 1;
+    }
+    if (ch->fault_due && t >= ch->fault_cycle) {
+      ch->fault_due = 0;
+      if (!model.irq_fault) model.irq_fault_rise = t;
+      model.irq_fault = 1;
     }
     ch->muted_at[(t - ACTUATOR_DELAY) & HMASK] = (uint8_t)ch->muted;
   }
@@ -1588,6 +1630,7 @@ int gd_model_cycle(int rst, int strobe_in, int valid, int apb_done, int apb_setu
     }
   }
 
+  guard_compare();
   if (strobe_in) strobe();
   prune_epochs();
 
@@ -1700,6 +1743,7 @@ void gd_model_renewed(int chain) { chains[chain].renewed = 1; }
 void gd_model_faulted(int chain) {
   if (chains[chain].faulted) return;
   chains[chain].faulted = 1;
+  if (!model.irq_fault) model.irq_fault_rise = model.t;
   model.irq_fault = 1;
   model.fault_change = model.t + 1;
 }

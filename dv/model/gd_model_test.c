@@ -798,6 +798,140 @@ static void test_clear_at_strobe(void) {
     for (offset = -4; offset <= 6; offset++) clear_trial(premuted, offset);
 }
 
+/* chain 1 clips at every strobe and is never on probation, so the clip limit alone decides */
+static void guard_rules_start(void) {
+  int c;
+  start();
+  gd_model_guard_checks(GD_MODEL_GUARD_FAULTS);
+  for (c = 0; c < CHAINS; c++) write_reg(0x1000 + 0x40 * c, c == 1 ? 0x3 : 0x5);
+  write_reg(0x01c, 0x1000);
+  commit_now(1);
+  for (c = 0; c < CHAINS; c++) inputs[c] = pack(8000, 0);
+  run(300);
+}
+
+static int irq_fault_at(int setup_cycle) {
+  int mask, value;
+  while (gd_model_cycle_count() < setup_cycle + 1) step(0);
+  value = read_reg(0x070, &mask);
+  check((mask & 1) != 0, "IRQ_STATUS.FAULT checked", mask, 1);
+  return value & 1;
+}
+
+/* a strobe in cycle t with a CH_CMD or limit write completing in cycle t + offset */
+static int strobe_with_write(int offset, int addr, int data) {
+  int t = gd_model_cycle_count() + 8;
+  while (gd_model_cycle_count() < t + 12) {
+    int now = gd_model_cycle_count();
+    if (now == t + offset) step_full(0, now == t, 1, 1, addr, data, 0xf);
+    else step(now == t);
+  }
+  return t;
+}
+
+static void guard_rules_restore(void) {
+  write_reg(0x04c, 0xffff);
+  run(300);
+  if (gd_model_muted(1)) write_reg(0x1048, 0x8);
+  write_reg(0x070, 0x1);
+  run(20);
+}
+
+/* a clip limit written up to t + 1 decides the strobe in cycle t */
+static void test_guard_limit_write(void) {
+  int offset, t;
+  char what[80];
+  guard_rules_start();
+  for (offset = 0; offset <= 2; offset++) {
+    write_reg(0x04c, 0xffff);
+    run(300);
+    t = strobe_with_write(offset, 0x04c, 0);
+    sprintf(what, "clip limit 0 written in t + %d", offset);
+    check(gd_model_muted(1) == (offset <= 1), what, gd_model_muted(1), offset <= 1);
+    run(300);
+    t = gd_model_cycle_count();
+    step(1);
+    run(10);
+    sprintf(what, "next strobe after a limit written in t + %d", offset);
+    check(gd_model_muted(1), what, gd_model_muted(1), 1);
+    guard_rules_restore();
+
+    write_reg(0x04c, 0);
+    run(300);
+    t = strobe_with_write(offset, 0x04c, 0xffff);
+    sprintf(what, "clip limit 0xffff written in t + %d", offset);
+    check(gd_model_muted(1) == (offset == 2), what, gd_model_muted(1), offset == 2);
+    guard_rules_restore();
+  }
+  (void)t;
+}
+
+/* IRQ_STATUS.FAULT set in t + 6 by a strobe that mutes, and not by one that finds the chain
+   muted already after a W1C */
+static void test_guard_fault_irq(void) {
+  int t, value;
+  guard_rules_start();
+  write_reg(0x04c, 0);
+  run(300);
+  t = gd_model_cycle_count();
+  step(1);
+  run(2);
+  check(!gd_model_muted(1), "not muted before t + 4", gd_model_muted(1), 0);
+  value = irq_fault_at(t + 5);
+  check(value == 0, "FAULT read set up in t + 5", value, 0);
+  check(gd_model_muted(1), "muted in t + 4", gd_model_muted(1), 1);
+  value = irq_fault_at(t + 6);
+  check(value == 1, "FAULT read set up in t + 6", value, 1);
+
+  write_reg(0x070, 0x1);
+  run(300);
+  t = gd_model_cycle_count();
+  step(1);
+  value = irq_fault_at(t + 20);
+  check(value == 0, "no FAULT from a strobe over the limit of a muted chain", value, 0);
+  check(gd_model_muted(1), "still muted", gd_model_muted(1), 1);
+  guard_rules_restore();
+}
+
+/* CH_CMD.CLEAR_FAULT in cycle w near a strobe over the limit of a muted chain off probation */
+static void test_guard_clear_near_strobe(void) {
+  int offset, t, value, first;
+  char what[80];
+  guard_rules_start();
+  write_reg(0x04c, 0);
+  run(300);
+  step(1);
+  run(300);
+  for (offset = -2; offset <= 4; offset++) {
+    check(gd_model_muted(1), "muted ahead of the trial", gd_model_muted(1), 1);
+    write_reg(0x070, 0x1);
+    run(300);
+    t = gd_model_cycle_count() + 8;
+    first = 1;
+    while (gd_model_cycle_count() < t + 5) {
+      int now = gd_model_cycle_count();
+      if (now == t + offset) step_full(0, now == t, 1, 1, 0x1048, 0x8, 0xf);
+      else step(now == t);
+      if (now >= t + offset + 2 && now < t + 4 && gd_model_muted(1)) first = 0;
+    }
+    sprintf(what, "w = t %+d, unmuted from w + 2 to the mute", offset);
+    check(first, what, 0, 1);
+    sprintf(what, "w = t %+d, muted in t + 4", offset);
+    check(gd_model_muted(1) == (offset != 2), what, gd_model_muted(1), offset != 2);
+    while (gd_model_cycle_count() < t + 8) step(0);
+    sprintf(what, "w = t %+d, muted in t + 7", offset);
+    check(gd_model_muted(1) == (offset <= 1), what, gd_model_muted(1), offset <= 1);
+    value = irq_fault_at(t + 6);
+    sprintf(what, "w = t %+d, IRQ_STATUS.FAULT", offset);
+    check(value == (offset <= 1), what, value, offset <= 1);
+    run(300);
+    if (!gd_model_muted(1)) {
+      step(1);
+      run(300);
+    }
+  }
+}
+
 /* CH_ERR codes worked by hand */
 static void test_error_code(void) {
   check(gd_model_error_code(0, 5, 1, 0) == 0xffff, "Sxx zero", gd_model_error_code(0, 5, 1, 0),
@@ -1317,6 +1451,9 @@ int gd_model_self_test(void) {
   test_mute_at_swap();
   test_swap_trials();
   test_clear_at_strobe();
+  test_guard_limit_write();
+  test_guard_fault_irq();
+  test_guard_clear_near_strobe();
   test_init_start();
   test_error_code();
   test_guard_floor();
