@@ -1641,15 +1641,15 @@ cannot be taken for the chain's own.
        at least twice as many waits checked as the input serves chains.
        Seed 1 saw at most 6 picks against a bound of 16
    * - ``outcome_ready_rollback``, ``outcome_ready_rollback_obs2``
-     - four rounds of an adaptive update of chain 0 built and shown ready,
-       then ``CH_CMD.ROLLBACK`` with the strobe held
+     - eight rounds of an adaptive update of chain 0 built and shown ready,
+       the scheduler turned off with the chain still in flight, then
+       ``CH_CMD.ROLLBACK`` with the strobe held
      - ``RESULT`` superseded, the shadow empty and the rollback pending in a
-       status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write, the
-       chain out of flight afterwards, then the rollback at the boundary. The
-       scheduler stays on and picks the chain again at once, so the first
-       read out of flight that the test prints (44,850 to 89,688 cycles
-       after the write in both builds) ends the next pick, and the end of
-       flight of the specification is not checked
+       status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write
+       (even rounds), and the same with ``IN_FLIGHT`` clear in one set up
+       ``2 + 8 + NUM_CHAINS`` cycles after it (odd rounds), then the rollback
+       at the boundary. Both builds read ``IN_FLIGHT`` clear in the first
+       read of every round
    * - ``outcome_init_invalidation``
      - ``CH_CMD.INIT`` with the builder idle, completing in cycle ``t + d``
        for ``d`` from -7 to 2 around the strobe in cycle ``t`` of a commit

@@ -99,14 +99,17 @@ package gd_recheck_tests_pkg;
   endclass
 
   // An adaptive update built and waiting for its boundary, cancelled by an accepted
-  // CH_CMD.ROLLBACK: RESULT 7 from r + 6 + NUM_CHAINS at the latest, r = w + 2 being the cycle
-  // in which the write of cycle w raises the request, the shadow emptied, and the chain out of
-  // flight afterwards (LUT banks), which gives no cycle for the end of flight.
+  // CH_CMD.ROLLBACK: RESULT 7 from r + 6 + NUM_CHAINS and IN_FLIGHT clear from r + 8 + NUM_CHAINS
+  // at the latest, r = w + 2 being the cycle in which the write of cycle w raises the request.
+  // The scheduler is turned off once the update is ready, so no new pick of the chain can hide
+  // the end of flight. Even rounds read at the RESULT bound, odd rounds at the flight bound.
   class gd_outcome_ready_rollback extends gd_corner_test;
-    localparam int Rounds = 4;
+    localparam int Rounds = 8;
     localparam int RaiseDelay = 2;
     localparam int SupersededBy = RaiseDelay + 6 + Chains;
+    localparam int LandedBy = RaiseDelay + 8 + Chains;
     int caught;
+    int flights_checked;
     longint longest_flight;
 
     function new(gd_env env);
@@ -140,6 +143,16 @@ package gd_recheck_tests_pkg;
       if (gd_model_update_ready(0) != 0)
         report_error($sformatf("round %0d: the model refused the update", index));
 
+      // no further pick, the chain stays in flight until its ready update is cancelled
+      scheduler(0);
+      read(chain_reg(0, ChStatus), status);
+      if (!status[4] || status[7:6] != 2'd2)
+        report_error($sformatf(
+                     "round %0d: CH_STATUS 0x%08h with the scheduler off, expected the update ready and the chain in flight",
+                     index,
+                     status
+                     ));
+
       item.write = 1;
       item.addr  = chain_reg(0, ChCmd);
       item.data  = CmdRollback;
@@ -147,7 +160,7 @@ package gd_recheck_tests_pkg;
       env.apb.transfer(item);
       written = item.done_cycle;
       if (item.slverr) report_error($sformatf("round %0d: CH_CMD.ROLLBACK refused", index));
-      status_read_at(written + SupersededBy, status, setup);
+      status_read_at(written + (index % 2 ? LandedBy : SupersededBy), status, setup);
       $display("round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback", index,
                status, setup - written);
       if (status[22:20] != ResultSuperseded || status[7:6] != 2'd0 || !status[5])
@@ -158,6 +171,17 @@ package gd_recheck_tests_pkg;
                      setup - written
                      ));
       else caught++;
+      if (index % 2) begin
+        flights_checked++;
+        if (status[4])
+          report_error($sformatf(
+                       "round %0d: CH_STATUS 0x%08h read from %0d cycles after the rollback, expected IN_FLIGHT clear from %0d",
+                       index,
+                       status,
+                       setup - written,
+                       LandedBy
+                       ));
+      end
       while (status[4] && setup - written < 100000) status_read_at(-1, status, setup);
       $display("round %0d: out of flight in the read from %0d cycles after the rollback", index,
                setup - written);
@@ -181,6 +205,9 @@ package gd_recheck_tests_pkg;
       for (int index = 0; index < Rounds; index++) round(index);
       $display("%0d of %0d rounds superseded, out of flight at most %0d cycles after the rollback",
                caught, Rounds, longest_flight);
+      if (flights_checked < Rounds / 2)
+        report_error($sformatf("end of flight checked in %0d of %0d rounds", flights_checked,
+                               Rounds));
       check_latency("end");
       finish_checks();
     endtask
