@@ -1656,6 +1656,23 @@ cannot be taken for the chain's own.
        that changes the chain's ``CH_ENV``
      - aborted with ``RESULT`` 7 up to ``d`` of -4, built after the
        invalidation and swapped in from -3, the model compared at each
+   * - ``guard_fault_edges``, ``guard_fault_edges_obs2``
+     - chain 0 clipping in DPD bypass, off probation. ``GUARD_CLIP_LIMIT``
+       tightened and relaxed by a write completing in ``t``, ``t + 1`` and
+       ``t + 2`` around a strobe in cycle ``t``, ``IRQ_STATUS`` read set up
+       in ``t + 5`` and in ``t + 6``, a strobe over the limit of the chain
+       muted already after a W1C of ``FAULT``, and ``CH_CMD.CLEAR_FAULT`` of
+       the muted chain completing in every cycle from ``t - 2`` to ``t + 4``
+     - a write up to ``t + 1`` decides the strobe and a later one the next,
+       ``FAULT`` 0 and 1 in the two reads, no ``FAULT`` from a chain muted
+       already, a clear up to ``t + 1`` followed by the mute of ``t + 4``
+       with ``FAULT`` and a later one leaving the chain unmuted, every output
+       and read against the model
+   * - ``guard_power_limit_edges``, ``guard_power_limit_edges_obs2``
+     - ``guard_fault_edges`` with ``GUARD_PWR_LIMIT`` written in ``t``,
+       ``t + 1`` and ``t + 2``, muting every chain
+     - as for the clip limit. Both builds take a write in ``t + 2`` for the
+       strobe in ``t`` (known issue)
    * - ``clear_fault_in_strobe``, ``clear_fault_in_strobe_obs2``
      - ``clear_fault_at_strobe`` with the ``CLEAR_FAULT`` alone completing in
        the strobe cycle, on more seeds

@@ -403,6 +403,222 @@ package gd_guard_tests_pkg;
     endtask
   endclass
 
+  // Chain 0 clips in every slot in DPD bypass, so it is never on probation and the limits
+  // alone decide its mute. GUARD_CLIP_LIMIT written in t, t + 1 and t + 2 around a strobe in
+  // cycle t, IRQ_STATUS read set up in t + 5 and t + 6, a strobe over the limit of a chain muted
+  // already after a W1C of FAULT, and CH_CMD.CLEAR_FAULT completing from t - 2 to t + 4 while
+  // the chain is muted. +LIMIT=power runs the limit writes of GUARD_PWR_LIMIT alone, which
+  // mute every chain. The testbench compares every output and read with the model.
+  class gd_guard_fault_edges extends gd_guard_test;
+    localparam int MuteDelay = 4;
+    localparam int FaultDelay = 6;
+    localparam int LastServed = 1;
+    localparam bit [31:0] ClipLevel = 32'h0100;
+
+    function new(gd_env env);
+      super.new(env, "guard_fault_edges");
+    endfunction
+
+    function bit sent_between(longint first, longint last);
+      for (longint k = first; k <= last; k++)
+      if (env.dac.history.exists(k) && env.dac.history[k][31:0] != 0) return 1;
+      return 0;
+    endfunction
+
+    task expect_output(bit sent, longint first, longint last, string where);
+      if (sent_between(first, last) != sent)
+        report_error($sformatf(
+                     "%s: chain 0 output %s in cycles %0d to %0d, expected %s",
+                     where,
+                     sent ? "zero" : "sent",
+                     first,
+                     last,
+                     sent ? "sent" : "zero"
+                     ));
+    endtask
+
+    task write_at(bit [15:0] addr, bit [31:0] data, longint done_cycle);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr  = addr;
+      item.data  = data;
+      item.strb  = 4'hf;
+      access_at(item, done_cycle);
+    endtask
+
+    task fault_read_at(longint setup_cycle, bit expected, string where);
+      gd_apb_item item = new;
+      item.write = 0;
+      item.addr = RegIrqStatus;
+      item.start_cycle = setup_cycle;
+      env.apb.transfer(item);
+      if (item.setup_cycle != setup_cycle)
+        report_error($sformatf(
+                     "%s: IRQ_STATUS read set up in cycle %0d, wanted %0d",
+                     where,
+                     item.setup_cycle,
+                     setup_cycle
+                     ));
+      if (item.rdata[0] != expected)
+        report_error($sformatf(
+                     "%s: IRQ_STATUS 0x%08h read from cycle %0d, FAULT expected %b",
+                     where,
+                     item.rdata,
+                     item.setup_cycle,
+                     expected
+                     ));
+    endtask
+
+    task wait_until(longint cycle);
+      while (vif.cycle < cycle) @(negedge vif.clk);
+    endtask
+
+    // every mute cleared, FAULT cleared and the slot counts of the clear limits in place
+    task restore();
+      guard_limits();
+      strobe_at(vif.cycle + 20);
+      env.wait_cycles(40);
+      clear_mutes();
+      env.wait_cycles(40);
+    endtask
+
+    task mute_now(bit [31:0] clip);
+      guard_limits(32'hffff_ffff, clip, 32'hffff);
+      env.wait_cycles(100);
+      strobe_at(vif.cycle + 20);
+      env.wait_cycles(40);
+      if (!gd_model_muted(0)) report_error("chain 0 not muted in the model, its slot did not clip");
+      write(RegIrqStatus, 32'h1);
+      env.wait_cycles(100);
+    endtask
+
+    // a limit written in t + offset decides the strobe in t only up to t + 1
+    task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight,
+                     int offset);
+      longint strobe;
+      for (int to_tight = 0; to_tight < 2; to_tight++) begin
+        string where = $sformatf(
+            "%s %s written in t + %0d", name, to_tight ? "tightened" : "relaxed", offset);
+        bit over = to_tight ? offset <= LastServed : offset > LastServed;
+        write(addr, to_tight ? quiet : tight);
+        env.wait_cycles(300);
+        strobe = vif.cycle + 40;
+        fork
+          strobe_at(strobe);
+          write_at(addr, to_tight ? tight : quiet, strobe + offset);
+        join
+        wait_until(strobe + 30);
+        if (gd_model_guard_count(0, SlotClip) == 0)
+          report_error({where, ": chain 0 did not clip in the slot"});
+        expect_output(1, strobe - 8, strobe + MuteDelay, {where, ", before the mute"});
+        expect_output(!over, strobe + MuteDelay + 1, strobe + 30, where);
+        check_fault_registers(where);
+
+        // the write applies from the next strobe
+        env.wait_cycles(300);
+        if (!over) begin
+          strobe = vif.cycle + 20;
+          strobe_at(strobe);
+          wait_until(strobe + 30);
+          expect_output(!to_tight, strobe + MuteDelay + 1, strobe + 30, {where, ", next strobe"});
+        end
+        restore();
+      end
+    endtask
+
+    task check_fault_registers(string where);
+      bit [31:0] data;
+      read(RegIrqStatus, data);
+      read(RegFaultLo, data);
+      check_status_all(where);
+    endtask
+
+    // FAULT reads 0 in a read set up in t + 5 and 1 in one set up in t + 6
+    task fault_timing(int setup_offset);
+      string where = $sformatf("IRQ_STATUS set up in t + %0d", setup_offset);
+      longint strobe;
+      guard_limits(32'hffff_ffff, 0, 32'hffff);
+      env.wait_cycles(300);
+      strobe = vif.cycle + 40;
+      fork
+        strobe_at(strobe);
+        fault_read_at(strobe + setup_offset, setup_offset >= FaultDelay, where);
+      join
+      wait_until(strobe + 30);
+      expect_output(0, strobe + MuteDelay + 1, strobe + 30, where);
+      restore();
+    endtask
+
+    // a strobe over the limit of a chain muted already, with FAULT cleared by W1C
+    task muted_already();
+      string where = "strobe over the limit, muted already";
+      longint strobe;
+      mute_now(0);
+      strobe = vif.cycle + 40;
+      strobe_at(strobe);
+      wait_until(strobe + 30);
+      fault_read_at(vif.cycle + 2, 0, where);
+      expect_output(0, strobe - 30, strobe + 30, where);
+      check_fault_registers(where);
+      restore();
+    endtask
+
+    // CH_CMD.CLEAR_FAULT in cycle w = t + offset of a chain muted already
+    task clear_trial(int offset);
+      string where = $sformatf(
+          "clear in t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+      bit served = offset <= LastServed;
+      longint strobe, written;
+      mute_now(0);
+      strobe  = vif.cycle + 40;
+      written = strobe + offset;
+      fork
+        strobe_at(strobe);
+        write_at(chain_reg(0, ChCmd), CmdClearFault, written);
+      join
+      wait_until(strobe + 40);
+      expect_output(0, strobe - 30, written + 2, {where, ", before the clear"});
+      if (served) begin
+        expect_output(1, written + 3, strobe + MuteDelay, {where, ", between the clear and the mute"
+                      });
+        expect_output(0, strobe + MuteDelay + 1, strobe + 40, {where, ", muted again"});
+      end else expect_output(1, written + 3, strobe + 40, {where, ", after the clear"});
+      fault_read_at(vif.cycle + 2, served, where);
+      check_fault_registers(where);
+      restore();
+    endtask
+
+    task run();
+      string limit = "clip";
+      void'($value$plusargs("LIMIT=%s", limit));
+      set_budget(1500000);
+      bring_up();
+      start_monitors();
+      gd_model_guard_checks(GuardFaults);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      write(chain_reg(0, ChCtrl), CtrlEnable | CtrlCfrEn);
+      for (int c = 1; c < Chains; c++) write(chain_reg(c, ChCtrl), CtrlEnable);
+      write(RegClipLevel, ClipLevel);
+      commit_held();
+      env.wait_cycles(1000);
+
+      if (limit == "power") begin
+        for (int offset = 0; offset <= 2; offset++)
+          limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset);
+      end else begin
+        for (int offset = 0; offset <= 2; offset++)
+          limit_trial("GUARD_CLIP_LIMIT", RegGuardClipLimit, 32'hffff, 0, offset);
+        fault_timing(FaultDelay - 1);
+        fault_timing(FaultDelay);
+        muted_already();
+        for (int offset = -2; offset <= 4; offset++) clear_trial(offset);
+      end
+
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_guard_test(string name, gd_env env);
     case (name)
       "clear_fault_at_strobe": begin
@@ -411,6 +627,10 @@ package gd_guard_tests_pkg;
       end
       "guard_floor": begin
         gd_guard_floor test = new(env);
+        return test;
+      end
+      "guard_fault_edges": begin
+        gd_guard_fault_edges test = new(env);
         return test;
       end
       default: return null;
