@@ -493,12 +493,12 @@ package gd_guard_tests_pkg;
     endtask
 
     // a limit written in t + offset decides the strobe in t only up to t + 1
-    task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight,
-                     int offset);
+    task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight, int offset);
       longint strobe;
       for (int to_tight = 0; to_tight < 2; to_tight++) begin
         string where = $sformatf(
-            "%s %s written in t + %0d", name, to_tight ? "tightened" : "relaxed", offset);
+            "%s %s written in t + %0d", name, to_tight ? "tightened" : "relaxed", offset
+        );
         bit over = to_tight ? offset <= LastServed : offset > LastServed;
         write(addr, to_tight ? quiet : tight);
         env.wait_cycles(300);
@@ -535,7 +535,7 @@ package gd_guard_tests_pkg;
 
     // FAULT reads 0 in a read set up in t + 5 and 1 in one set up in t + 6
     task fault_timing(int setup_offset);
-      string where = $sformatf("IRQ_STATUS set up in t + %0d", setup_offset);
+      string  where = $sformatf("IRQ_STATUS set up in t + %0d", setup_offset);
       longint strobe;
       guard_limits(32'hffff_ffff, 0, 32'hffff);
       env.wait_cycles(300);
@@ -551,7 +551,7 @@ package gd_guard_tests_pkg;
 
     // a strobe over the limit of a chain muted already, with FAULT cleared by W1C
     task muted_already();
-      string where = "strobe over the limit, muted already";
+      string  where = "strobe over the limit, muted already";
       longint strobe;
       mute_now(0);
       strobe = vif.cycle + 40;
@@ -566,7 +566,8 @@ package gd_guard_tests_pkg;
     // CH_CMD.CLEAR_FAULT in cycle w = t + offset of a chain muted already
     task clear_trial(int offset);
       string where = $sformatf(
-          "clear in t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+          "clear in t %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset
+      );
       bit served = offset <= LastServed;
       longint strobe, written;
       mute_now(0);
@@ -604,10 +605,10 @@ package gd_guard_tests_pkg;
 
       if (limit == "power") begin
         for (int offset = 0; offset <= 2; offset++)
-          limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset);
+        limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset);
       end else begin
         for (int offset = 0; offset <= 2; offset++)
-          limit_trial("GUARD_CLIP_LIMIT", RegGuardClipLimit, 32'hffff, 0, offset);
+        limit_trial("GUARD_CLIP_LIMIT", RegGuardClipLimit, 32'hffff, 0, offset);
         fault_timing(FaultDelay - 1);
         fault_timing(FaultDelay);
         muted_already();

@@ -206,8 +206,8 @@ package gd_recheck_tests_pkg;
       $display("%0d of %0d rounds superseded, out of flight at most %0d cycles after the rollback",
                caught, Rounds, longest_flight);
       if (flights_checked < Rounds / 2)
-        report_error($sformatf("end of flight checked in %0d of %0d rounds", flights_checked,
-                               Rounds));
+        report_error($sformatf("end of flight checked in %0d of %0d rounds", flights_checked, Rounds
+                     ));
       check_latency("end");
       finish_checks();
     endtask
