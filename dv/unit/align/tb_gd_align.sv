@@ -262,6 +262,7 @@ module tb_gd_align;
   int restarts;
   int tracks_seen;
   real track_delay_used;
+  int track_delay_q16;
   bit last_followed;
   bit known[`GD_NUM_CHAINS];
   int kept[`GD_NUM_CHAINS];
@@ -270,7 +271,7 @@ module tb_gd_align;
 
   // real-arithmetic model of the alignment, at the delay of the kept estimate when forced
   bit force_delay;
-  real forced_delay;
+  int forced_delay_q16;
   int model_lag;
   real model_delay;
   real model_gain_i;
@@ -291,6 +292,34 @@ module tb_gd_align;
     return shift;
   endfunction
 
+  // interpolator taps of the specification for the fraction mu in units of 2^-14
+  localparam longint LagrangeWeight[8] = '{
+      -3329,
+      23302,
+      -69905,
+      116508,
+      -116508,
+      69905,
+      -23302,
+      3329
+  };
+
+  function automatic void exact_taps(input longint mu, output longint h[8]);
+    longint p;
+    bit first;
+    for (int k = 0; k < 8; k++) begin
+      first = 1'b1;
+      for (int j = 0; j < 8; j++) begin
+        if (j != k) begin
+          if (first) p = mu - longint'(j - 3) * 16384;
+          else p = (p * (mu - longint'(j - 3) * 16384) + 8192) >>> 14;
+          first = 1'b0;
+        end
+      end
+      h[k] = (p * LagrangeWeight[k] + (64'sd1 <<< 21)) >>> 22;
+    end
+  endfunction
+
   function automatic real lagrange(input int k, input real mu);
     real value;
     value = 1.0;
@@ -309,7 +338,10 @@ module tb_gd_align;
     real yq[WIN_LEN];
     real h[8];
     real peak_x, peak_a, peak_b, peak_e, peak_y, v;
-    int best_index, base, n;
+    int best_index, base, n, shift, least;
+    longint component, r_i, r_q, power, best_power;
+    longint taps[8];
+    longint sum_i, sum_q;
 
     for (int lane = 0; lane < LAGS; lane++) begin
       re[lane] = 0.0;
@@ -338,17 +370,35 @@ module tb_gd_align;
     end
 
     // lane i correlates obs(n) with y(n + 64 - i), so it holds lag i - 64
-    best = -1.0;
-    best_index = 0;
     for (int lane = 0; lane < LAGS; lane++) begin
       pw[lane] = re[lane] * re[lane] + im[lane] * im[lane];
     end
-    for (int index = 0; index < LAGS; index++) begin
-      if (pw[index] > best) begin
-        best = pw[index];
-        best_index = index;
+
+    // The peak lag is chosen on the lag power of the specification, so that a delay near half a
+    // sample, whose two lags are nearly tied, gets the lag that the truncated powers give.
+    shift = 28;
+    for (int lane = 0; lane < LAGS; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        component = longint'(part ? im[lane] : re[lane]);
+        least = 0;
+        while (least < 28 && (component <<< least) < (64'sd1 <<< 42) &&
+               (component <<< least) >= -(64'sd1 <<< 42))
+        least++;
+        if (least < shift) shift = least;
       end
     end
+    best_power = -1;
+    best_index = 0;
+    for (int lane = 0; lane < LAGS; lane++) begin
+      r_i   = (longint'(re[lane]) <<< shift) >>> 28;
+      r_q   = (longint'(im[lane]) <<< shift) >>> 28;
+      power = r_i * r_i + r_q * r_q;
+      if (power > best_power) begin
+        best_power = power;
+        best_index = lane;
+      end
+    end
+    best = pw[best_index];
     model_lag = best_index - 64;
     delta = 0.0;
     if (best_index > 0 && best_index < LAGS - 1) begin
@@ -358,11 +408,15 @@ module tb_gd_align;
         delta = (right - left) / (2.0 * (2.0 * best - left - right));
     end
     model_delay = model_lag + delta;
-    if (force_delay) model_delay = forced_delay;
+    if (force_delay) model_delay = real'(forced_delay_q16) / 65536.0;
 
     base = int'($floor(model_delay));
     mu   = model_delay - base;
     for (int k = 0; k < 8; k++) h[k] = lagrange(k - 3, mu);
+    if (force_delay) begin
+      base = forced_delay_q16 >>> 16;
+      exact_taps(longint'(forced_delay_q16 & 32'hffff) >> 2, taps);
+    end
 
     sxx = 0.0;
     syy = 0.0;
@@ -375,9 +429,20 @@ module tb_gd_align;
       n = WIN_START + w;
       yi[w] = 0.0;
       yq[w] = 0.0;
-      for (int k = 0; k < 8; k++) begin
-        yi[w] += h[k] * lo16(obs_mem[n+base+k-3]);
-        yq[w] += h[k] * hi16(obs_mem[n+base+k-3]);
+      if (force_delay) begin
+        sum_i = 0;
+        sum_q = 0;
+        for (int k = 0; k < 8; k++) begin
+          sum_i += taps[k] * lo16(obs_mem[n+base+k-3]);
+          sum_q += taps[k] * hi16(obs_mem[n+base+k-3]);
+        end
+        yi[w] = real'(sat16(real'((sum_i + 32768) >>> 16)));
+        yq[w] = real'(sat16(real'((sum_q + 32768) >>> 16)));
+      end else begin
+        for (int k = 0; k < 8; k++) begin
+          yi[w] += h[k] * lo16(obs_mem[n+base+k-3]);
+          yq[w] += h[k] * hi16(obs_mem[n+base+k-3]);
+        end
       end
       syy += yi[w] * yi[w] + yq[w] * yq[w];
       sxx += lo16(ref_mem[n][31:0]) ** 2 + hi16(ref_mem[n][31:0]) ** 2;
@@ -600,16 +665,16 @@ module tb_gd_align;
     @(posedge clk);
     cap_done <= 1'b0;
 
-    // the interpolator runs at the kept estimate, so the model follows it
+    // The interpolator runs at the kept estimate, which the monitor below checks against the
+    // rule of the specification, so the model interpolates there as the specification does.
     tracks_before = tracks_seen;
     wait (tracks_seen != tracks_before);
-    if (last_followed) begin
-      force_delay  = 1'b1;
-      forced_delay = track_delay_used;
-      model();
-      force_delay = 1'b0;
-      $display("%s: kept estimate %0.4f, model at it", c.name, track_delay_used);
-    end
+    force_delay = 1'b1;
+    forced_delay_q16 = track_delay_q16;
+    model();
+    force_delay = 1'b0;
+    $display("%s: kept estimate %0.4f (%s), model at it", c.name, track_delay_used,
+             last_followed ? "followed" : "fresh");
     wait (vrd_valid);
     $display("%s: verdict request after %0d cycles", c.name, cycle - start_cycle);
     if (cycle - start_cycle > PASS_BUDGET) begin
@@ -990,6 +1055,7 @@ module tb_gd_align;
         kept[fresh_chain] = expected;
         known[fresh_chain] = 1'b1;
         track_delay_used = real'(expected) / 65536.0;
+        track_delay_q16 = expected;
         last_followed = follow;
         tracks_seen++;
       end
