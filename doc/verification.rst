@@ -1691,6 +1691,10 @@ cannot be taken for the chain's own.
        ``t + 1`` and ``t + 2``, muting every chain
      - as for the clip limit. Both builds take a write in ``t + 2`` for the
        strobe in ``t`` (known issue)
+   * - ``guard_sat_limit_edges``, ``guard_sat_limit_edges_obs2``
+     - ``guard_fault_edges`` with ``GUARD_SAT_LIMIT`` written in ``t``,
+       ``t + 1`` and ``t + 2``, chain 0 in DPD with a gain of 2 and no CFR
+     - as for the clip limit
    * - ``clear_fault_in_strobe``, ``clear_fault_in_strobe_obs2``
      - ``clear_fault_at_strobe`` with the ``CLEAR_FAULT`` alone completing in
        the strobe cycle, on more seeds

@@ -408,7 +408,8 @@ package gd_guard_tests_pkg;
   // cycle t, IRQ_STATUS read set up in t + 5 and t + 6, a strobe over the limit of a chain muted
   // already after a W1C of FAULT, and CH_CMD.CLEAR_FAULT completing from t - 2 to t + 4 while
   // the chain is muted. +LIMIT=power runs the limit writes of GUARD_PWR_LIMIT alone, which
-  // mute every chain. The testbench compares every output and read with the model.
+  // mute every chain, and +LIMIT=sat those of GUARD_SAT_LIMIT alone, with a gain of 2 on chain
+  // 0. The testbench compares every output and read with the model.
   class gd_guard_fault_edges extends gd_guard_test;
     localparam int MuteDelay = 4;
     localparam int FaultDelay = 6;
@@ -493,7 +494,8 @@ package gd_guard_tests_pkg;
     endtask
 
     // a limit written in t + offset decides the strobe in t only up to t + 1
-    task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight, int offset);
+    task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight, int offset,
+                     int which = SlotClip);
       longint strobe;
       for (int to_tight = 0; to_tight < 2; to_tight++) begin
         string where = $sformatf(
@@ -508,8 +510,8 @@ package gd_guard_tests_pkg;
           write_at(addr, to_tight ? tight : quiet, strobe + offset);
         join
         wait_until(strobe + 30);
-        if (gd_model_guard_count(0, SlotClip) == 0)
-          report_error({where, ": chain 0 did not clip in the slot"});
+        if (gd_model_guard_count(0, which) == 0)
+          report_error({where, ": the count of chain 0 is zero in the slot"});
         expect_output(1, strobe - 8, strobe + MuteDelay, {where, ", before the mute"});
         expect_output(!over, strobe + MuteDelay + 1, strobe + 30, where);
         check_fault_registers(where);
@@ -605,7 +607,19 @@ package gd_guard_tests_pkg;
 
       if (limit == "power") begin
         for (int offset = 0; offset <= 2; offset++)
-        limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset);
+        limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset, SlotPower);
+      end else if (limit == "sat") begin
+        set.identity();
+        set.coef_i[0] = 32'h0200_0000;
+        install_image(0, set, 32'h0100_0000);
+        single_strobe(10);
+        env.wait_cycles(250);
+        env.source.make_ofdm(24, 10000.0);
+        write(chain_reg(0, ChCtrl), CtrlEnable | CtrlDpdEn);
+        commit_held();
+        env.wait_cycles(1000);
+        for (int offset = 0; offset <= 2; offset++)
+        limit_trial("GUARD_SAT_LIMIT", RegGuardSatLimit, 32'hffff, 0, offset, SlotSat);
       end else begin
         for (int offset = 0; offset <= 2; offset++)
         limit_trial("GUARD_CLIP_LIMIT", RegGuardClipLimit, 32'hffff, 0, offset);
