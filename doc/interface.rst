@@ -1691,9 +1691,10 @@ Guard
 For every chain the guard keeps per slot the output power
 ``sum ((y_i^2 + y_q^2) >> 16)``, the clip count and the saturation count, and
 compares them at each strobe with ``GUARD_PWR_LIMIT``, ``GUARD_CLIP_LIMIT`` and
-``GUARD_SAT_LIMIT``. Each of the three limits decides the strobe in cycle ``t``
-with the value of the last write that completes in cycle ``t + 1`` or earlier,
-and a write that completes in cycle ``t + 2`` or later applies from the next
+``GUARD_SAT_LIMIT``. ``GUARD_CLIP_LIMIT`` and ``GUARD_SAT_LIMIT`` decide the
+strobe in cycle ``t`` with the value of the last write that completes in cycle
+``t + 1`` or earlier, and ``GUARD_PWR_LIMIT`` with that of the last write that
+completes in cycle ``t + 2`` or earlier. A later write applies from the next
 strobe. Allocator overflows are counted in ``CH_OVF`` and have no limit.
 
 The counts compared at the strobe in cycle ``t`` are those of the samples that

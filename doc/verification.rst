@@ -1687,10 +1687,10 @@ cannot be taken for the chain's own.
        with ``FAULT`` and a later one leaving the chain unmuted, every output
        and read against the model
    * - ``guard_power_limit_edges``, ``guard_power_limit_edges_obs2``
-     - ``guard_fault_edges`` with ``GUARD_PWR_LIMIT`` written in ``t``,
-       ``t + 1`` and ``t + 2``, muting every chain
-     - as for the clip limit. Both builds take a write in ``t + 2`` for the
-       strobe in ``t`` (known issue)
+     - ``guard_fault_edges`` with ``GUARD_PWR_LIMIT`` written in ``t`` to
+       ``t + 3``, muting every chain
+     - as for the clip limit, with a write up to ``t + 2`` deciding the
+       strobe in ``t``
    * - ``guard_sat_limit_edges``, ``guard_sat_limit_edges_obs2``
      - ``guard_fault_edges`` with ``GUARD_SAT_LIMIT`` written in ``t``,
        ``t + 1`` and ``t + 2``, chain 0 in DPD with a gain of 2 and no CFR

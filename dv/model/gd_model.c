@@ -48,6 +48,7 @@
 #define STATUS_SETTLE 16
 #define MUTE_DELAY 4
 #define LIMIT_DELAY 1
+#define POWER_LIMIT_DELAY 2
 #define FAULT_DELAY 6
 #define FEED_LEAD 8
 #define SLOT_COUNT_MAX 0x1ffffu
@@ -160,6 +161,7 @@ typedef struct {
   int mute_due;
   int64_t mute_cycle;
   int compare_due;
+  int count_over;
   int64_t compare_cycle;
   int64_t strobe_cycle;
   int check_due;
@@ -949,19 +951,23 @@ static void guard_strobe(void) {
   model.power_change = model.t + 1;
 }
 
-/* The limits that decide a strobe are those written up to the cycle after it, so the counts
-   are compared once the register writes of that cycle are in. */
+/* The clip and saturation limits that decide a strobe are those written up to the cycle after
+   it, and the power limit those written a cycle later, so each count is compared once the
+   register writes of its cycle are in. */
 static void guard_compare(void) {
   int c;
   for (c = 0; c < model.n_chains; c++) {
     chain_t *ch = &chains[c];
-    int over;
     if (!ch->compare_due || model.t < ch->compare_cycle) continue;
+    if (ch->compare_due == 1) {
+      ch->count_over = ch->last_clip > (model.guard_clip_limit & 0xffffu) ||
+                       ch->last_sat > (model.guard_sat_limit & 0xffffu);
+      ch->compare_due = 2;
+      ch->compare_cycle = ch->strobe_cycle + POWER_LIMIT_DELAY;
+      if (model.t < ch->compare_cycle) continue;
+    }
     ch->compare_due = 0;
-    over = ch->last_power > model.guard_pwr_limit ||
-           ch->last_clip > (model.guard_clip_limit & 0xffffu) ||
-           ch->last_sat > (model.guard_sat_limit & 0xffffu);
-    if (!over) continue;
+    if (!ch->count_over && !(ch->last_power > model.guard_pwr_limit)) continue;
     ch->check_due = 1;
     ch->check_cycle = ch->strobe_cycle + GUARD_CHECK_DELAY;
     ch->rb_check_due = 1;

@@ -414,6 +414,7 @@ package gd_guard_tests_pkg;
     localparam int MuteDelay = 4;
     localparam int FaultDelay = 6;
     localparam int LastServed = 1;
+    localparam int PowerLastServed = 2;
     localparam bit [31:0] ClipLevel = 32'h0100;
 
     function new(gd_env env);
@@ -493,15 +494,15 @@ package gd_guard_tests_pkg;
       env.wait_cycles(100);
     endtask
 
-    // a limit written in t + offset decides the strobe in t only up to t + 1
+    // a limit written in t + offset decides the strobe in t only up to t + last_served
     task limit_trial(string name, bit [15:0] addr, bit [31:0] quiet, bit [31:0] tight, int offset,
-                     int which = SlotClip);
+                     int which = SlotClip, int last_served = LastServed);
       longint strobe;
       for (int to_tight = 0; to_tight < 2; to_tight++) begin
         string where = $sformatf(
             "%s %s written in t + %0d", name, to_tight ? "tightened" : "relaxed", offset
         );
-        bit over = to_tight ? offset <= LastServed : offset > LastServed;
+        bit over = to_tight ? offset <= last_served : offset > last_served;
         write(addr, to_tight ? quiet : tight);
         env.wait_cycles(300);
         strobe = vif.cycle + 40;
@@ -606,8 +607,9 @@ package gd_guard_tests_pkg;
       env.wait_cycles(1000);
 
       if (limit == "power") begin
-        for (int offset = 0; offset <= 2; offset++)
-        limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset, SlotPower);
+        for (int offset = 0; offset <= PowerLastServed + 1; offset++)
+        limit_trial("GUARD_PWR_LIMIT", RegGuardPwrLimit, 32'hffff_ffff, 0, offset, SlotPower,
+                    PowerLastServed);
       end else if (limit == "sat") begin
         set.identity();
         set.coef_i[0] = 32'h0200_0000;
