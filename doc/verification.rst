@@ -225,6 +225,24 @@ every one of them.
    * - ``restart``
      - a write starts a synthesis while another runs
 
+Alignment unit testbench
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gd_align`` compares the aligner with a model of its own. The peak lag is
+chosen on the lag power of the specification (Alignment), with its common
+shift, its 16-bit truncation and ties to the lower lag, so a true delay close
+to half a sample gets the lag that the truncated powers give. The
+observation is then interpolated by the 8-tap interpolator of the
+specification at the kept estimate, which the testbench checks against the
+rule of the specification (Delay estimate) at every capture. Only the gain
+and the division by it in ``e = x - y~ / G``, whose arithmetic the
+specification does not give, remain between the model's ``e`` and the
+aligner's, and ``e`` is checked to 4 LSB. Over seeds 1 to 11 every capture
+differed by at most 1 LSB, and the capture with a true delay of 3.5 samples
+took lag 3 on seven seeds and lag 4 on four, in agreement with the model on
+each. The gain and the fresh estimate are compared in real arithmetic, to
+4/16384 and to 0.1 sample of the true delay.
+
 Bound checkers
 --------------
 
@@ -446,14 +464,22 @@ The guard is modeled by sample index. The slot counts take the power
 ``(y_i^2 + y_q^2) >> 16`` of the actuator output ahead of the output gating,
 the clip hits and the saturations of the samples that leave from the cycle
 after the previous strobe up to the strobe cycle. The clip and saturation
-counts saturate at ``2^17 - 1``. A count above its limit at the strobe in cycle
-``t`` raises the mute in cycle ``t + 4``, and the chain's output is zero from
-the sample that leaves in cycle ``t + 5``. Its samples as a neighbor are gated
-eight samples later, from the sample whose own output would leave in cycle
-``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT`` write
-completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the output
-returns from the sample that leaves in cycle ``w + 3`` and the neighbor samples
-eight samples later. The probation check of a strobe over a limit is made in
+counts saturate at ``2^17 - 1``. The counts of the strobe in cycle ``t`` are
+compared once the register writes of cycle ``t + 1`` are in, so a limit
+written up to ``t + 1`` decides that strobe. A count above its limit is
+checked in cycle ``t + 3`` against the mute of that cycle, after a mute
+dropped in that cycle. If the chain is not muted then, the mute is raised in
+cycle ``t + 4`` and ``IRQ_STATUS.FAULT`` is set in cycle ``t + 6``. A chain
+muted already stays muted and sets no ``FAULT``. The chain's output is zero
+from the sample that leaves in cycle ``t + 5``. Its samples as a neighbor are
+gated eight samples later, from the sample whose own output would leave in
+cycle ``t + 13``. ``CLEAR_FAULT`` clears the sticky bits. A ``CLEAR_FAULT``
+write completing in cycle ``w`` drops the mute in cycle ``w + 2``, so the
+output returns from the sample that leaves in cycle ``w + 3`` and the neighbor
+samples eight samples later. Near a strobe over a limit of a muted chain off
+probation, a clear up to ``t + 1`` is therefore followed by the mute of
+``t + 4``, and a later one leaves the chain unmuted. An ``IRQ_STATUS`` read is
+compared with ``FAULT`` as it stood in the read's setup cycle. The probation check of a strobe over a limit is made in
 cycle ``t + 3``. A swap that shows in that cycle is on probation for the
 check, and an accepted rollback removes the set it brought in. The request is
 raised in ``t + 4`` with the generation of the check and answered in
@@ -510,7 +536,10 @@ readings, a saturating delta step, a bound failure with its hold,
 ``SAVE`` with its refusals, a mute on probation whose rollback is refused, a
 strobe over the limit 114 to 118 cycles after the strobe of a swap (rollback
 ahead of the swap up to 115, stale request from 116), ``FAULT_LO`` and
-``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, the sticky bits
+``IRQ_STATUS.FAULT`` of a faulted chain that is not muted, limits written in
+``t`` to ``t + 2`` around a strobe, ``IRQ_STATUS.FAULT`` read set up in
+``t + 5`` and ``t + 6`` and not set by a strobe that finds the chain muted,
+clears from ``t - 2`` to ``t + 4`` of a muted chain off probation, the sticky bits
 after a ``CLEAR_FAULT`` written while a software rollback waits for its
 answer, an init and an image
 behind a pending rollback, and the temperature of an update with the
@@ -1726,21 +1755,42 @@ cannot be taken for the chain's own.
        at least twice as many waits checked as the input serves chains.
        Seed 1 saw at most 6 picks against a bound of 16
    * - ``outcome_ready_rollback``, ``outcome_ready_rollback_obs2``
-     - four rounds of an adaptive update of chain 0 built and shown ready,
-       then ``CH_CMD.ROLLBACK`` with the strobe held
+     - eight rounds of an adaptive update of chain 0 built and shown ready,
+       the scheduler turned off with the chain still in flight, then
+       ``CH_CMD.ROLLBACK`` with the strobe held
      - ``RESULT`` superseded, the shadow empty and the rollback pending in a
-       status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write, the
-       chain out of flight afterwards, then the rollback at the boundary. The
-       scheduler stays on and picks the chain again at once, so the first
-       read out of flight that the test prints (44,850 to 89,688 cycles
-       after the write in both builds) ends the next pick, and the end of
-       flight of the specification is not checked
+       status read set up ``2 + 6 + NUM_CHAINS`` cycles after the write
+       (even rounds), and the same with ``IN_FLIGHT`` clear in one set up
+       ``2 + 8 + NUM_CHAINS`` cycles after it (odd rounds), then the rollback
+       at the boundary. Both builds read ``IN_FLIGHT`` clear in the first
+       read of every round
    * - ``outcome_init_invalidation``
      - ``CH_CMD.INIT`` with the builder idle, completing in cycle ``t + d``
        for ``d`` from -7 to 2 around the strobe in cycle ``t`` of a commit
        that changes the chain's ``CH_ENV``
      - aborted with ``RESULT`` 7 up to ``d`` of -4, built after the
        invalidation and swapped in from -3, the model compared at each
+   * - ``guard_fault_edges``, ``guard_fault_edges_obs2``
+     - chain 0 clipping in DPD bypass, off probation. ``GUARD_CLIP_LIMIT``
+       tightened and relaxed by a write completing in ``t``, ``t + 1`` and
+       ``t + 2`` around a strobe in cycle ``t``, ``IRQ_STATUS`` read set up
+       in ``t + 5`` and in ``t + 6``, a strobe over the limit of the chain
+       muted already after a W1C of ``FAULT``, and ``CH_CMD.CLEAR_FAULT`` of
+       the muted chain completing in every cycle from ``t - 2`` to ``t + 4``
+     - a write up to ``t + 1`` decides the strobe and a later one the next,
+       ``FAULT`` 0 and 1 in the two reads, no ``FAULT`` from a chain muted
+       already, a clear up to ``t + 1`` followed by the mute of ``t + 4``
+       with ``FAULT`` and a later one leaving the chain unmuted, every output
+       and read against the model
+   * - ``guard_power_limit_edges``, ``guard_power_limit_edges_obs2``
+     - ``guard_fault_edges`` with ``GUARD_PWR_LIMIT`` written in ``t`` to
+       ``t + 3``, muting every chain
+     - as for the clip limit, with a write up to ``t + 2`` deciding the
+       strobe in ``t``
+   * - ``guard_sat_limit_edges``, ``guard_sat_limit_edges_obs2``
+     - ``guard_fault_edges`` with ``GUARD_SAT_LIMIT`` written in ``t``,
+       ``t + 1`` and ``t + 2``, chain 0 in DPD with a gain of 2 and no CFR
+     - as for the clip limit
    * - ``clear_fault_in_strobe``, ``clear_fault_in_strobe_obs2``
      - ``clear_fault_at_strobe`` with the ``CLEAR_FAULT`` alone completing in
        the strobe cycle, on more seeds
