@@ -12,7 +12,7 @@ import subprocess
 import sys
 import time
 
-from run_tests import read_names, read_tests, source_size
+from run_tests import read_names, read_tests, run_child, source_size
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
@@ -123,19 +123,13 @@ def build_one(build, template, out, jobs, timeout):
     log = out / "builds" / f"{build['name']}.log"
     command = fill(template, dir=str(build["dir"]), top=build["top"], jobs=str(jobs),
                    args=["-f", build["filelist"]] + build["args"])
-    started = time.monotonic()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                errors="replace", timeout=timeout)
-        output = result.stdout
-        failure = None if result.returncode == 0 else f"exit code {result.returncode}"
-    except subprocess.TimeoutExpired:
-        output, failure = "", f"timeout after {timeout} s"
+    code, output, cpu = run_child(command, timeout)
+    failure = None if code == 0 else f"timeout after {timeout} s" if code is None else f"exit code {code}"
     log.write_text(shlex.join(command) + "\n" + output)
     if failure:
         errors = [line for line in output.splitlines() if line.startswith(("%Error", "%Warning"))]
         failure = "\n".join([f"{failure}, see {log}"] + errors[:5])
-    return failure, time.monotonic() - started
+    return failure, cpu
 
 
 def run_one(test, build, templates, out, timeout):
@@ -148,15 +142,10 @@ def run_one(test, build, templates, out, timeout):
         command += shlex.split(templates.random_start)
     command += test["run_args"] + [f"+outdir={run_dir}"]
     log = out / "runs" / f"{test['name']}.log"
-    started = time.monotonic()
     with log.open("w") as handle:
         handle.write(shlex.join(command) + "\n")
         handle.flush()
-        try:
-            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = None
+        code, _, cpu = run_child(command, timeout, stdout=handle)
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()[1:]]
     lines = [line for line in lines if line and not FINISH_LINE.match(line)]
     if code is None:
@@ -170,19 +159,19 @@ def run_one(test, build, templates, out, timeout):
     else:
         failure = None
     for script in test["post"] if failure is None else []:
-        check = subprocess.run([sys.executable, script, str(run_dir)], stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace", timeout=timeout)
+        check_code, check_output, check_cpu = run_child([sys.executable, script, str(run_dir)], timeout)
+        cpu += check_cpu
         with log.open("a") as handle:
-            handle.write(f"== {script}\n{check.stdout}")
-        check_lines = [line.strip() for line in check.stdout.splitlines() if line.strip()]
+            handle.write(f"== {script}\n{check_output}")
+        check_lines = [line.strip() for line in check_output.splitlines() if line.strip()]
         # The targets are judged by make test in the simulator. This simulator draws other random
         # stimulus, so a missed target here is reported, and the coverage data still counts.
-        if check.returncode != 0 or not check_lines or check_lines[-1] != "PASS":
+        if check_code != 0 or not check_lines or check_lines[-1] != "PASS":
             print(f"note {test['name']}: {script} did not pass on this simulator's stimulus, "
                   f"see {log}", flush=True)
     if failure:
         failure += f", see {log}"
-    return failure, time.monotonic() - started
+    return failure, cpu
 
 
 def read_points(path):
@@ -427,7 +416,7 @@ def main():
             failure, seconds = future.result()
             build["seconds"] = seconds
             names = ", ".join(test["name"] for test in build["tests"])
-            print(f"{'build' if failure is None else 'BUILD FAIL':<10} {build['name']:<24} {seconds:6.0f} s  "
+            print(f"{'build' if failure is None else 'BUILD FAIL':<10} {build['name']:<24} {seconds:6.0f} s CPU  "
                   + (failure.replace("\n", "\n    ") if failure else names), flush=True)
             if failure:
                 failures += [f"{test['name']}: build failed" for test in build["tests"]]
@@ -440,7 +429,7 @@ def main():
             test["passed"] = failure is None
             test["seconds"] = seconds
             status = "run" if failure is None else "RUN FAIL" if test["name"] not in known else "known fail"
-            print(f"{status:<10} {test['name']:<24} {seconds:6.0f} s" + (f"  {failure}" if failure else ""),
+            print(f"{status:<10} {test['name']:<24} {seconds:6.0f} s CPU" + (f"  {failure}" if failure else ""),
                   flush=True)
             if failure and test["name"] not in known:
                 failures.append(f"{test['name']}: run failed")
@@ -469,7 +458,10 @@ def main():
     else:
         failures.append("no coverage data")
 
-    print(f"\n{len(runs)} runs in {len(builds)} builds, {time.monotonic() - started:.0f} s, report in "
+    cpu = sum(build.get("seconds", 0.0) for build in builds) \
+        + sum(test.get("seconds", 0.0) for test in runs.values())
+    print(f"\n{len(runs)} runs in {len(builds)} builds, {time.monotonic() - started:.0f} s, "
+          f"{cpu / 60:.1f} CPU minutes, report in "
           f"{args.out / 'report.txt'}, annotated sources in {args.out / 'annotated'}")
     for failure in failures:
         print(f"FAIL {failure}")

@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 
@@ -41,6 +42,25 @@ def read_tests(path):
     return tests
 
 
+def run_child(command, timeout, stdout=subprocess.PIPE, **options):
+    """Exit code (None past the timeout), the output when stdout is a pipe, and the CPU seconds
+    of the child and of every process that it waited for."""
+    timed_out = []
+    process = subprocess.Popen(command, stdout=stdout, stderr=subprocess.STDOUT, **options)
+    timer = threading.Timer(timeout, lambda: (timed_out.append(1), process.kill()))
+    timer.start()
+    try:
+        output = None
+        if stdout == subprocess.PIPE:
+            output = process.stdout.read().decode(errors="replace")
+            process.stdout.close()
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (None if timed_out else process.returncode), output, usage.ru_utime + usage.ru_stime
+
+
 def run_seed(test, seed, sim, out_dir, timeout):
     run_dir = (out_dir / test["name"] / f"seed{seed}").resolve()
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -48,21 +68,11 @@ def run_seed(test, seed, sim, out_dir, timeout):
     post = [arg[5:] for arg in test["args"] if arg.startswith("post=")]
     sim_args = [arg for arg in test["args"] if not arg.startswith("post=")]
     command = [sim, test["filelist"], test["top"], seed] + sim_args + [f"+outdir={run_dir}"]
-    started = time.monotonic()
     failure = None
     with log_path.open("w") as log:
         log.write(f"== seed {seed}: {shlex.join(command)}\n")
         log.flush()
-        try:
-            result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    text=True, errors="replace", timeout=timeout,
-                                    env=dict(os.environ, TMPDIR=str(run_dir)))
-            output, code = result.stdout, result.returncode
-        except subprocess.TimeoutExpired as expired:
-            output = expired.stdout or ""
-            if isinstance(output, bytes):
-                output = output.decode(errors="replace")
-            code = None
+        code, output, cpu = run_child(command, timeout, env=dict(os.environ, TMPDIR=str(run_dir)))
         log.write(output)
         lines = [line.strip() for line in output.splitlines() if line.strip()]
         if code is None:
@@ -72,14 +82,14 @@ def run_seed(test, seed, sim, out_dir, timeout):
         elif not lines or lines[-1] != "PASS":
             failure = f"seed {seed}: last line is not PASS"
         for script in post if failure is None else []:
-            check = subprocess.run([sys.executable, script, str(run_dir)], stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, text=True, errors="replace",
-                                   timeout=timeout)
-            log.write(f"== post {script}\n{check.stdout}")
-            check_lines = [line.strip() for line in check.stdout.splitlines() if line.strip()]
-            if check.returncode != 0 or not check_lines or check_lines[-1] != "PASS":
+            check_code, check_output, check_cpu = run_child([sys.executable, script, str(run_dir)],
+                                                            timeout)
+            cpu += check_cpu
+            log.write(f"== post {script}\n{check_output}")
+            check_lines = [line.strip() for line in check_output.splitlines() if line.strip()]
+            if check_code != 0 or not check_lines or check_lines[-1] != "PASS":
                 failure = f"seed {seed}: {script} did not pass"
-    return failure, time.monotonic() - started
+    return failure, cpu
 
 
 def source_size(filelist, seen):
@@ -133,7 +143,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per seed")
     parser.add_argument("--only", help="comma-separated test names")
     parser.add_argument("--hint", type=pathlib.Path,
-                        help="seconds per seed of an earlier run, for the order of a first run")
+                        help="CPU seconds per seed of an earlier run, for the order of a first run")
     args = parser.parse_args()
 
     tests = read_tests(args.list)
@@ -148,7 +158,7 @@ def main():
         sys.exit(f"no tests to run in {args.list}")
     args.out.mkdir(parents=True, exist_ok=True)
 
-    # every seed is a run of its own, the longest first, with the seconds of the last run
+    # every seed is a run of its own, the longest first, with the CPU seconds of the last run
     times_path = args.out / "seconds.txt"
     last = read_seconds(times_path) if times_path.exists() else {}
     for test in tests:
@@ -177,7 +187,7 @@ def main():
         status = "PASS" if failure is None else "FAIL"
         detail = f"  {failure}, see {log_path}" if failure else ""
         print(f"{status + (' (known failing)' if is_known else ''):<21} {test['name']:<32} "
-              f"{test['seconds']:7.1f} s{detail}", flush=True)
+              f"{test['seconds']:7.1f} s CPU{detail}", flush=True)
         counts[("known " if is_known else "") + ("passed" if failure is None else "failed")] += 1
 
     for test in tests:
@@ -202,7 +212,8 @@ def main():
     known_run = counts["known passed"] + counts["known failed"]
     print(f"known failing tests: {known_run} run, {counts['known failed']} still failing, "
           f"{counts['known passed']} now passing")
-    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    print(f"{counts['passed']} passed, {counts['failed']} failed, "
+          f"{sum(test['seconds'] for test in tests) / 60:.1f} CPU minutes")
     return 1 if counts["failed"] else 0
 
 
