@@ -31,7 +31,6 @@ import sys
 import concurrent.futures
 import fnmatch
 import threading
-import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
@@ -179,13 +178,20 @@ def find_line(lines, index, text):
     return min(places, key=lambda number: (abs(number - index), number))
 
 
+def reap(process):
+    """Exit code and CPU seconds of a child whose output has been read to the end."""
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def run_one(row, tests, out):
-    started = time.monotonic()
-    result = apply_and_run(row, tests, out)
-    return result + (time.monotonic() - started,)
+    spent = [0.0]
+    result = apply_and_run(row, tests, out, spent)
+    return result + (spent[0],)
 
 
-def apply_and_run(row, tests, out):
+def apply_and_run(row, tests, out, spent):
     work = out / row["id"]
     if work.exists():
         shutil.rmtree(work)
@@ -203,15 +209,18 @@ def apply_and_run(row, tests, out):
     if row["test"] not in tests:
         return row["id"], "no test", ""
     log = work / "run.log"
-    elab = subprocess.run(["tools/elab_check.sh", "rtl/gd_top_obs1.f", "4"], cwd=work,
-                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                          errors="replace")
-    if elab.returncode != 0:
-        log.write_text(elab.stdout)
+    elab = subprocess.Popen(["tools/elab_check.sh", "rtl/gd_top_obs1.f", "4"], cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace")
+    elab_output = elab.stdout.read()
+    elab_code, spent[0] = reap(elab)
+    if elab_code != 0:
+        log.write_text(elab_output)
         return row["id"], "no build", str(log)
     words = tests[row["test"]]
     command = ["tools/sim_run.sh", words[1], words[2], words[3].split(",")[0]] + words[4:]
-    code, last, passed, build_error = run_logged(command, work, log)
+    code, last, passed, build_error, cpu = run_logged(command, work, log)
+    spent[0] += cpu
     if code is None:
         return row["id"], "time-out", str(log)
     if build_error and not passed:
@@ -222,9 +231,10 @@ def apply_and_run(row, tests, out):
 
 
 def run_logged(command, cwd, log_path):
-    """Exit code (None past the time limit), last line, whether any line is PASS and whether a
-    build error was printed. The output streams to the log, which keeps its first LOG_LIMIT
-    characters and its last lines, because a mutant can print gigabytes before it stops."""
+    """Exit code (None past the time limit), last line, whether any line is PASS, whether a
+    build error was printed and the CPU seconds of the run. The output streams to the log,
+    which keeps its first LOG_LIMIT characters and its last lines, because a mutant can print
+    gigabytes before it stops."""
     timed_out = []
     last, passed, build_error, written = "", False, False, 0
     tail = collections.deque(maxlen=200)
@@ -245,13 +255,13 @@ def run_logged(command, cwd, log_path):
                     last = text
                     passed = passed or text == "PASS"
                     build_error = build_error or BUILD_ERROR.search(text) is not None
-            code = process.wait()
+            code, cpu = reap(process)
         finally:
             timer.cancel()
         if tail:
             log.write(f"... output cut after {LOG_LIMIT} characters, its last lines:\n")
             log.writelines(tail)
-    return (None if timed_out else code), last, passed, build_error
+    return (None if timed_out else code), last, passed, build_error, cpu
 
 
 def read_waived():
@@ -289,7 +299,7 @@ def run(only_tests, jobs, out):
             mutant, status, log, seconds = future.result()
             results[mutant] = status
             durations[mutant] = seconds
-            print(f"{mutant}  {status:<9} {seconds:6.0f} s  {log}", flush=True)
+            print(f"{mutant}  {status:<9} {seconds:6.0f} s CPU  {log}", flush=True)
             if status == "survived" and mutant in proofs:
                 proof = pool.submit(mutant_equiv.prove, mutant, out / "equiv", proofs, table)
                 proving[proof] = mutant
