@@ -89,6 +89,11 @@ COVER_BUILD = $(VERILATOR) --binary --timing --assert --coverage-line --coverage
 	--x-initial unique --timescale 1ns/1ps -j {jobs} -MAKEFLAGS OPT_FAST=-O1 --Mdir {dir} -o sim \
 	--top-module {top} $(COVER_CONFIG) {args}
 
+# Unit testbenches run for seconds, so their builds skip optimization, the Verilator runtime
+# included. The regs_n4 build took 33 to 37 CPU seconds instead of 90, and its two runs 0.3 s each
+# instead of 0.1, with the same coverage counts.
+COVER_UNIT_BUILD = $(subst OPT_FAST=-O1,"OPT_FAST=-O0 OPT_GLOBAL=-O0",$(COVER_BUILD))
+
 # the error limit lets a run go on to the report of its own checks, as in the simulator
 COVER_RUN = {dir}/sim +verilator+seed+{seed} +verilator+error+limit+100 +verilator+quiet \
 	+verilator+coverage+file+{data}
