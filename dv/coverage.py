@@ -15,6 +15,7 @@ import time
 from run_tests import read_names, read_tests, run_child, source_size
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+TOP_FOLDER = "dv/tests/"
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
 
 # the requirements' corner cases, each a bin that must be hit over the whole test list
@@ -368,7 +369,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="line and branch coverage in percent")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
     parser.add_argument("--only", help="comma-separated test names")
-    for name in ("build", "run", "random-start", "merge", "annotate"):
+    for name in ("build", "unit-build", "run", "random-start", "merge", "annotate"):
         parser.add_argument(f"--{name}", required=True, help="command line from tools/flow.mk")
     args = parser.parse_args()
     started = time.monotonic()
@@ -408,8 +409,11 @@ def main():
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
-        pending = {build_pool.submit(build_one, build, args.build, args.out,
-                                     build_threads, args.timeout): build
+        # The unit testbenches run for seconds, so their builds are made for a short compile.
+        pending = {build_pool.submit(build_one, build,
+                                     args.build if build["filelist"].startswith(TOP_FOLDER)
+                                     else args.unit_build,
+                                     args.out, build_threads, args.timeout): build
                    for build in builds}
         for future in concurrent.futures.as_completed(pending):
             build = pending[future]
