@@ -73,7 +73,7 @@ test:
 coverage:
 	$(PYTHON) dv/coverage.py --list dv/tests.list --known-failing dv/known_failing.list \
 	  --exclusions dv/coverage_exclusions.txt --out $(BUILD)/coverage --jobs $(JOBS) \
-	  --min $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS)) \
+	  --hint dv/test_seconds.txt --min $(COVERAGE_MIN) $(if $(TESTS),--only $(TESTS)) \
 	  --build '$(COVER_BUILD)' --unit-build '$(COVER_UNIT_BUILD)' --run '$(COVER_RUN)' \
 	  --random-start '$(COVER_RANDOM_START)' \
 	  --merge '$(COVER_MERGE)' --annotate '$(COVER_ANNOTATE)'

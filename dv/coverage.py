@@ -12,10 +12,11 @@ import subprocess
 import sys
 import time
 
-from run_tests import read_names, read_tests, run_child, source_size
+from run_tests import read_names, read_seconds, read_tests, run_child, source_size
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 TOP_FOLDER = "dv/tests/"
+SHORT_RUN = 30
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
 
 # the requirements' corner cases, each a bin that must be hit over the whole test list
@@ -117,6 +118,15 @@ def plan(tests, arguments, last):
             return last[build["name"]]
         return source_size(build["filelist"], set()) * len(build["tests"])
     return sorted(builds.values(), key=estimate, reverse=True)
+
+
+def short_runs(build, hint):
+    """Whether every run of a build took under SHORT_RUN seconds in the simulator, so that its
+    compile is most of its time. A test with no hint counts as long."""
+    if build["filelist"].startswith(TOP_FOLDER):
+        return False
+    seconds = [hint.get((test["name"], test["seeds"][0])) for test in build["tests"]]
+    return all(value is not None and value < SHORT_RUN for value in seconds)
 
 
 def build_one(build, template, out, jobs, timeout):
@@ -369,6 +379,8 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="line and branch coverage in percent")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
     parser.add_argument("--only", help="comma-separated test names")
+    parser.add_argument("--hint", type=pathlib.Path,
+                        help="seconds per seed of make test, which pick the builds of short runs")
     for name in ("build", "unit-build", "run", "random-start", "merge", "annotate"):
         parser.add_argument(f"--{name}", required=True, help="command line from tools/flow.mk")
     args = parser.parse_args()
@@ -396,6 +408,7 @@ def main():
         last = {name: float(seconds) for name, seconds in
                 (line.split() for line in times_path.read_text().splitlines())}
     builds = plan(tests, arguments, last)
+    hint = read_seconds(args.hint) if args.hint and args.hint.exists() else {}
     for test in tests:
         for note in test["notes"]:
             print(f"note {test['name']}: {note}")
@@ -409,10 +422,8 @@ def main():
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
-        # The unit testbenches run for seconds, so their builds are made for a short compile.
         pending = {build_pool.submit(build_one, build,
-                                     args.build if build["filelist"].startswith(TOP_FOLDER)
-                                     else args.unit_build,
+                                     args.unit_build if short_runs(build, hint) else args.build,
                                      args.out, build_threads, args.timeout): build
                    for build in builds}
         for future in concurrent.futures.as_completed(pending):
