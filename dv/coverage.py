@@ -12,9 +12,11 @@ import subprocess
 import sys
 import time
 
-from run_tests import read_names, read_tests, source_size
+from run_tests import read_names, read_seconds, read_tests, run_child, source_size
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
+TOP_FOLDER = "dv/tests/"
+SHORT_RUN = 30
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
 
 # the requirements' corner cases, each a bin that must be hit over the whole test list
@@ -118,24 +120,27 @@ def plan(tests, arguments, last):
     return sorted(builds.values(), key=estimate, reverse=True)
 
 
+def short_runs(build, hint):
+    """Whether every run of a build took under SHORT_RUN seconds in the simulator, so that its
+    compile is most of its time. A test with no hint counts as long."""
+    if build["filelist"].startswith(TOP_FOLDER):
+        return False
+    seconds = [hint.get((test["name"], test["seeds"][0])) for test in build["tests"]]
+    return all(value is not None and value < SHORT_RUN for value in seconds)
+
+
 def build_one(build, template, out, jobs, timeout):
     build["dir"] = out / "builds" / build["name"]
     log = out / "builds" / f"{build['name']}.log"
     command = fill(template, dir=str(build["dir"]), top=build["top"], jobs=str(jobs),
                    args=["-f", build["filelist"]] + build["args"])
-    started = time.monotonic()
-    try:
-        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                errors="replace", timeout=timeout)
-        output = result.stdout
-        failure = None if result.returncode == 0 else f"exit code {result.returncode}"
-    except subprocess.TimeoutExpired:
-        output, failure = "", f"timeout after {timeout} s"
+    code, output, cpu = run_child(command, timeout)
+    failure = None if code == 0 else f"timeout after {timeout} s" if code is None else f"exit code {code}"
     log.write_text(shlex.join(command) + "\n" + output)
     if failure:
         errors = [line for line in output.splitlines() if line.startswith(("%Error", "%Warning"))]
         failure = "\n".join([f"{failure}, see {log}"] + errors[:5])
-    return failure, time.monotonic() - started
+    return failure, cpu
 
 
 def run_one(test, build, templates, out, timeout):
@@ -148,15 +153,10 @@ def run_one(test, build, templates, out, timeout):
         command += shlex.split(templates.random_start)
     command += test["run_args"] + [f"+outdir={run_dir}"]
     log = out / "runs" / f"{test['name']}.log"
-    started = time.monotonic()
     with log.open("w") as handle:
         handle.write(shlex.join(command) + "\n")
         handle.flush()
-        try:
-            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = None
+        code, _, cpu = run_child(command, timeout, stdout=handle)
     lines = [line.strip() for line in log.read_text(errors="replace").splitlines()[1:]]
     lines = [line for line in lines if line and not FINISH_LINE.match(line)]
     if code is None:
@@ -170,19 +170,19 @@ def run_one(test, build, templates, out, timeout):
     else:
         failure = None
     for script in test["post"] if failure is None else []:
-        check = subprocess.run([sys.executable, script, str(run_dir)], stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, errors="replace", timeout=timeout)
+        check_code, check_output, check_cpu = run_child([sys.executable, script, str(run_dir)], timeout)
+        cpu += check_cpu
         with log.open("a") as handle:
-            handle.write(f"== {script}\n{check.stdout}")
-        check_lines = [line.strip() for line in check.stdout.splitlines() if line.strip()]
+            handle.write(f"== {script}\n{check_output}")
+        check_lines = [line.strip() for line in check_output.splitlines() if line.strip()]
         # The targets are judged by make test in the simulator. This simulator draws other random
         # stimulus, so a missed target here is reported, and the coverage data still counts.
-        if check.returncode != 0 or not check_lines or check_lines[-1] != "PASS":
+        if check_code != 0 or not check_lines or check_lines[-1] != "PASS":
             print(f"note {test['name']}: {script} did not pass on this simulator's stimulus, "
                   f"see {log}", flush=True)
     if failure:
         failure += f", see {log}"
-    return failure, time.monotonic() - started
+    return failure, cpu
 
 
 def read_points(path):
@@ -379,7 +379,9 @@ def main():
     parser.add_argument("--min", type=float, default=90.0, help="line and branch coverage in percent")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
     parser.add_argument("--only", help="comma-separated test names")
-    for name in ("build", "run", "random-start", "merge", "annotate"):
+    parser.add_argument("--hint", type=pathlib.Path,
+                        help="seconds per seed of make test, which pick the builds of short runs")
+    for name in ("build", "unit-build", "run", "random-start", "merge", "annotate"):
         parser.add_argument(f"--{name}", required=True, help="command line from tools/flow.mk")
     args = parser.parse_args()
     started = time.monotonic()
@@ -406,6 +408,7 @@ def main():
         last = {name: float(seconds) for name, seconds in
                 (line.split() for line in times_path.read_text().splitlines())}
     builds = plan(tests, arguments, last)
+    hint = read_seconds(args.hint) if args.hint and args.hint.exists() else {}
     for test in tests:
         for note in test["notes"]:
             print(f"note {test['name']}: {note}")
@@ -419,15 +422,16 @@ def main():
     runs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=build_jobs) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool:
-        pending = {build_pool.submit(build_one, build, args.build, args.out,
-                                     build_threads, args.timeout): build
+        pending = {build_pool.submit(build_one, build,
+                                     args.unit_build if short_runs(build, hint) else args.build,
+                                     args.out, build_threads, args.timeout): build
                    for build in builds}
         for future in concurrent.futures.as_completed(pending):
             build = pending[future]
             failure, seconds = future.result()
             build["seconds"] = seconds
             names = ", ".join(test["name"] for test in build["tests"])
-            print(f"{'build' if failure is None else 'BUILD FAIL':<10} {build['name']:<24} {seconds:6.0f} s  "
+            print(f"{'build' if failure is None else 'BUILD FAIL':<10} {build['name']:<24} {seconds:6.0f} s CPU  "
                   + (failure.replace("\n", "\n    ") if failure else names), flush=True)
             if failure:
                 failures += [f"{test['name']}: build failed" for test in build["tests"]]
@@ -440,7 +444,7 @@ def main():
             test["passed"] = failure is None
             test["seconds"] = seconds
             status = "run" if failure is None else "RUN FAIL" if test["name"] not in known else "known fail"
-            print(f"{status:<10} {test['name']:<24} {seconds:6.0f} s" + (f"  {failure}" if failure else ""),
+            print(f"{status:<10} {test['name']:<24} {seconds:6.0f} s CPU" + (f"  {failure}" if failure else ""),
                   flush=True)
             if failure and test["name"] not in known:
                 failures.append(f"{test['name']}: run failed")
@@ -469,7 +473,10 @@ def main():
     else:
         failures.append("no coverage data")
 
-    print(f"\n{len(runs)} runs in {len(builds)} builds, {time.monotonic() - started:.0f} s, report in "
+    cpu = sum(build.get("seconds", 0.0) for build in builds) \
+        + sum(test.get("seconds", 0.0) for test in runs.values())
+    print(f"\n{len(runs)} runs in {len(builds)} builds, {time.monotonic() - started:.0f} s, "
+          f"{cpu / 60:.1f} CPU minutes, report in "
           f"{args.out / 'report.txt'}, annotated sources in {args.out / 'annotated'}")
     for failure in failures:
         print(f"FAIL {failure}")
