@@ -52,6 +52,7 @@ package loop_case_pkg;
     int open_pick[Obs];
     int cut_chain = -1;
     longint enabled_at = -1;
+    bit planted_done = 0;
     longint gate_fall;
     int base[Chains];
 
@@ -963,7 +964,7 @@ package loop_case_pkg;
     // chain's next verdict fails.
     task plant_verdict(int chain);
       gd_coef_set identity = new;
-      counts_t now;
+      counts_t now, at_load;
       bit [31:0] value;
       longint start;
       wait_counts(chain, base[chain] + 1, 0, 0, now, 500000 * Chains);
@@ -972,11 +973,27 @@ package loop_case_pkg;
         env.wait_cycles(500);
         status(chain, value);
       end while ((!value[11] || value[7:6] != 2'd0) && vif.cycle - start < 500000 * Chains);
+
+      // An update still in flight would be built after the image and replace it when both finish
+      // before one boundary, as they do with the full slot, so the image waits for that swap.
+      counts(chain, at_load);
+      now   = at_load;
+      start = vif.cycle;
+      while (value[4] && now.swaps == at_load.swaps && vif.cycle - start < 500000 * Chains) begin
+        env.wait_cycles(500);
+        status(chain, value);
+        counts(chain, now);
+      end
+      counts(chain, at_load);
       identity.identity();
       load_image_dma(chain, identity, 32'h0004_0000);
       model_image(chain, identity);
       $fdisplay(fd_events, "worse_image %0d identity %0d", chain, vif.cycle);
       $display("cycle %0d: identity image loaded on chain %0d", vif.cycle, chain);
+
+      // its swap, the rollback and the update after the recheck
+      wait_counts(chain, at_load.swaps + 2, at_load.rollbacks + 1, 0, now, 500000 * Served);
+      planted_done = 1;
     endtask
 
     // revisit in picks and in cycles against the bounds that the pick times of the specification
@@ -1004,7 +1021,11 @@ package loop_case_pkg;
         join_none
       for (int c = 0; c < Chains; c++)
         wait_counts(c, base[c] + updates, 0, 0, now, 500000 * Chains);
+      if (planted >= 0) wait (planted_done);
       scheduler(0);
+
+      // two poll rounds, so that the status polls see the last swaps
+      env.wait_cycles(5000);
 
       // t_obs from one capture end to the next on the input
       // Only a capture that waited for the buffer counts, because the switch then stays on past
