@@ -859,8 +859,10 @@ receivers while it runs.
        requirements' revisit target, and a plant window of 8,192 cycles
        before and after the rollback of every failed verdict. With
        ``+PLANT_VERDICT=c`` an identity image is loaded on chain ``c`` once
-       its first update has been judged, and the chain's interval with the
-       failed verdict is printed beside its bound and the target
+       its first update has been judged and any update then in flight has
+       been swapped in, the case runs until the rollback of that set and the
+       update after its recheck, and the chain's interval with the failed
+       verdict is printed beside its bound and the target
    * - ``bad_images``
      - chain 1 after two updates, with its updates then withheld, gets three
        images made from its own set, read back by ``CH_CMD.SAVE`` and a
@@ -900,8 +902,16 @@ The check fails when no capture of an input waited. The bounds take
 and the test's slot period, and with two inputs they leave out the retries,
 as the specification does. An interval between updates is measured between
 the polls that saw the two swaps, so it can read long by up to one poll
-interval (about 1,100 cycles at 4 chains). That interval is added to the
-bounds of the specification but not to the requirements' target.
+interval (about 1,100 cycles at 4 chains and 1,800 at 64). That interval is
+added to the bounds of the specification but not to the requirements'
+target. The case ends 5,000 cycles after the scheduler is turned off, so
+that the polls see the last swaps.
+
+An image loaded while the chain's update is in flight is built before that
+update, and the update then replaces it when both finish before the same
+boundary (Outcome where requests meet). With the full slot this happens, so
+the planted image waits for the update to be swapped in. At 64 chains the
+chain is then not picked again before the image swaps.
 
 In the loop tests, ``revisit`` and ``bad_images`` a poll that finds a failed
 verdict (``RESULT`` 6 newly read, or read again with a rollback pending that
