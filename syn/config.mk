@@ -104,11 +104,15 @@ export PRE_IO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_top_pins.tcl
 export GD_CLOCK_LATENCY = 1560
 endif
 
+# ports timed against the tree that was built, and the repair after it
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(GD_HOME)/syn/gd_port_clock.tcl
+
 # gd_solve_store: the write data of its 16 macros comes straight from the ports, and the hold
 # repair after the clock tree stopped at its limit of 855 buffers with 460 endpoints short
 GD_HOLD_UNITS = gd_solve_store
 ifneq ($(filter $(GD_UNIT),$(GD_HOLD_UNITS)),)
-export POST_CTS_TCL = $(GD_HOME)/syn/gd_hold_repair.tcl
+export GD_HOLD_REPAIR_TCL = $(GD_HOME)/syn/gd_hold_repair.tcl
 endif
 
 # timing repair runs to the end on every failing endpoint

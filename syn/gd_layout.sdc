@@ -3,20 +3,18 @@ set clock_period 2713
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # The ports are timed against clk_port, the clock of the registers outside the part. In the
-# chip these get the clock as late as the registers inside, so clk_port carries the insertion
-# delay that the part's own tree is expected to reach (GD_CLOCK_LATENCY, 0 for a block laid out
-# alone). It is source latency because a virtual clock's network latency is dropped once the
-# tree is built.
+# chip these get the clock as late as the registers inside. Before the tree is built, clk and
+# clk_port are both ideal with the same latency (GD_CLOCK_LATENCY, 0 unless the unit sets it), so
+# a port path is timed as between two registers of one tree. Source latency is used because a
+# virtual clock's network latency is dropped once the tree is built. After the tree,
+# syn/gd_port_clock.tcl moves the port delays onto the arrival of clk at the register of median
+# insertion delay, at each corner, and deletes clk_port.
 set clock_latency 0
 if {[info exists ::env(GD_CLOCK_LATENCY)]} {
   set clock_latency $::env(GD_CLOCK_LATENCY)
 }
 create_clock -name clk_port -period $clock_period
 set_clock_latency -source $clock_latency [get_clocks clk_port]
-
-# Before the tree is built, clk stands at the same latency as ideal network latency, so that
-# placement times the port paths as they will be behind the tree. The propagated clock replaces
-# it at the clock tree step.
 set_clock_latency $clock_latency [get_clocks clk]
 
 # port shares as in synthesis
