@@ -1,7 +1,3 @@
-# Once the tree is built, the ports are timed against the clock at one register of the unit,
-# the one at the median insertion delay, so that the registers outside follow the tree that was
-# built, at each corner. The flow's repair after the tree is skipped (SKIP_CTS_REPAIR_TIMING)
-# and runs here instead, so that it sees the ports as they will be signed off.
 # register at the median arrival
 set arrivals {}
 foreach pin [get_pins [all_registers -clock [get_clocks clk] -edge_triggered -clock_pins]] {
@@ -21,6 +17,8 @@ set clock_period [get_property [get_clocks clk] period]
 set io_max [expr {0.40 * $clock_period}]
 set io_min [expr {0.05 * $clock_period}]
 
+# Every port delay moves onto the clock of that register, so that at each corner the registers
+# outside follow the tree that was built.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -reference_pin $reference -max $io_max $inputs
 set_input_delay -clock clk -reference_pin $reference -min $io_min $inputs
@@ -28,7 +26,8 @@ set_output_delay -clock clk -reference_pin $reference -max $io_max [all_outputs]
 set_output_delay -clock clk -reference_pin $reference -min $io_min [all_outputs]
 delete_clock [get_clocks clk_port]
 
-# repair after the tree
+# The flow's repair after the tree is turned off (SKIP_CTS_REPAIR_TIMING) and runs here, so that
+# it sees these port delays.
 estimate_parasitics -placement
 repair_timing_helper
 if {[env_var_exists_and_non_empty GD_HOLD_REPAIR_TCL]} {
