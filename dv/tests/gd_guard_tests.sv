@@ -484,12 +484,16 @@ package gd_guard_tests_pkg;
       env.wait_cycles(40);
     endtask
 
+    // A short slot of the peaky source need not clip, so the strobe is repeated on a longer
+    // slot until one does.
     task mute_now(bit [31:0] clip);
       guard_limits(32'hffff_ffff, clip, 32'hffff);
-      env.wait_cycles(100);
-      strobe_at(vif.cycle + 20);
-      env.wait_cycles(40);
-      if (!gd_model_muted(0)) report_error("chain 0 not muted in the model, its slot did not clip");
+      for (int attempt = 0; attempt < 8 && !gd_model_muted(0); attempt++) begin
+        env.wait_cycles(100 + 400 * attempt);
+        strobe_at(vif.cycle + 20);
+        env.wait_cycles(40);
+      end
+      if (!gd_model_muted(0)) report_error("chain 0 not muted in the model, no slot clipped");
       write(RegIrqStatus, 32'h1);
       env.wait_cycles(100);
     endtask
