@@ -108,13 +108,6 @@ endif
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(GD_HOME)/syn/gd_port_clock.tcl
 
-# gd_solve_store: the write data of its 16 macros comes straight from the ports, and the hold
-# repair after the clock tree stopped at its limit of 855 buffers with 460 endpoints short
-GD_HOLD_UNITS = gd_solve_store
-ifneq ($(filter $(GD_UNIT),$(GD_HOLD_UNITS)),)
-export GD_HOLD_REPAIR_TCL = $(GD_HOME)/syn/gd_hold_repair.tcl
-endif
-
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
 
