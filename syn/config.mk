@@ -128,3 +128,10 @@ export MAX_ROUTING_LAYER   = M8
 # -11 ps at BC after routing, 30 ps left -4 ps, and 60 ps met hold at both corners.
 export HOLD_SLACK_MARGIN = 60
 endif
+
+# The platform's RC table gives M8 and M9 no resistance, so the power grid analysis of the final
+# report stops with an error on a part whose grid reaches those layers. It is skipped there.
+ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
+endif
