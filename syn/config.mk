@@ -122,6 +122,7 @@ export CORE_UTILIZATION    =
 export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
 export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl
 export MAX_ROUTING_LAYER   = M8
+export FASTROUTE_TCL       = $(GD_HOME)/syn/gd_solve_fastroute.tcl
 
 # The lanes of a chain pass their sums from one block to the next with no cell between, and
 # the tree reaches neighbouring lanes up to 90 ps apart. Hold repair with no margin left
@@ -134,4 +135,11 @@ endif
 ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
 export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
+endif
+
+# Detailed routing of gd_solve left two minimum-step violations on one M8 net over the lanes in
+# each of two runs, at an M8 jog across the tracks into a via. The nets named in its report are
+# torn up and routed again once (syn/gd_route_repair.tcl).
+ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
+export POST_DETAIL_ROUTE_TCL = $(GD_HOME)/syn/gd_route_repair.tcl
 endif
