@@ -49,6 +49,7 @@ export ADDITIONAL_GDS  = $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/6_fi
 export WC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_WC.lib)
 export BC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_BC.lib)
 export PDN_TCL         = $(GD_HOME)/syn/gd_blocks_pdn.tcl
+export GD_PART_BLOCKS  = gd_solve
 export CORE_UTILIZATION = 30
 endif
 
@@ -92,8 +93,8 @@ ifeq ($(GD_VARIANT),obs2)
 export DIE_AREA  ?= 0 0 2589 1359
 export CORE_AREA ?= 5 5 2584 1354
 else
-export DIE_AREA  ?= 0 0 2194 1359
-export CORE_AREA ?= 5 5 2189 1354
+export DIE_AREA  ?= 0 0 2210 1359
+export CORE_AREA ?= 5 5 2205 1354
 endif
 export MACRO_PLACE_HALO     = 4 4
 export MACRO_PLACEMENT_TCL  = $(GD_HOME)/syn/gd_top_macros.tcl

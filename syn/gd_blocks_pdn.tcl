@@ -18,24 +18,21 @@ add_pdn_connect -grid {core} -layers {M5 M6}
 add_pdn_connect -grid {core} -layers {M6 M7}
 
 # The blocks route no higher than M6, so the M7 stripes pass over them and drop onto the M6
-# supply pins of their own grids.
+# supply pins of their own grids. The parts of GD_PART_BLOCKS have M8 supply pins instead. They
+# are told by name, because the layout tool stopped with an internal error when this script
+# walked the geometry of supply pins that carry vias, as those of a part's abstract do.
+set part_names {}
+if {[info exists ::env(GD_PART_BLOCKS)]} {
+  set part_names $::env(GD_PART_BLOCKS)
+}
 set block_masters {}
 set part_masters {}
 foreach block [find_macros] {
-  set master [$block getMaster]
-  set supply_layers {}
-  foreach mterm [$master getMTerms] {
-    if {[$mterm getSigType] ni {POWER GROUND}} continue
-    foreach mpin [$mterm getMPins] {
-      foreach box [$mpin getGeometry] {
-        lappend supply_layers [[$box getTechLayer] getName]
-      }
-    }
-  }
-  if {"M8" in $supply_layers} {
-    dict set part_masters [$master getName] 1
+  set name [[$block getMaster] getName]
+  if {$name in $part_names} {
+    dict set part_masters $name 1
   } else {
-    dict set block_masters [$master getName] 1
+    dict set block_masters $name 1
   }
 }
 if {[dict size $block_masters] > 0} {
