@@ -31,6 +31,9 @@ PNR_FLAT_obs2    = gd_obs
 PNR_GLUE_UNITS ?= gd_solve gd_top
 PNR_BLOCKS_gd_solve = gd_solve_arb gd_solve_basis gd_solve_store gd_solve_prep gd_solve_chol \
 	gd_solve_update gd_solve_coef gd_solve_lane
+# gd_solve's abstract keeps only its M8 supply stripes, which the grid of gd_top reaches
+PNR_SUPPLY_PIN_LAYER_gd_solve = M8
+
 PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guard gd_dma \
 	gd_lutb gd_temp gd_solve
 
@@ -39,6 +42,7 @@ pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
 	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) EQUIV_SECONDS=$(EQUIV_SECONDS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	PARAMS='$(PNR_PARAMS_$(3)_$(2))' BLOCKS='$(call pnr_blocks,$(2),$(3))' \
+	SUPPLY_PIN_LAYER='$(PNR_SUPPLY_PIN_LAYER_$(2))' \
 	SHARED_BLOCKS='$(call pnr_shared,$(2),$(3))' BASE_VARIANT=$(PNR_BASE_VARIANT) \
 	tools/pnr_unit.sh $(1)/$(3) $(2) rtl/gd_top_$(3).f $(PNR_STEPS)
 

@@ -114,6 +114,14 @@ run_abstract() {
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" -o "$results/6_final.gds" \
     -o "$results/6_final.def" -o "$results/6_final.v" -o "$results/6_final.sdc" \
     generate_abstract > "$unit_dir/abstract.log" 2>&1
+
+  # The supply pins of a part's abstract carry its whole grid, vias included, and the power
+  # grid step of the part above stopped on them with an internal error, and was killed at 13 GB
+  # once the walk over their geometry was gone. Only the top stripes of the part are kept.
+  if [ -n "${SUPPLY_PIN_LAYER:-}" ]; then
+    "${PYTHON:-python3}" syn/abstract_supply_pins.py "$results/$unit.lef" "$SUPPLY_PIN_LAYER" \
+      >> "$unit_dir/abstract.log" 2>&1
+  fi
 }
 
 # the checker takes its inputs from a folder below the one it runs in, and no links
