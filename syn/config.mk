@@ -98,6 +98,11 @@ export CORE_AREA ?= 5 5 2205 1354
 endif
 export MACRO_PLACE_HALO     = 4 4
 export MACRO_PLACEMENT_TCL  = $(GD_HOME)/syn/gd_top_macros.tcl
+
+# Up to M7, global routing over the blocks of this release ended 20,000 tracks short, most
+# across the 40 um channels between gd_cfr and gd_act, which the nets cross east to west while
+# the blocks cover M6. M8 adds a horizontal layer over the blocks below the M9 stripes.
+export MAX_ROUTING_LAYER    = M8
 export PRE_IO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_top_pins.tcl
 
 # The tree of the top reaches across the die and waits for the blocks whose models carry a tree
