@@ -49,6 +49,7 @@ export ADDITIONAL_GDS  = $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/6_fi
 export WC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_WC.lib)
 export BC_LIB_FILES   += $(foreach b,$(GD_BLOCKS),$(call gd_block_dir,$(b))/$(b)_BC.lib)
 export PDN_TCL         = $(GD_HOME)/syn/gd_blocks_pdn.tcl
+export GD_PART_BLOCKS  = gd_solve
 export CORE_UTILIZATION = 30
 endif
 
@@ -92,11 +93,16 @@ ifeq ($(GD_VARIANT),obs2)
 export DIE_AREA  ?= 0 0 2589 1359
 export CORE_AREA ?= 5 5 2584 1354
 else
-export DIE_AREA  ?= 0 0 2194 1359
-export CORE_AREA ?= 5 5 2189 1354
+export DIE_AREA  ?= 0 0 2210 1359
+export CORE_AREA ?= 5 5 2205 1354
 endif
 export MACRO_PLACE_HALO     = 4 4
 export MACRO_PLACEMENT_TCL  = $(GD_HOME)/syn/gd_top_macros.tcl
+
+# Up to M7, global routing over the blocks of this release ended 20,000 tracks short, most
+# across the 40 um channels between gd_cfr and gd_act, which the nets cross east to west while
+# the blocks cover M6. M8 adds a horizontal layer over the blocks below the M9 stripes.
+export MAX_ROUTING_LAYER    = M8
 export PRE_IO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_top_pins.tcl
 
 # The tree of the top reaches across the die and waits for the blocks whose models carry a tree
@@ -107,13 +113,6 @@ endif
 # ports timed against the tree that was built, and the repair after it
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(GD_HOME)/syn/gd_port_clock.tcl
-
-# gd_solve_store: the write data of its 16 macros comes straight from the ports, and the hold
-# repair after the clock tree stopped at its limit of 855 buffers with 460 endpoints short
-GD_HOLD_UNITS = gd_solve_store
-ifneq ($(filter $(GD_UNIT),$(GD_HOLD_UNITS)),)
-export GD_HOLD_REPAIR_TCL = $(GD_HOME)/syn/gd_hold_repair.tcl
-endif
 
 # timing repair runs to the end on every failing endpoint
 export TNS_END_PERCENT ?= 100
@@ -129,9 +128,24 @@ export CORE_UTILIZATION    =
 export MACRO_PLACEMENT_TCL = $(GD_HOME)/syn/gd_solve_macros.tcl
 export PDN_TCL             = $(GD_HOME)/syn/gd_solve_pdn.tcl
 export MAX_ROUTING_LAYER   = M8
+export FASTROUTE_TCL       = $(GD_HOME)/syn/gd_solve_fastroute.tcl
 
 # The lanes of a chain pass their sums from one block to the next with no cell between, and
 # the tree reaches neighbouring lanes up to 90 ps apart. Hold repair with no margin left
 # -11 ps at BC after routing, 30 ps left -4 ps, and 60 ps met hold at both corners.
 export HOLD_SLACK_MARGIN = 60
+endif
+
+# The platform's RC table gives M8 and M9 no resistance, so the power grid analysis of the final
+# report stops with an error on a part whose grid reaches those layers. It is skipped there.
+ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
+export PWR_NETS_VOLTAGES =
+export GND_NETS_VOLTAGES =
+endif
+
+# Detailed routing of gd_solve left two minimum-step violations on one M8 net over the lanes in
+# each of two runs, at an M8 jog across the tracks into a via. The nets named in its report are
+# torn up and routed again once (syn/gd_route_repair.tcl).
+ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
+export POST_DETAIL_ROUTE_TCL = $(GD_HOME)/syn/gd_route_repair.tcl
 endif
