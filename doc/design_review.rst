@@ -78,8 +78,9 @@ not exist yet says so.
        overlaps the next accumulation. SHARE defaults to 16. Exponents come
        from the peaks recorded in alignment pass 2.
      - ``solve_unit`` back-to-back streams with occupancy (27,030 cycles),
-       revisit proofs of ``make formal``; the 64-chain revisit run does not
-       exist yet
+       revisit proofs of ``make formal``, and the 64-chain revisit runs of
+       ``make loop64``, which check the measured pick time against the
+       specification's
    * - 7
      - The 96-cycle latency did not close with Newton-refined square roots
        and a separate clipper and actuator.
@@ -836,7 +837,7 @@ listed here with its fix, including one that turned out to lie in the test.
        with a planted failed verdict and that chain's interval checked
        against the bound. The 64-chain runs of both variants with a planted
        failed verdict (``loop_n64_revisit_verdict_obs1`` and ``_obs2`` of
-       ``make loop64``) are written and have not been run
+       ``make loop64``), whose intervals the measured results give
    * - 69
      - A ``COMMIT`` could be taken before the pulse synthesis was seen
        running. A carrier weight write completes in cycle ``w`` and the
