@@ -14,7 +14,6 @@ module tb_gd_align;
   localparam real GAIN_TOL = 4.0 / 16384.0;
   localparam int ERR_TOL_LSB = 4;
   localparam real ERR_TOL_REL = 0.01;
-  localparam int E_STREAM_TOL = 4;
   localparam real DELAY_TOL = 0.1;
   localparam int PASS_BUDGET = 2 * 4300;
 
@@ -278,11 +277,21 @@ module tb_gd_align;
   real model_gain_q;
   real model_err;
   real model_drive;
-  real model_e_i[WIN_LEN];
-  real model_e_q[WIN_LEN];
   int model_exp[4];
   int model_exp_bound;
   int model_e_over;
+
+  // integer model of the error stream, formed at the kept estimate only
+  longint model_sxx;
+  longint model_syy;
+  longint model_syx_re;
+  longint model_syx_im;
+  int model_inv_i;
+  int model_inv_q;
+  int model_y_i[WIN_LEN];
+  int model_y_q[WIN_LEN];
+  int model_e_i[WIN_LEN];
+  int model_e_q[WIN_LEN];
 
   function automatic int exponent_of(input real peak);
     int shift;
@@ -436,8 +445,10 @@ module tb_gd_align;
           sum_i += taps[k] * lo16(obs_mem[n+base+k-3]);
           sum_q += taps[k] * hi16(obs_mem[n+base+k-3]);
         end
-        yi[w] = real'(sat16(real'((sum_i + 32768) >>> 16)));
-        yq[w] = real'(sat16(real'((sum_q + 32768) >>> 16)));
+        model_y_i[w] = sat16(real'((sum_i + 32768) >>> 16));
+        model_y_q[w] = sat16(real'((sum_q + 32768) >>> 16));
+        yi[w] = real'(model_y_i[w]);
+        yq[w] = real'(model_y_q[w]);
       end else begin
         for (int k = 0; k < 8; k++) begin
           yi[w] += h[k] * lo16(obs_mem[n+base+k-3]);
@@ -457,25 +468,22 @@ module tb_gd_align;
     end
     model_gain_i = sr / sxx;
     model_gain_q = si / sxx;
-    model_err = 1.0 - (sr * sr + si * si) / (syy * sxx);
+    model_err = (syy * sxx > 0.0) ? 1.0 - (sr * sr + si * si) / (syy * sxx) : 1.0;
     model_drive = sxx / real'(WIN_LEN);
 
-    // e = x - y~ / G
-    g2 = model_gain_i * model_gain_i + model_gain_q * model_gain_q;
-    peak_e = 0.0;
-    model_e_over = 0;
-    for (int w = 0; w < WIN_LEN; w++) begin
-      n = WIN_START + w;
-      model_e_i[w] = lo16(ref_mem[n][31:0]) - (yi[w] * model_gain_i + yq[w] * model_gain_q) / g2;
-      model_e_q[w] = hi16(ref_mem[n][31:0]) - (yq[w] * model_gain_i - yi[w] * model_gain_q) / g2;
-      v = model_e_i[w] ** 2 + model_e_q[w] ** 2;
-      if (v > peak_e) peak_e = v;
-      if (model_e_i[w] >= 32767.5 || model_e_q[w] >= 32767.5) model_e_over++;
-    end
     model_exp[0] = exponent_of(peak_x);
     model_exp[1] = exponent_of(peak_a);
     model_exp[2] = exponent_of(peak_b);
-    model_exp[3] = exponent_of(peak_e);
+    if (force_delay) begin
+      error_stream();
+      peak_e = 0.0;
+      for (int w = 0; w < WIN_LEN; w++) begin
+        v = real'(model_e_i[w]) ** 2 + real'(model_e_q[w]) ** 2;
+        if (v > peak_e) peak_e = v;
+      end
+      model_exp[3] = exponent_of(peak_e);
+    end
+    g2 = model_gain_i * model_gain_i + model_gain_q * model_gain_q;
 
     // the error shift may rest on |e| <= |x| + |y~| / |G| instead of the error peak
     peak_y = 0.0;
@@ -483,13 +491,97 @@ module tb_gd_align;
       v = yi[w] * yi[w] + yq[w] * yq[w];
       if (v > peak_y) peak_y = v;
     end
-    model_exp_bound = exponent_of(peak_y / g2);
+    model_exp_bound = (g2 > 0.0) ? exponent_of(peak_y / g2) : 31;
     if (model_exp[0] < model_exp_bound) model_exp_bound = model_exp[0];
     model_exp_bound = (model_exp_bound > 0) ? model_exp_bound - 1 : 0;
   endfunction
 
   // window sums as the gain step takes them, for the exact error code
   `include "gd_err_code_model.svh"
+
+  typedef logic signed [127:0] wide_t;
+
+  // floor(a * 2^k)
+  function automatic wide_t scaled(input wide_t a, input int k);
+    return (k >= 0) ? a <<< k : a >>> -k;
+  endfunction
+
+  // floor(a / 2^t + 1/2)
+  function automatic wide_t rounded(input wide_t a, input int t);
+    return (t <= 0) ? a <<< -t : (a + (wide_t'(1) <<< (t - 1))) >>> t;
+  endfunction
+
+  function automatic int bit_length(input wide_t a);
+    return top_bit(a < 0 ? ~a : a) + 1;
+  endfunction
+
+  function automatic int clamp24(input wide_t a);
+    if (a > 8388607) return 8388607;
+    if (a < -8388608) return -8388608;
+    return int'(a);
+  endfunction
+
+  function automatic int saturate16(input longint a);
+    if (a > 32767) return 32767;
+    if (a < -32768) return -32768;
+    return int'(a);
+  endfunction
+
+  // inverse gain 1/G in Q6.17 from the exact window sums
+  function automatic void inverse_gain(input longint xx, input longint re, input longint im,
+                                       output int inv_i, output int inv_q);
+    wide_t mx, mi, mq, m, rcp, ui, uq;
+    int sx, sy, sm, t;
+    inv_i = 0;
+    inv_q = 0;
+    if (xx == 0 || (re == 0 && im == 0)) return;
+    sx = 47 - top_bit(xx);
+    sy = 47 - ((bit_length(re) > bit_length(im)) ? bit_length(re) : bit_length(im));
+    mx = scaled(xx, sx - 24);
+    mi = scaled(re, sy - 24);
+    mq = scaled(im, sy - 24);
+    m = mi * mi + mq * mq;
+    sm = 47 - top_bit(m);
+    rcp = (wide_t'(1) <<< 70) / (m <<< sm);
+    ui = rounded(mx * mi, 23);
+    uq = rounded(-(mx * mq), 23);
+    t = 30 + sx - sy - sm;
+    inv_i = clamp24(rounded(ui * rcp, t));
+    inv_q = clamp24(rounded(uq * rcp, t));
+  endfunction
+
+  // exact window sums of the interpolated observation, then e = x - y~ * (1/G) per sample
+  function automatic void error_stream();
+    longint x_i, x_q, y_i, y_q, c_i, c_q;
+    model_sxx = 0;
+    model_syy = 0;
+    model_syx_re = 0;
+    model_syx_im = 0;
+    for (int w = 0; w < WIN_LEN; w++) begin
+      x_i = lo16(ref_mem[WIN_START+w][31:0]);
+      x_q = hi16(ref_mem[WIN_START+w][31:0]);
+      y_i = model_y_i[w];
+      y_q = model_y_q[w];
+      model_sxx += x_i * x_i + x_q * x_q;
+      model_syy += y_i * y_i + y_q * y_q;
+      model_syx_re += y_i * x_i + y_q * x_q;
+      model_syx_im += y_q * x_i - y_i * x_q;
+    end
+    inverse_gain(model_sxx, model_syx_re, model_syx_im, model_inv_i, model_inv_q);
+
+    model_e_over = 0;
+    for (int w = 0; w < WIN_LEN; w++) begin
+      x_i = lo16(ref_mem[WIN_START+w][31:0]);
+      x_q = hi16(ref_mem[WIN_START+w][31:0]);
+      y_i = model_y_i[w];
+      y_q = model_y_q[w];
+      c_i = (y_i * model_inv_i - y_q * model_inv_q + 65536) >>> 17;
+      c_q = (y_i * model_inv_q + y_q * model_inv_i + 65536) >>> 17;
+      model_e_i[w] = saturate16(x_i - c_i);
+      model_e_q[w] = saturate16(x_q - c_q);
+      if (model_e_i[w] != x_i - c_i || model_e_q[w] != x_q - c_q) model_e_over++;
+    end
+  endfunction
 
   logic [43:0] sums_sxx;
   logic [43:0] sums_syy;
@@ -540,7 +632,7 @@ module tb_gd_align;
   logic [31:0] held_x, held_e;
   logic held_clip;
   bit   held_valid;
-  int   e_max_diff;
+  int   e_mismatches;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -568,7 +660,6 @@ module tb_gd_align;
       end
       if (sv_valid && sv_ready) begin
         int n;
-        int di, dq;
         n = WIN_START + beats;
         if (beats >= WIN_LEN) begin
           fail("more than one window of beats");
@@ -577,15 +668,10 @@ module tb_gd_align;
             fail($sformatf("beat %0d: reference words differ", beats));
           end
           if (sv_clip !== clip_mem[n]) fail($sformatf("beat %0d: clip hit differs", beats));
-          di = lo16(sv_e) - sat16(model_e_i[beats]);
-          dq = hi16(sv_e) - sat16(model_e_q[beats]);
-          if (di < 0) di = -di;
-          if (dq < 0) dq = -dq;
-          if (di > e_max_diff) e_max_diff = di;
-          if (dq > e_max_diff) e_max_diff = dq;
-          if (di > E_STREAM_TOL || dq > E_STREAM_TOL) begin
+          if (sv_e !== pack(model_e_i[beats], model_e_q[beats])) begin
+            e_mismatches++;
             fail($sformatf(
-                 "beat %0d: e %0d %0d, model %0.1f %0.1f",
+                 "beat %0d: e %0d %0d, expected %0d %0d from x %0d %0d and y~ %0d %0d",
                  beats,
                  lo16(
                      sv_e
@@ -594,7 +680,15 @@ module tb_gd_align;
                      sv_e
                  ),
                  model_e_i[beats],
-                 model_e_q[beats]
+                 model_e_q[beats],
+                 lo16(
+                     ref_mem[n][31:0]
+                 ),
+                 hi16(
+                     ref_mem[n][31:0]
+                 ),
+                 model_y_i[beats],
+                 model_y_q[beats]
                  ));
           end
           if (sv_last != (beats == WIN_LEN - 1))
@@ -640,7 +734,8 @@ module tb_gd_align;
     model();
     $display("%s: true delay %0.3f, model delay %0.3f, lag %0d, E %0.6f", c.name, c.delay,
              model_delay, model_lag, model_err);
-    if ((model_delay - c.delay) > DELAY_TOL || (c.delay - model_delay) > DELAY_TOL) begin
+    if ((c.gain_i != 0.0 || c.gain_q != 0.0) &&
+        ((model_delay - c.delay) > DELAY_TOL || (c.delay - model_delay) > DELAY_TOL)) begin
       fail($sformatf("%s: model delay %0.3f far from the true %0.3f", c.name, model_delay, c.delay
            ));
     end
@@ -649,7 +744,7 @@ module tb_gd_align;
     verdict_delay = $urandom_range(20);
     ready_pct = c.ready_pct;
     beats = 0;
-    e_max_diff = 0;
+    e_mismatches = 0;
     stalls = 0;
     release_before = releases;
     sums_before = sums_seen;
@@ -703,6 +798,21 @@ module tb_gd_align;
     // error code, exact from the window sums, and near the real-arithmetic model
     if (sums_seen != sums_before + 1)
       fail($sformatf("%s: %0d gain steps", c.name, sums_seen - sums_before));
+    if (sums_sxx != 44'(model_sxx) || sums_syy != 44'(model_syy) ||
+        sums_syx_re != 45'(model_syx_re) || sums_syx_im != 45'(model_syx_im)) begin
+      fail($sformatf(
+           "%s: window sums %0d %0d %0d %0d, model %0d %0d %0d %0d",
+           c.name,
+           sums_sxx,
+           sums_syy,
+           sums_syx_re,
+           sums_syx_im,
+           model_sxx,
+           model_syy,
+           model_syx_re,
+           model_syx_im
+           ));
+    end
     code_model = code_of_sums(sums_sxx, sums_syy, sums_syx_re, sums_syx_im);
     if (verdict_err !== code_model.code) begin
       fail($sformatf(
@@ -719,8 +829,12 @@ module tb_gd_align;
 
     if (c.go) begin
       if (beats != WIN_LEN) fail($sformatf("%s: %0d beats", c.name, beats));
-      $display("%s: %0d beats, %0d stalls, largest e difference %0d", c.name, beats, stalls,
-               e_max_diff);
+      $display("%s: %0d beats, %0d stalls, %0d e beats differ, 1/G %0d %0d (2^-17)", c.name, beats,
+               stalls, e_mismatches, model_inv_i, model_inv_q);
+      if (e_mismatches != 0) begin
+        $display("%s: sums Sxx %0d, Syy %0d, Syx %0d %0d", c.name, model_sxx, model_syy,
+                 model_syx_re, model_syx_im);
+      end
       diff = real'(header_drive) - model_drive;
       if (diff < 0.0) diff = -diff;
       if (diff > 1.0 + 2.0e-5 * model_drive) begin
@@ -884,7 +998,7 @@ module tb_gd_align;
         b_dbfs: -13.0
     };
     run_case(c);
-    $display("overdriven: %0d beats with e above full scale", model_e_over);
+    $display("overdriven: %0d beats with e saturated", model_e_over);
     if (model_e_over == 0) fail("overdriven: e stays inside full scale");
 
     // quiet streams folded over at their peaks bring the error peak close to its bound
@@ -924,6 +1038,44 @@ module tb_gd_align;
         b_dbfs: -13.0
     };
     run_case(c);
+
+    // |1/G| near 80 is past the 64 that Q6.17 holds, so the inverse gain clamps
+    c = '{
+        name: "attenuated",
+        delay: 30.3,
+        gain_i: 0.012,
+        gain_q: -0.0045,
+        compress: 0.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 100,
+        chain: 50,
+        gen: 8,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+    if (model_inv_i != 8388607) fail("attenuated: the inverse gain does not clamp");
+
+    // a silent receiver gives Syx = 0 and no delay to find, so e equals x
+    c = '{
+        name: "silent",
+        delay: 0.0,
+        gain_i: 0.0,
+        gain_q: 0.0,
+        compress: 0.0,
+        expand: 0.0,
+        go: 1'b1,
+        ready_pct: 100,
+        chain: 51,
+        gen: 9,
+        x_dbfs: -11.0,
+        a_dbfs: -12.0,
+        b_dbfs: -13.0
+    };
+    run_case(c);
+    if (model_syx_re != 0 || model_syx_im != 0) fail("silent: the observation is not silent");
 
     // the same chain again: the estimate follows a fresh one within half a sample, restarts
     // on a larger step, at an init and while the active bank is invalid
@@ -991,7 +1143,7 @@ module tb_gd_align;
            ));
     end
 
-    if (releases != 15) fail($sformatf("%0d releases for 15 captures", releases));
+    if (releases != 17) fail($sformatf("%0d releases for 17 captures", releases));
     if (errors != 0) begin
       $error("%0d errors", errors);
     end else begin
