@@ -2142,10 +2142,21 @@ An image load reads 320 bytes from
 ``DMA_ADDR`` (40 coefficients, each a 64-bit word with I in the low half,
 column 0 first) in INCR bursts of at most 16 beats that never cross a 4 KiB
 boundary, with up to 4 bursts outstanding. When every beat has arrived with
-OKAY the set is handed to the builder like an update. The command ends when
-the builder takes the set in its order (LUT banks), which can be a whole
-build or more after the last beat, and the commands behind it wait until
-then. An error response aborts the command after the outstanding beats drain, leaves every bank and
+OKAY the set is handed to the builder like an update. It joins the builder's
+order in cycle ``c + 4``, ``c`` being the cycle of the last read beat (the R
+handshake with RLAST of the last burst), and no other request delays this
+cycle. The builder serves its jobs in the order in which they join it. Of
+jobs that join in one cycle, an update goes ahead of the image and an init
+or a step goes behind it. An init whose ``CH_CMD`` write completes in cycle
+``w`` joins in cycle ``w + 1``, so the init is served first when ``w`` is
+``c + 2`` or earlier and the image is served first when ``w`` is ``c + 3`` or
+later. With the builder idle and no job waiting in its order, the banks take
+the start of the image's build in cycle ``c + 8``, or in cycle ``c + 9`` when
+``c + 8`` is the chain's boundary read (LUT banks). The command ends once the
+builder has taken the 40 coefficients, which it does when the image's turn
+comes, so this can be a whole build or more after the last beat. The commands
+behind it wait until then. An error response aborts the command after the
+outstanding beats drain, leaves every bank and
 coefficient set unchanged, sets ``DMA_STATUS.ERROR`` and
 ``IRQ_STATUS.DMA_ERROR``. Every command that ends, with or without an error,
 sets ``IRQ_STATUS.DMA_DONE`` and counts in ``DMA_STATUS``. Image and metrics
