@@ -1105,7 +1105,7 @@ starting at capture index 128 accumulates ``Syy = sum |y~|^2``,
 ``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``. From these come the complex gain ``G = Syx / Sxx`` and the error metric
 ``E = 1 - |Syx|^2 / (Syy * Sxx)``, which ``CH_ERR`` reports as an error code
 (Error metric code). The solver receives ``x``, ``xA``, ``xB`` and the error
-``e`` over the same window, an integer form of ``x - y~ / G`` given below.
+``e`` over the same window, an integer form of ``x - y~ / G`` (Error stream).
 
 With ``o(m)`` the observation sample ``m`` of the capture and ``y(n)`` the
 actuator output of sample index ``n``, the correlation at lag ``l`` is::
@@ -1128,41 +1128,6 @@ go to the lower lag. With ``a``, ``b`` and ``c`` the powers at ``lp - 1``,
    d_fresh = lp * 2^16 + delta
 
 ``delta`` is 0 when ``lp`` is -64 or +63 or ``den`` is 0.
-
-The error is formed through an inverse gain ``v = vi + i * vq``, which holds
-``1/G`` as two signed 24-bit parts in units of ``2^-17`` (Q6.17) and is taken
-from the exact window sums, like the error code. With ``x(n)`` and ``y~(n)``
-the samples from which the sums are taken, the stream carries ``e(n)`` for
-every ``n`` of the window in order. ``nbits(a)`` is the bit length of ``a``
-for ``a >= 0`` and of ``-a - 1`` for ``a < 0``,
-``rnd(a, t) = floor(a / 2^t + 1/2)``, which is exact for ``t <= 0``, and
-``clamp24`` limits to ``-2^23..2^23 - 1``. Every other product and sum is
-exact, shifts are arithmetic, and ``rcp`` is formed by a sequential
-reciprocal::
-
-   if Sxx = 0 or (Syx_re = 0 and Syx_im = 0):  vi = 0,  vq = 0
-   else:
-       sx  = 47 - floor(log2(Sxx))
-       sy  = 47 - max(nbits(Syx_re), nbits(Syx_im))
-       mx  = floor(Sxx * 2^sx / 2^24)
-       mi  = floor(Syx_re * 2^sy / 2^24)
-       mq  = floor(Syx_im * 2^sy / 2^24)
-       M   = mi^2 + mq^2
-       sm  = 47 - floor(log2(M))
-       rcp = floor(2^70 / (M * 2^sm))
-       ui  = rnd(mx * mi, 23)
-       uq  = rnd(-mx * mq, 23)
-       t   = 30 + sx - sy - sm
-       vi  = clamp24(rnd(ui * rcp, t))
-       vq  = clamp24(rnd(uq * rcp, t))
-
-   ci(n) = (y~_i(n) * vi - y~_q(n) * vq + 2^16) >> 17
-   cq(n) = (y~_i(n) * vq + y~_q(n) * vi + 2^16) >> 17
-   e(n)  = (sat16(x_i(n) - ci(n)), sat16(x_q(n) - cq(n)))
-
-``mx`` lies in ``2^23..2^24 - 1``, the larger of ``|mi|`` and ``|mq|`` is at
-least ``2^22``, ``sm`` is 0 to 3 and ``rcp`` lies in ``2^22..2^23``. With
-``Sxx`` or ``Syx`` zero the inverse is zero, so ``e`` equals ``x``.
 
 Delay estimate
 ~~~~~~~~~~~~~~
@@ -1226,6 +1191,43 @@ six, in increasing ``j``, is multiplied in as
      - 3,329
 
 Every product and sum is exact, and the shifts are arithmetic.
+
+Error stream
+~~~~~~~~~~~~
+
+The error is formed through an inverse gain ``v = vi + i * vq``, which holds
+``1/G`` as two signed 24-bit parts in units of ``2^-17`` (Q6.17) and is taken
+from the exact window sums, as the error code is (Error metric code). With
+``x(n)`` and ``y~(n)`` the samples from which the sums are taken, the stream
+carries ``e(n)`` for every ``n`` of the window in order. ``nbits(a)`` is the
+bit length of ``a`` for ``a >= 0`` and of ``-a - 1`` for ``a < 0``,
+``rnd(a, t) = floor(a / 2^t + 1/2)``, which is exact for ``t <= 0``, and
+``clamp24`` limits to ``-2^23..2^23 - 1``. Every other product and sum is exact, shifts
+are arithmetic, and ``rcp`` is formed by a sequential reciprocal::
+
+   if Sxx = 0 or (Syx_re = 0 and Syx_im = 0):  vi = 0,  vq = 0
+   else:
+       sx  = 47 - floor(log2(Sxx))
+       sy  = 47 - max(nbits(Syx_re), nbits(Syx_im))
+       mx  = floor(Sxx * 2^sx / 2^24)
+       mi  = floor(Syx_re * 2^sy / 2^24)
+       mq  = floor(Syx_im * 2^sy / 2^24)
+       M   = mi^2 + mq^2
+       sm  = 47 - floor(log2(M))
+       rcp = floor(2^70 / (M * 2^sm))
+       ui  = rnd(mx * mi, 23)
+       uq  = rnd(-mx * mq, 23)
+       t   = 30 + sx - sy - sm
+       vi  = clamp24(rnd(ui * rcp, t))
+       vq  = clamp24(rnd(uq * rcp, t))
+
+   ci(n) = (y~_i(n) * vi - y~_q(n) * vq + 2^16) >> 17
+   cq(n) = (y~_i(n) * vq + y~_q(n) * vi + 2^16) >> 17
+   e(n)  = (sat16(x_i(n) - ci(n)), sat16(x_q(n) - cq(n)))
+
+``mx`` lies in ``2^23..2^24 - 1``, the larger of ``|mi|`` and ``|mq|`` is at
+least ``2^22``, ``sm`` is 0 to 3 and ``rcp`` lies in ``2^22..2^23``. With
+``Sxx`` or ``Syx`` zero the inverse is zero, so ``e`` equals ``x``.
 
 Error metric code
 ~~~~~~~~~~~~~~~~~
@@ -1363,7 +1365,7 @@ The solver's ``dw`` agrees to within ``2^-8`` of ``max |dw|`` with a
 double-precision solution of the regularized system whose Gram and
 cross-correlation entries are summed over the window from the basis values
 (Coefficients and LUT build) and the integer samples ``e(n)`` of the stream
-(Alignment). Note that this solution takes ``e`` with the rounding of the
+(Error stream). Note that this solution takes ``e`` with the rounding of the
 inverse gain and of its product, and not ``x - y~ / G`` in real arithmetic.
 
 Temperature interpolation
