@@ -30,8 +30,5 @@ delete_clock [get_clocks clk_port]
 # it sees these port delays.
 estimate_parasitics -placement
 repair_timing_helper
-if {[env_var_exists_and_non_empty GD_HOLD_REPAIR_TCL]} {
-  source $::env(GD_HOLD_REPAIR_TCL)
-}
 detailed_placement
 check_placement -verbose
