@@ -1097,3 +1097,154 @@ drives one column. It checks the bound as the signs of ``bound - w`` and
 ``bound + w``, one carry chain each, instead of negating ``w`` and then
 comparing. The 45-bit sum of the coefficient and the step is split at bit
 24, and both upper sums are formed, so the lower carry only picks one.
+
+Layout
+------
+
+The 4-chain build is laid out in three levels from one configuration and one
+set of constraints (``syn/config.mk``, ``syn/gd_layout.sdc``). Every unit of
+``gd_top`` is laid out whole as a block, and its layout also writes the unit's
+abstract (LEF and timing models at WC and BC). ``gd_solve`` is laid out as a
+part over the abstracts of the solver blocks, and ``gd_top`` as a part over
+the abstracts of the other units and of ``gd_solve``. The glue modules of each
+part are flattened into it (``tools/README.rst`` lists them). ``gd_cfr``, ``gd_act`` and ``gd_bank`` are placed
+four times each in ``gd_top``. The solver lanes take their two operands from
+``gd_solve_lanes``, which picks them for each lane from the column broadcast
+of its group, so all 128 lanes are one module without parameters of their own
+and one layout of ``gd_solve_lane`` is placed 128 times.
+
+Port timing
+~~~~~~~~~~~
+
+The ports of a block or part are timed against the clock of the registers
+outside it, with input and output delays of 40 % of the cycle for setup and
+5 % for hold, as in synthesis. In the chip those registers get the clock as
+late as the registers inside, so a port path is timed as a path between two
+registers of one tree. Before the clock tree is built, ``clk`` and the port
+clock are both ideal with the same latency (``GD_CLOCK_LATENCY``, 0 unless the
+unit sets it), which cancels on every port path. Once the tree is built,
+``syn/gd_port_clock.tcl`` moves every port delay onto the arrival of ``clk``
+at the register of median insertion delay (``-reference_pin``), at each
+corner. The repair after the tree runs with these delays, and every later
+stage is timed with them.
+
+In a part, the clock tree step takes the insertion delay of each block from
+its timing model (``max_clock_tree_path``, for example 932 ps in ``gd_solve``
+and 520 ps in ``gd_bank`` at WC) and reaches the block's clock pin that much
+earlier than the registers of the glue. It needs no setting of its own for
+this. ``gd_top`` sets ``GD_CLOCK_LATENCY`` to 1,560 ps, because its tree
+reaches across the die and waits for the blocks whose models carry a tree of
+their own, so most registers of its glue are clocked about that late.
+
+Routing of the parts
+~~~~~~~~~~~~~~~~~~~~
+
+Both parts route up to M8 (``MAX_ROUTING_LAYER``). ``gd_solve`` needs M7 and
+M8 for the operand and broadcast nets over the lanes, and its M8 stripes are
+the supply pins of its abstract. In ``gd_top`` the nets between ``gd_cfr`` and
+``gd_act`` cross the 40 um channels east to west over blocks that cover M6,
+and M8 adds a horizontal layer over the blocks below the M9 stripes.
+
+Detailed routing can leave minimum-step violations where an M8 wire jogs
+across the tracks into a via. In both parts the nets that detailed routing
+reports with violations are therefore torn up and routed again once
+(``syn/gd_route_repair.tcl``), if there are at most 20 of them. Global routing
+of ``gd_solve`` also keeps half of M8 free (``syn/gd_solve_fastroute.tcl``).
+
+``gd_solve`` repairs hold with a margin of 60 ps (``HOLD_SLACK_MARGIN``). The
+lanes of a chain pass their sums from one block to the next with no cell
+between, and the tree reaches neighbouring lanes up to 90 ps apart, so hold
+repair with no margin left these paths short at BC after routing.
+
+Floorplan of gd_solve
+~~~~~~~~~~~~~~~~~~~~~
+
+The blocks are placed by ``syn/gd_solve_macros.tcl``, which
+``syn/gd_solve_floorplan.py`` writes together with the die in
+``syn/config.mk``. The 128 lanes form eight groups of 16, one for each drain
+chain, in two columns each. A chain runs up the west column of its group and
+down the east one, so that every lane sits next to the lane before it, and the
+tail of each group ends at the bottom of the array above ``gd_solve_store``.
+Both columns of a group face a 32 um channel, which holds the copy of the
+columns and the operand selection of that group. The rows alternate in
+orientation. The north edges of two rows, which carry chain pins, face each
+other across 4 um, and the south edges, which carry most operand pins, face
+each other across 16 um. A trunk of 140 um crosses the middle of the array and
+carries the column broadcast of ``gd_solve_basis``, which is placed at its
+west end.
+
+``gd_solve_chol`` is placed below the array. Its inputs from ``gd_solve_prep``
+enter on its west edge and its solution leaves on its north edge, so
+``gd_solve_prep`` is placed 40 um to its west, and ``gd_solve_update`` and
+``gd_solve_coef`` side by side in a band above it.
+
+Floorplan of gd_top
+~~~~~~~~~~~~~~~~~~~
+
+The blocks of ``gd_top`` are placed by a plan of its own
+(``syn/gd_top_plan.tcl``, sourced by ``syn/gd_top_macros.tcl`` as the flow's
+``MACRO_PLACEMENT_TCL``), and the die is the size that this plan needs
+(``DIE_AREA`` and ``CORE_AREA`` in ``syn/config.mk``). Its height is that of
+``gd_solve``, which takes the right of the core. The plan reads the sizes of
+the abstracts, so it follows a block whose size changes, and the macro
+placement stops with an error if a block ends outside the core. A block listed
+as turned is mirrored so that most of its pins face the side given, because
+the pins of a block lie wherever its own placement put them. The macro placer
+of the flow finds every block locked and leaves it in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Blocks
+     - Turned to face
+   * - four rows on the left, chain 0 at the bottom, 80 um apart
+     - ``gd_cfr``, ``gd_act`` and ``gd_bank`` of one chain from the left
+       edge, 40 um apart
+     - ``gd_cfr`` east, toward ``gd_act``
+   * - column beside the banks, bottom
+     - ``gd_temp`` and ``gd_lutb``
+     - north and west, toward the channel from the banks to the solver
+   * - column, 40 um above them
+     - ``gd_regs``, ``gd_guard`` and ``gd_dma``
+     -
+   * - column, 40 um above them
+     - ``gd_cap``, ``gd_obs`` on its top edge and ``gd_align`` above, one
+       such stack for each observation input side by side
+     - ``gd_cap`` west and north, toward the chains and ``gd_align``
+   * - right of the column
+     - ``gd_solve``, or the solver blocks in rows, tallest first
+     -
+
+The channels between the chain rows are wide because the read data of
+``gd_bank`` leave it on all four sides and enter ``gd_act`` on all four, and
+the pulse tables of ``gd_regs`` pass between the rows to every ``gd_cfr``.
+The control blocks sit between the temperature table and the capture memory,
+because ``gd_dma`` and ``gd_guard`` drive inputs of both with no register
+between them. ``gd_obs`` sits on the edge of ``gd_cap`` that carries its pins,
+because the free flag of ``gd_cap`` passes through ``gd_obs`` into the start
+input of ``gd_cap`` with no register.
+
+In the two-input build ``gd_obs`` is flattened into ``gd_top``
+(``tools/README.rst``), ``gd_cap`` and ``gd_align`` are placed twice, and the
+die is 379 um wider than that of the one-input build.
+
+The pins are placed by the flow within the regions of ``syn/gd_top_pins.tcl``
+(``PRE_IO_PLACEMENT_TCL``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Edge
+   * - ``s_tx_data`` and ``m_tx_data`` of chain n
+     - left, beside row n
+   * - ``rst_n``, ``s_tx_valid``, ``m_tx_valid``, ``slot_strobe``, ``dl_gate``
+     - bottom, in the 60 um left of the column
+   * - AXI, APB, observation and temperature ports, ``irq``
+     - bottom, under the column
+   * - ``clk``
+     - bottom, in the middle of the core
+
+``rst_n`` lies next to the handshake outputs because it reaches them through
+the gates that close the ports, with no register between.
