@@ -237,13 +237,13 @@ specification at the kept estimate, which the testbench checks against the
 rule of the specification (Delay estimate) at every capture. The model takes
 the exact window sums from the interpolated observation, and they must equal
 the aligner's. From them it forms the inverse gain and the error ``e`` as the
-specification gives them (Alignment), and every beat of ``e`` must equal the
-model's exactly. One capture has an attenuated receiver, whose inverse gain
-clamps, and one a silent receiver, for which ``e`` equals ``x``. Over seeds 1
-to 11 the capture with a true delay of 3.5 samples took lag 3 on seven seeds
-and lag 4 on four, in agreement with the model on each. The gain and the
-fresh estimate are compared in real arithmetic, to 4/16384 and to 0.1 sample
-of the true delay.
+specification gives them (Error stream), and every beat of ``e`` must equal
+the model's exactly. One capture has an attenuated receiver, whose inverse
+gain clamps, and one a silent receiver, for which ``e`` equals ``x``. Over
+seeds 1 to 11 the capture with a true delay of 3.5 samples took lag 3 on seven
+seeds and lag 4 on four, in agreement with the model on each. The gain and
+the fresh estimate are compared in real arithmetic, to 4/16384 and to 0.1
+sample of the true delay.
 
 Bound checkers
 --------------
