@@ -1100,9 +1100,11 @@ The aligner correlates the observation with the actuator output over 128 lags
 (-64..+63) and takes the largest ``|R|^2``, refines a fractional delay from the
 peak and its two neighbors (the fresh estimate), updates the chain's kept
 delay estimate from it (Delay estimate), interpolates the observation at the
-kept estimate with an 8-tap Farrow filter, and over a window of 3,840 samples
-starting at capture index 128 accumulates ``Syy = sum |y~|^2``,
-``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``. From these come the complex gain ``G = Syx / Sxx`` and the error metric
+kept estimate with an 8-tap Farrow filter (the aligned observation ``y~``),
+and over a window of 3,840 samples starting at capture index 128 accumulates
+``Syy = sum |y~|^2``, ``Sxx = sum |x|^2`` and ``Syx = sum y~ x*``, where
+``x`` is the chain's actuator input of the same sample index (Capture). From
+these come the complex gain ``G = Syx / Sxx`` and the error metric
 ``E = 1 - |Syx|^2 / (Syy * Sxx)``, which ``CH_ERR`` reports as an error code
 (Error metric code). The solver receives ``x``, ``xA``, ``xB`` and the error
 ``e`` over the same window, an integer form of ``x - y~ / G`` (Error stream).
