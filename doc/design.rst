@@ -114,7 +114,7 @@ gd_regs
   ``s_cmd_init_ready`` is low or when the builder's four-entry init queue is
   full, counted as ``s_cmd_init_level`` plus an init still on its way, as for
   ``DMA_CMD``. The top hands SAVE and TEMP_CLEAR to ``gd_temp`` and the other
-  bits to their units as before.
+  bits to their units.
 * A write with SAVE is refused while ``s_save_busy`` is high, when the chain's
   active bank is not both valid and judged, and for 8 cycles after an accepted
   SAVE. The busy flag, the valid bits and the judged bits are registered in
@@ -248,9 +248,8 @@ gd_act and gd_bank
   (``fakeregfile_64x64``), one per bank, through ``gd_ram_1r1w`` with
   64-word blocks, so the bank is the upper part of the word address on both
   ports. A
-  chain's ``gd_bank`` holds 48 macros. The 128 by 64 register file that held
-  two banks before does not route, because its supply straps begin too close
-  to its pins.
+  chain's ``gd_bank`` holds 48 macros. The 128 by 64 register file is not
+  used, because its supply straps begin too close to its pins to route.
 * ``m_gen`` is the bank generation used for the sample on ``m_data``.
 * ``m_pwr`` is ``(y_i^2 + y_q^2) >> 16`` of the output at a fixed delay.
 * ``m_roles`` is ``{last-good, shadow, active}`` and ``m_role_valid`` the valid
@@ -331,7 +330,7 @@ gd_obs, gd_cap and gd_align
 * ``s_clear_fault`` carries the clears that the guard has taken
   (``m_fault_clear``), one cycle after the command reaches the guard, and
   ``gd_obs`` clears ``FAULTED`` and the overrange count of the chain in the
-  next cycle, as it did when it decoded the command itself. The guard alone
+  next cycle. The guard alone
   decides whether a clear counts, so the mute, the sticky bits, ``FAULTED``
   and the overrange count follow one rule.
 * ``m_renew`` and ``m_renew_ovr`` reach the guard with ``m_event_chain``,
@@ -442,8 +441,8 @@ valid gate meet an 8 by 8 product in their cycle, not a 16 by 16 one.
 products. The tap register holds the real part and a 17-bit imaginary part,
 negated in the lookup cycle for the taps before the peak, so the conjugate
 costs no cycle and +32768 is held exactly. The allocator makes the four real
-products of the complex product in the cycle where release 1.0 made two,
-each a multiplier of its own. ``gd_cfr_sum`` reduces the sixteen products of
+products of the complex product side by side in one cycle, each on a
+multiplier of its own. ``gd_cfr_sum`` reduces the sixteen products of
 one component and the main path to two rows in six carry-save levels, adds,
 rounds and saturates in one stage. The I sum adds ``c_q t_im`` and subtracts
 the other products, and the rounding constant absorbs the +1 of every

@@ -383,8 +383,7 @@ output is::
    y_q(m)   = sat16(x_q(m) - ((acc_q(m) + 2^14) >> 15))
 
 The sums are exact. Note that ``t_im`` of a negative ``j`` can be +32768.
-With every imaginary tap 0 this is the real pulse ``h(j) = H[|j|]``, and
-every output is identical to that of a build without the complex tables.
+With every imaginary tap 0 this is the real pulse ``h(j) = H[|j|]``.
 
 At a commit boundary B, a peak at ``n`` with ``B - 31 <= n <= B + 31`` claims
 no allocator and is not counted as an overflow, because its pulse would span
