@@ -110,10 +110,9 @@ not exist yet says so.
      - medium
      - Layout tries the 4-chain build and falls back to units from one
        configuration.
-     - ``make pnr``, unit by unit at 4 chains, the solver by its
-       submodules: 35 unit layouts clean at both corners and proved equal to
-       their RTL; the glue of the top level and of three solver modules is
-       not laid out (README, Known issues)
+     - ``make pnr``, every unit laid out as a block at 4 chains,
+       ``gd_solve`` as a part over the solver blocks and ``gd_top`` over the
+       abstracts (README, Layout and Known issues)
    * - 11
      - The init command wrote the bank the actuator was reading.
      - medium
@@ -383,7 +382,7 @@ listed here with its fix, including one that turned out to lie in the test.
      - low
      - The capture was discarded at its verdict, but the swap had already
        ended the chain's in-flight state, so the status showed the old
-       result. A swap or rollback now ends in-flight only once the verdict
+       result. A swap or rollback ends in-flight only once the verdict
        has failed or the update has been computed, and the stale verdict
        ends the observation with stale capture.
      - ``top_meet_judge_boundary``
@@ -412,7 +411,7 @@ listed here with its fix, including one that turned out to lie in the test.
      - No design fault. Input 1 had started a new capture that the gate
        aborted after 1,446 samples, and the export, asked for later, wrote
        the buffer as that aborted capture left it, as the Capture and DMA
-       sections state (trailer ``COMPLETE`` low). The test now reads the
+       sections state (trailer ``COMPLETE`` low). The test reads the
        trailer and skips a buffer that holds a later capture. The capture
        checker asserts that an export read never meets a capture write.
      - ``safety_switch_obs2``, assertion ``read_apart_from_write``
@@ -428,8 +427,8 @@ listed here with its fix, including one that turned out to lie in the test.
        up to the clear. The answer to a later request can arrive in that cycle
        at the earliest, and it still sets its bit. The bank checker asserts
        the answer time that this relies on.
-     - ``top_meet_clear_rollback`` (fails on the previous design at 2, 3 and
-       4 cycles), assertion ``rollback_answer_time``
+     - ``top_meet_clear_rollback`` (second rollback 2, 3 and 4 cycles after
+       the clear), assertion ``rollback_answer_time``
    * - 40
      - A ``CLEAR_FAULT`` written while the rollback requested by a mute on
        probation had yet to take effect cleared ``RB_REFUSED``, ``STALE`` and
@@ -446,13 +445,13 @@ listed here with its fix, including one that turned out to lie in the test.
        larger of ``|I|`` and ``|Q|`` of the inverse, which falls below
        ``|1/G|`` by up to a factor of the square root of two (at 45 degrees).
      - none
-     - No design fault. The inverse is Q6.17 and the shift counted 16
-       fractional bits, so the bound carried a factor of two and never fell
-       below ``|1/G|``. The bound is now ``|I| + |Q|`` with 17 fractional
-       bits, which never falls below ``|1/G|`` and is never looser than the
-       old one.
+     - No design fault, because the shift counted 16 fractional bits of the
+       Q6.17 inverse, so the bound carried a factor of two and never fell
+       below ``|1/G|``. The bound is ``|I| + |Q|`` with 17 fractional bits,
+       which never falls below ``|1/G|`` and lies at most a factor of the
+       square root of two above it.
      - ``align_unit`` case at 45 degrees, ``loop_obs1`` and
-       ``loop_obs1_undamped`` figures unchanged
+       ``loop_obs1_undamped``
    * - 42
      - In the coverage run of ``safety_settings_storm_obs2`` a chain muted by
        its clip limit got a new set swapped in during the mute, which put it
@@ -554,7 +553,7 @@ listed here with its fix, including one that turned out to lie in the test.
        followed, passed the first observation unjudged, and later updates
        were damped.
      - high
-     - Removed with row 39, because adapting chains never step. A step keeps
+     - Removed with row 46, because adapting chains never step. A step keeps
        the update count of the active set, 0 after an init.
      - ``temp_revisit``, ``loop_case_revisit_temp`` (no step on an adapting
        chain), ``temp_delta`` and ``lutb_unit`` (update count kept)
@@ -573,7 +572,7 @@ listed here with its fix, including one that turned out to lie in the test.
        fault. A step was built on an unjudged update, and the next verdict
        rolled back both and held the steps.
      - low
-     - Removed with row 39, because chains that step have no updates.
+     - Removed with row 46, because chains that step have no updates.
      - none needed
    * - 52
      - A failed table load left half a point. Beats were written into the
@@ -631,9 +630,9 @@ listed here with its fix, including one that turned out to lie in the test.
        gap, so it missed the grant and a second export was served after the
        load. The step had waited behind that load, whose 40 words came with
        gaps of 95 %, while the DMA hands a load over without gaps. The case
-       now watches the grant from the request on. The waits were derived
-       again (design, gd_temp) as at most 295 cycles on the port and 346
-       from a step's start to its last word written.
+       watches the grant from the request on. The design (gd_temp) derives
+       the waits as at most 295 cycles on the port and 346 from a step's
+       start to its last word written.
      - ``temp_unit`` and ``temp_random_start`` (every kind kept waiting at
        once, longest waits 294 and 344 cycles), assertions
        ``a_cyclic_order``, ``a_port_wait`` and ``a_step_compute_bound``
@@ -689,14 +688,15 @@ listed here with its fix, including one that turned out to lie in the test.
        stay low until the registers have left reset.
      - ``top_reset_traffic`` and ``top_dma_reset`` (port checks against the
        delayed reset, the first access after reset), ``make gate-sim``.
-       ``make pnr-unit`` of ``gd_top_array``, run once over new abstracts of
-       its units: every net routed, and the worst path between registers of
-       the part, from the reset stage of the chain group into
-       ``gd_cfr_pulse``, meets at WC with 34 ps to spare. The part still
-       misses setup at WC by 157 ps, worst from the input port
-       ``s_ch_nbr_a`` into ``gd_act``, and hold at WC by 524 ps and at BC by
-       299 ps on input ports into the units, where the hold repair reached
-       its buffer limit. These misses are open.
+       ``make pnr-unit`` of ``gd_top_array`` over abstracts of its units, on
+       commit 1d6bd26: every net routed, and the worst path between
+       registers of the part, from the reset stage of the chain group into
+       ``gd_cfr_pulse``, met at WC with 34 ps to spare. That part missed
+       setup at WC by 157 ps, worst from the input port ``s_ch_nbr_a`` into
+       ``gd_act``, and hold at WC by 524 ps and at BC by 299 ps on input
+       ports into the units, where the hold repair reached its buffer limit.
+       The glue of ``gd_top_array`` is laid out within ``gd_top`` (README,
+       Layout).
    * - 60
      - With ``ENV_SHIFT`` 3 the LUT address clamps at 0.5 of full scale,
        below the peaks of the uncut -15 dBFS OFDM signal, and the top entry
@@ -724,7 +724,7 @@ listed here with its fix, including one that turned out to lie in the test.
      - medium
      - The guard ignores such a clear like one that arrives while the
        rollback waits, and passes every clear it takes to the scheduler
-       (``m_fault_clear``), which no longer decodes the command or watches
+       (``m_fault_clear``), which neither decodes the command nor watches
        the mute. This replaces the rule of row 57. The specification
        (Outcome where requests meet) gives the window in cycles.
      - ``guard_n4_obs2`` and ``guard_n64`` (every write from ``t - 4`` to
@@ -740,9 +740,9 @@ listed here with its fix, including one that turned out to lie in the test.
      - medium
      - ``GUARD_MARGIN.FLOOR`` [15:8], reset 0, is the least stored value that
        the verdict uses, which fails when ``E > max(E_stored, FLOOR) *
-       MARGIN``. With ``FLOOR`` 0 the verdict is as before. The field is
-       written like ``MARGIN`` and takes effect at once, also while a commit
-       is pending.
+       MARGIN``. With ``FLOOR`` 0 the verdict compares with ``E_stored``
+       alone. The field is written like ``MARGIN`` and takes effect at once,
+       also while a commit is pending.
      - ``guard_n4_obs2`` and ``guard_n64`` (fixed and random stored values,
        floors and margins, at the highest passing ``E`` and one above it),
        ``regs_n4`` and ``regs_n64`` (reset value, byte strobes, a write while
@@ -784,8 +784,8 @@ listed here with its fix, including one that turned out to lie in the test.
        init written in a given cycle. An init written four cycles before the
        boundary read of a commit that changes the chain's ``CH_ENV`` is built
        by the design, while the model took it as started at once and stopped
-       it at the invalidation. Found by ``safety_settings_storm`` once the
-       model took the boundary timing of the specification.
+       it at the invalidation. Found by ``safety_settings_storm`` with a
+       model that follows the boundary timing of the specification.
      - low
      - The specification (LUT banks) states the cycles as the design
        behaves. The banks are invalidated in cycle ``t + 2`` for the strobe
@@ -831,8 +831,8 @@ listed here with its fix, including one that turned out to lie in the test.
        ``70 * 40,100 + 128 * 5,375 + 2 * 184,320`` = 3,863,640 cycles with
        one input, inside 4 M, and
        ``36 * 54,068 + 2 * 13,066 + 2 * 184,320`` = 2,341,220 with two,
-       which stays a known issue. The target for intervals without a failed
-       verdict is unchanged.
+       which stays a known issue. The target holds for intervals without a
+       failed verdict.
      - ``loop_case_revisit_verdict`` and its two-input build at 4 chains,
        with a planted failed verdict and that chain's interval checked
        against the bound. The 64-chain runs of both variants with a planted
