@@ -662,15 +662,7 @@ refines a fractional delay around that lag, which the test does not follow,
 so the value of ``CH_ERR`` may read up to 1/256 above the value of that code
 and any amount below it. On seeds 1 to 3 the export gave 0x0000 (``D = 0``)
 and ``CH_ERR`` read 0x3005 to 0x4305 (1.5e-8 to 8.2e-8), the error of the
-delay estimate and of the interpolation on an exact copy. Its first runs found that the stand-in
-receiver ``gd_obs_receiver`` drove zero in every other block of 128 cycles,
-because its ring index was a signed 8-bit value and the read of a negative
-index returned zero. ``E`` then read 0.49 to 0.54 where an exact copy gives
-nearly 0, while the figure from the export agreed with ``CH_ERR`` to within
-0.0001. The receiver now reads its ring with an unsigned index, and the test
-reads ``E`` of 0 from both. The same receiver serves every top-level test
-that copies the output into the observation input, and all of them were run
-again on the fix.
+delay estimate and of the interpolation on an exact copy.
 
 ``agree_init_queue`` keeps the builder busy with an image load and takes a
 chain's ``CH_STATUS.SHADOW`` reading building as the start of its job. The
@@ -750,8 +742,8 @@ steps. That set improves the ACLR by 19.4 dB at its own temperature and loses
 4.7 dB of it 16 degrees C away, 7.5 dB 24 degrees C away and 12.1 dB 40
 degrees C away. A chain with no temperature, or at the reference
 temperature, keeps the drawn PA exactly, and the drift is drawn from a
-random stream of its own, so a run that sets no temperature produces the
-same samples as before the drift was modeled. The drift rates
+random stream of its own, so the drift rates change none of the other
+parameters that the seed draws. The drift rates
 are written to ``plant.txt`` and every temperature change, with the plant
 cycle from which it applies, to ``plant_temperature.txt``. The PA mirror of
 the checks reads both and refuses a window in which a temperature changes.
@@ -1003,32 +995,35 @@ two observations of a chain. Over that swing ``E`` at the verdict is at most
 1.17 times the stored ``E`` on the 64 PAs of seed 1
 (``scripts/guard_margin.py --plant`` with the ``plant.txt`` of
 ``loop_n64_revisit_obs2``), so a margin of 1.17 would do on exact values.
-``E`` is held in Q0.16, however, and a tracked set sits at about 0.6 to 1.3
-LSB. In ``loop_obs1`` ``CH_ERR`` matched the NumPy ``E`` of the exported
-captures to the nearest LSB and read 1 or 2 after the first update. A stored
-value of 1 LSB can stand for up to 1.5 LSB, and 1.17 times that rounds to 2,
-so the smallest margin that passes every stored value of 1 LSB or more is 2.0
-(0x80). The 64-chain tests of ``dv/tests/loop_n64.list`` set it with
-``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``. A stored
-value of 0 fails every verdict whose ``E`` is not 0, whatever the margin.
+The error code of ``CH_ERR`` carries 12 significant bits from the exact sums,
+so ``MARGIN`` is a ratio at every level of ``E``, and the reset value of 1.5
+covers the drift's 1.17 and twice the relative error of the code. The verdict
+tests (``bad_images``, the loop tests under ``check_verdicts.py`` and the
+planted verdict of ``revisit``) run at the reset value.
 
-These figures and the six verdicts below were taken with ``E`` in Q0.16.
-``CH_ERR`` now holds the error code with 12 significant bits from the exact
-sums, so ``MARGIN`` is a ratio at every level of ``E``, and the reset value
-of 1.5 covers the drift's 1.17 and twice the relative error of the code. The
-new verdict tests (``bad_images``, the loop tests under ``check_verdicts.py``
-and the planted verdict of ``revisit``) run at the reset value.
+The other 64-chain tests of ``dv/tests/loop_n64.list`` set a margin of 2.0
+with ``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``.
+That value was derived for a superseded metric, ``E`` rounded to unsigned
+Q0.16 in ``CH_ERR``, and the figures of this paragraph and the next are in
+LSB of that format. A tracked set sits at about 0.6 to 1.3 LSB there. In
+``loop_obs1`` ``CH_ERR`` matched the NumPy ``E`` of the exported captures to
+the nearest LSB and read 1 or 2 after the first update. A stored value of
+1 LSB can stand for up to 1.5 LSB, and 1.17 times that rounds to 2, so 2.0
+(0x80) is the smallest margin that passes every stored value of 1 LSB or
+more in that format, and a stored value of 0 fails every verdict whose ``E``
+is not 0, whatever the margin.
 
 Six verdicts failed in ``loop_n64_revisit_obs1`` (chains 4, 10, 25 and 45) and
-``loop_n64_revisit_obs2`` (chains 38 and 55) of ``make loop64``, run at the
-reset margin before it was raised. Every one had a stored ``E`` of 1 LSB and
-a verdict ``E`` of 2 LSB, except chain 10 with 4 LSB. On the PA at the verdict
-the new set had the lower ``E`` and an ACLR 5.3 to 9.2 dB below the last-good
-set (``check_verdicts.py``), so each rollback threw a better set away. Between
-its two observations, 1.73 M to 2.54 M cycles apart, ``E`` of the last-good set
-moved by 12 % at most, so the drift was not the cause. A margin of 2.0 would
-have passed five of the six, and the verdict of chain 10 fails at every margin
-that the 8-bit field holds.
+``loop_n64_revisit_obs2`` (chains 38 and 55) of ``make loop64`` on commit
+1d18420, with ``E`` in Q0.16 and a margin of 1.5 (0x60). Every one had a
+stored ``E`` of 1 LSB and a verdict ``E`` of 2 LSB, except chain 10 with
+4 LSB. On the PA at the verdict the new set had the lower ``E`` and an ACLR
+5.3 to 9.2 dB below the last-good set (``check_verdicts.py``), so each
+rollback threw a better set away. Between its two observations, 1.73 M to
+2.54 M cycles apart, ``E`` of the last-good set moved by 12 % at most, so the
+drift was not the cause. A margin of 2.0 would have passed five of the six,
+and the verdict of chain 10 failed at every margin that the 8-bit field
+holds.
 
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot, and ``revisit`` once more on each build with a failed verdict
@@ -1039,6 +1034,12 @@ four and refuses a fifth (``top_dpd_init_n8``).
 
 Error metric of a converged chain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures of this section were measured on commit e5a66d7, where ``CH_ERR``
+held ``E`` rounded to unsigned Q0.16. That metric is superseded by the error
+code, and the figures are given in LSB of Q0.16 (``2^-16``).
+``scripts/error_budget.py`` models that format and the aligner of that commit,
+so its register step and its bit model do not apply to the current sources.
 
 ``scripts/error_budget.py RUN_FOLDER...`` takes ``E`` of every exported
 capture of a loop test apart. The plant mirror makes the chain's PA output
@@ -1156,9 +1157,9 @@ specification (Actuator arithmetic, LUT address) gives for the uncut
 of 11,500. With ``ENV_SHIFT`` 3 the LUT ends at 0.5 of full scale, below the
 peaks of the uncut signal, and with 2 it ends at 0.71 of full scale. With
 ``ENV_SHIFT`` 3, chain 2 of seeds 4 and 8
-improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds``), and
-the NumPy solution agreed within 0.1 dB. ``loop_obs1_shift0`` of ``make
-loop-seeds`` runs ``loop_obs1`` with the reset value 0 on seeds 1, 4 and 8,
+improved by only 12.1 and 14.1 dB in ``loop_obs1`` (``make loop-seeds`` on
+commit 50a39b9), and the NumPy solution agreed within 0.1 dB.
+``loop_obs1_shift0`` of ``make loop-seeds`` runs ``loop_obs1`` with the reset value 0 on seeds 1, 4 and 8,
 where every chain improved by 17.7 to 21.4 dB, within 0.1 dB of NumPy.
 
 The table gives the improvement after two full updates in double precision
@@ -1180,7 +1181,7 @@ samples in both seeds with ``ENV_SHIFT`` 3, and none with 2.
      - Seed 4, chain 2
      - Seed 8, chain 2
      - Lowest other chain
-   * - ``ENV_SHIFT`` 3, ``maxdiag * 2^-16`` (the failing runs)
+   * - ``ENV_SHIFT`` 3, ``maxdiag * 2^-16`` (the runs above)
      - 11.6
      - 13.8
      - 17.0
