@@ -74,9 +74,9 @@ export MACRO_PLACE_HALO = 8 8
 endif
 
 # gd_bank: one fakeregfile_64x64 per bank, 48 macros, which route clean from 30 to 38 %.
-# The fakeregfile_128x64 that held two banks before left router violations at its pins at
-# both halos and utilizations tried (2 and 10 um, 30 and 20 %): its M4 supply straps begin
-# 0.024 um from the pins, in the part of the macro that its obstruction leaves open.
+# fakeregfile_128x64 is not used. Its M4 supply straps begin 0.024 um from its pins, in the
+# part of the macro that its obstruction leaves open, and the router left violations there at
+# every halo and utilization tried (2 and 10 um, 30 and 20 %).
 ifneq ($(filter $(GD_UNIT),gd_bank),)
 export CORE_UTILIZATION = 35
 export MACRO_PLACE_HALO = 2 2
@@ -131,8 +131,8 @@ export MAX_ROUTING_LAYER   = M8
 export FASTROUTE_TCL       = $(GD_HOME)/syn/gd_solve_fastroute.tcl
 
 # The lanes of a chain pass their sums from one block to the next with no cell between, and
-# the tree reaches neighbouring lanes up to 90 ps apart. Hold repair with no margin left
-# -11 ps at BC after routing, 30 ps left -4 ps, and 60 ps met hold at both corners.
+# the tree reaches neighbouring lanes up to 90 ps apart. Hold repair works to a margin of
+# 60 ps, so that hold still meets at BC once the sum chains are routed.
 export HOLD_SLACK_MARGIN = 60
 endif
 
