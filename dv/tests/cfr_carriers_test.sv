@@ -23,7 +23,7 @@ package cfr_carriers_pkg;
       pulse_file = "dv/tests/cases/pulse_nr40.hex";
     endfunction
 
-    // carriers and CFR_SHAPE first, so the COMMIT of the release-1.0 set-up is held until
+    // carriers and CFR_SHAPE first, so the COMMIT of the inherited set-up is held until
     // the synthesis of the last pulse tap is done
     task configure();
       for (int k = 0; k < 2; k++) begin

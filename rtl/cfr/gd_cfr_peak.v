@@ -41,7 +41,7 @@ module gd_cfr_peak #(
 
   // The squares are taken in byte halves, x^2 = h^2 2^16 + 2 h l 2^8 + l^2 with a signed
   // upper half h and an unsigned lower half l, and the six parts are added with the power,
-  // because a whole 16 by 16 square behind the top's input register missed the clock.
+  // because a whole 16 by 16 square behind the top's input register misses the clock.
   wire signed [HALF_W-1:0] high_i = $signed(s_data[SAMPLE_W-1:HALF_W]);
   wire signed [HALF_W-1:0] high_q = $signed(s_data[2*SAMPLE_W-1:SAMPLE_W+HALF_W]);
   wire [HALF_W-1:0] low_i = s_data[HALF_W-1:0];

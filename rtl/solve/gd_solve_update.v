@@ -132,7 +132,7 @@ module gd_solve_update #(
   reg bound_fail_reg;
 
   // Column selects are AND-OR over a one-hot copy of the column, so each select bit drives
-  // one column. The binary count alone fanned out to every word and missed the clock.
+  // one column. The binary count alone would fan out to every word and miss the clock.
   reg [CPX_W-1:0] y_col;
   reg [7:0] shift_r_col;
   reg [5:0] col_exp_col;
@@ -235,7 +235,7 @@ module gd_solve_update #(
 
   // stage 3: new coefficient
   // The add is split at bit SPLIT_W with both upper sums formed and one picked by the lower
-  // carry. Built as one sum it came out as a ripple of 44 full adders that missed the clock.
+  // carry. Built as one sum it becomes a ripple of 44 full adders that misses the clock.
   localparam SPLIT_W = 24;
   localparam HIGH_W = W_W - SPLIT_W;
 
