@@ -22,7 +22,7 @@ chains=${NUM_CHAINS:-4}
 observers=${NUM_OBS:-1}
 mkdir -p "$work"
 
-# The testbench sets the parameters of gd_top, which the netlist no longer has, so a copy
+# The testbench sets the parameters of gd_top, which the netlist does not carry, so a copy
 # of the netlist takes them back with the values of the build.
 sed "0,/^module gd_top *(/s//module gd_top #(\n    parameter NUM_CHAINS = $chains,\n    parameter NUM_OBS = $observers\n) (/" \
   "$netlist" > "$work/gd_top_netlist.v"

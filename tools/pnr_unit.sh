@@ -115,9 +115,9 @@ run_abstract() {
     -o "$results/6_final.def" -o "$results/6_final.v" -o "$results/6_final.sdc" \
     generate_abstract > "$unit_dir/abstract.log" 2>&1
 
-  # The supply pins of a part's abstract carry its whole grid, vias included, and the power
-  # grid step of the part above stopped on them with an internal error, and was killed at 13 GB
-  # once the walk over their geometry was gone. Only the top stripes of the part are kept.
+  # The supply pins of a part's abstract carry its whole grid, vias included. The power grid
+  # step of the part above stopped on them with an internal error where it walked their
+  # geometry, and was killed at 13 GB where it did not, so only the top stripes are kept.
   if [ -n "${SUPPLY_PIN_LAYER:-}" ]; then
     "${PYTHON:-python3}" syn/abstract_supply_pins.py "$results/$unit.lef" "$SUPPLY_PIN_LAYER" \
       >> "$unit_dir/abstract.log" 2>&1
