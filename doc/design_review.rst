@@ -695,7 +695,7 @@ listed here with its fix, including one that turned out to lie in the test.
        setup at WC by 157 ps, worst from the input port ``s_ch_nbr_a`` into
        ``gd_act``, and hold at WC by 524 ps and at BC by 299 ps on input
        ports into the units, where the hold repair reached its buffer limit.
-       The glue of ``gd_top_array`` is laid out within ``gd_top`` (README,
+       The glue of ``gd_top_array`` is laid out within ``gd_top`` (design,
        Layout).
    * - 60
      - With ``ENV_SHIFT`` 3 the LUT address clamps at 0.5 of full scale,
