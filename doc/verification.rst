@@ -1005,27 +1005,9 @@ planted verdict of ``revisit``) run at the reset value.
 
 The other 64-chain tests of ``dv/tests/loop_n64.list`` set a margin of 2.0
 with ``+GUARD_MARGIN=80``, which ``loop_test`` writes after ``SOLVE_CTRL``.
-That value was derived for a superseded metric, ``E`` rounded to unsigned
-Q0.16 in ``CH_ERR``, and the figures of this paragraph and the next are in
-LSB of that format. A tracked set sits at about 0.6 to 1.3 LSB there. In
-``loop_obs1`` ``CH_ERR`` matched the NumPy ``E`` of the exported captures to
-the nearest LSB and read 1 or 2 after the first update. A stored value of
-1 LSB can stand for up to 1.5 LSB, and 1.17 times that rounds to 2, so 2.0
-(0x80) is the smallest margin that passes every stored value of 1 LSB or
-more in that format, and a stored value of 0 fails every verdict whose ``E``
-is not 0, whatever the margin.
-
-Six verdicts failed in ``loop_n64_revisit_obs1`` (chains 4, 10, 25 and 45) and
-``loop_n64_revisit_obs2`` (chains 38 and 55) of ``make loop64`` on commit
-1d18420, with ``E`` in Q0.16 and a margin of 1.5 (0x60). Every one had a
-stored ``E`` of 1 LSB and a verdict ``E`` of 2 LSB, except chain 10 with
-4 LSB. On the PA at the verdict the new set had the lower ``E`` and an ACLR
-5.3 to 9.2 dB below the last-good set (``check_verdicts.py``), so each
-rollback threw a better set away. Between its two observations, 1.73 M to
-2.54 M cycles apart, ``E`` of the last-good set moved by 12 % at most, so the
-drift was not the cause. A margin of 2.0 would have passed five of the six,
-and the verdict of chain 10 failed at every margin that the 8-bit field
-holds.
+They have not been run at 64 chains with the reset value. At convergence the
+error code of the 4-chain loop tests reads 6.0e-6 to 1.6e-5 with one input
+and 5.6e-6 to 8.0e-6 with two (``make test``, ``loop_obs1``, ``loop_obs2``).
 
 ``dv/tests/loop_n64.list`` holds the loop and ``revisit`` at 64 chains with the
 full slot, and ``revisit`` once more on each build with a failed verdict
@@ -1033,122 +1015,6 @@ planted on chain 37 (``+PLANT_VERDICT=37``) at the reset ``GUARD_MARGIN``. It ta
 tests write ``CH_CMD.INIT`` in groups of four chains and wait for each group's
 shadow to be ready before the next, because the builder's init queue holds
 four and refuses a fifth (``top_dpd_init_n8``).
-
-Error metric of a converged chain
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures of this section were measured on commit e5a66d7, where ``CH_ERR``
-held ``E`` rounded to unsigned Q0.16. That metric is superseded by the error
-code, and the figures are given in LSB of Q0.16 (``2^-16``).
-``scripts/error_budget.py`` models that format and the aligner of that commit,
-so its register step and its bit model do not apply to the current sources.
-
-``scripts/error_budget.py RUN_FOLDER...`` takes ``E`` of every exported
-capture of a loop test apart. The plant mirror makes the chain's PA output
-from the captured actuator output and the DAC samples of chains c-1 and c+1,
-whose sets are identified from the dumped windows. In all 43 captures of the
-four runs below, the capture less the mirror's output at the receiver's
-whole-sample lag has 0.98 to 1.02 times the standard deviation of the
-receiver noise, so the switch transient and the receiver delay leave nothing
-in the captures. ``E`` is then taken over the aligner's window in the steps
-of the table, each of which changes one thing from the step above it. The
-floor is ``E`` of a set that four more direct-learning steps in double
-precision converge on the capture's own samples, and the best delay is the
-band-limited interpolation delay that gives the smallest ``E``. The receiver
-noise is drawn again so that it can be added before quantization.
-
-A bit model of the aligner in the script reproduces ``CH_ERR`` in all 43
-verdicts, 16 of them on the identity set. It follows the correlator's 16-bit
-sums, the fit of the fractional delay, the tap evaluation and rounding of the
-interpolator, the exact sums and the math unit with its 24-bit mantissas and
-restoring reciprocal. Its delay differs from the double-precision fit by 9e-5
-samples at most, and the integer lag is -1 in every capture. The design
-therefore computes the specification's formula on the capture, and its
-fixed-point arithmetic adds 0.02 LSB on average (0.04 at most) before ``E`` is
-rounded to the nearest LSB. The sums are exact, and the addition comes mostly
-from the truncation to 24-bit mantissas and the floored reciprocal of the math
-unit. A value that lies that little below half an LSB therefore reads one LSB
-above the rounded formula, which none of the 43 verdicts did.
-
-.. list-table:: Steps of ``E`` in LSB of Q0.16, mean change over the captures
-   taken after one or more and after two or more updates of their chain, and
-   the largest change in one capture, ``make test
-   TESTS=loop_obs1,loop_obs1_tracking,loop_obs2,loop_obs1_cfr_clip`` and
-   ``scripts/error_budget.py``
-   :header-rows: 1
-
-   * - Step
-     - 27 captures
-     - 11 captures
-     - Largest
-   * - PA output with the set converged on the capture, best delay (floor)
-     - 0.087
-     - 0.094
-     - 0.146
-   * - the set in use instead
-     - +0.338
-     - +0.052
-     - +0.917
-   * - the aligner's delay instead of the best delay
-     - +0.128
-     - +0.140
-     - +0.885
-   * - 8-tap Lagrange interpolator instead of band-limited interpolation
-     - -0.010
-     - -0.004
-     - -0.060
-   * - receiver noise, not quantized
-     - +0.290
-     - +0.275
-     - +0.358
-   * - the capture itself (its own noise, 16-bit samples), double precision
-     - +0.001
-     - +0.002
-     - -0.028
-   * - fixed-point interpolator, exact sums
-     - 0.000
-     - 0.000
-     - -0.017
-   * - fixed-point delay fit and math unit
-     - +0.021
-     - +0.020
-     - +0.036
-   * - rounding to the nearest LSB
-     - -0.079
-     - -0.215
-     - -0.491
-   * - ``E`` before rounding (sum of the steps above rounding)
-     - 0.857
-     - 0.578
-     -
-   * - ``CH_ERR`` as read
-     - 0.778
-     - 0.364
-     -
-
-The 16-bit quantization alone, taken on the noise drawn again, adds 0.0004
-LSB. After two or more updates ``E`` before rounding was 0.40 to 0.78 LSB, and
-1.26 LSB in the capture whose delay moved most. The receiver noise is about
-half of it and the floor of the basis on the plant PA about 0.1 LSB, and
-``CH_ERR`` read 0 or 1. With the coupling of the neighbors taken out of the PA
-mirror the floor falls to 0.003 LSB, so the floor is the part of the coupling
-that the neighbor columns of the basis cannot follow, and the memory of the PA
-adds almost nothing to it. A set solved in double precision from the capture
-that the set in use was solved from gives an ``E`` lower by 0.002 LSB on
-average, so the solver adds nothing measurable. The step of the set in use is
-the loop's own convergence, large after the first update and 0.05 LSB after
-the second.
-
-The delay step comes from the aligner, which aligns the observation to the
-actuator output on every capture. The set in use was learned at the delay
-estimated on the capture before, and the best delay equals that delay to
-0.0002 samples rms. From one capture of a chain to the next the estimate
-moved by 0.0029 samples rms and by up to 0.0075, which raised ``E`` by up to
-0.9 LSB. Chain 2 of ``loop_obs1_tracking`` read 2 and then 1 LSB where its
-captures give 0.64 and 0.39 LSB at the delay that the set was learned at.
-Interpolating each capture at the delay of the capture that its set was
-learned from lowers ``E`` by 0.13 LSB on average (0.14 after two or more
-updates), which is the whole delay step.
 
 Envelope range of the loop tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
