@@ -1536,8 +1536,8 @@ starts it. This
 bound covers the wait for the table port and for a ``SAVE`` copy's read of
 the coefficient store. With both free, it takes about 180 cycles.
 
-``CH_CMD.INIT`` and an image load that the builder accepts for a chain drop
-a step of it that has not started. A commit that sets ``ADAPT_EN`` or clears
+``CH_CMD.INIT`` and an image load for a chain drop a step of it that has not
+started, in the cycle in which they join the builder's order (DMA). A commit that sets ``ADAPT_EN`` or clears
 ``TEMP_EN`` drops a step of the chain that has not started. A step that has
 started goes on, and the scheduler does not pick the chain while its step is
 computing, building or ready, so an adapting chain waits at most one build and one slot
