@@ -1719,6 +1719,21 @@ cannot be taken for the chain's own.
        swap up to ``d`` of 115, the request of chain 0 is stale from 116 to
        118, both chains are asked for their rollback on the new generation
        from 119, and the output is zero from ``t + 5``
+   * - ``outcome_image_init_order``, ``outcome_image_init_order_obs2``
+     - a bus with a fixed latency, so that the last image beat falls in a
+       planned cycle ``c``. An init alone and an image alone, each with one
+       ``CH_STATUS`` read placed near its start, the image also with its
+       boundary read in ``c + 8``. Then an image load and an init of another
+       chain completing in ``c + 2`` and in ``c + 3``, both ways round on
+       chains 0 and 1 with a metrics export queued behind the image, and an
+       image and an init of one chain at the same two offsets
+     - the image shown building 3 cycles later after ``c`` than the init
+       after ``w``, and 4 at the boundary read. The init built first at
+       ``c + 2`` and the image at ``c + 3``, the second build never begun
+       while the first runs, and the image command, its ``DMA_DONE`` and the
+       export held while the init builds ahead of the image. For one chain
+       the later job's set on air and ``RESULT`` superseded, with the
+       outputs equal to the model told of the image in the stated order
    * - ``sched_force_waiting``, ``sched_force_waiting_obs2``
      - ``OBS_CTRL.SHARE`` of 1, ``CH_CMD.FORCE`` on a chain that has just
        been observed and waits, eligible, behind older chains

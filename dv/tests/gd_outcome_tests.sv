@@ -3,6 +3,7 @@ package gd_outcome_tests_pkg;
   import gd_top_tests_pkg::*;
   import gd_safety_tests_pkg::*;
   import gd_corner_tests_pkg::*;
+  import gd_stress_tests_pkg::*;
 
   localparam bit [2:0] ResultLowDrive = 3'd2;
   localparam bit [2:0] ResultStale = 3'd5;
@@ -1460,6 +1461,397 @@ package gd_outcome_tests_pkg;
     endtask
   endclass
 
+  // An image load whose last read beat arrives in cycle c and a CH_CMD.INIT that completes
+  // in cycle w, placed at the edge of the order stated for them, with the builder idle and no
+  // job waiting. The image set joins the builder's order in c + 4 and the init in w + 1, and
+  // the image goes first when both join in one cycle.
+  class gd_outcome_image_init_order extends gd_stress_test;
+    localparam bit [31:0] ImageAddr = 32'h0070_0000;
+    localparam bit [31:0] MetricsAddr = 32'h0078_0000;
+    localparam int ImageJoins = 4;
+    localparam int InitJoins = 1;
+    localparam int LastInitFirst = ImageJoins - InitJoins - 1;
+    localparam int ImageStart = 8;
+    localparam int InitStart = 5;
+    localparam int BoundaryRead = 121;
+
+    gd_coef_set half = new;
+    int lead;
+    int build_cycles;
+
+    function new(gd_env env);
+      super.new(env, "outcome_image_init_order");
+    endfunction
+
+    function bit [31:0] image_cmd(int chain);
+      return {18'd0, 6'(chain), 6'd0, 2'd1};
+    endfunction
+
+    task swap_all();
+      single_strobe(10);
+      env.wait_cycles(250);
+    endtask
+
+    task read_at(bit [15:0] addr, longint setup, output gd_apb_item item);
+      item = new;
+      item.write = 0;
+      item.addr = addr;
+      item.start_cycle = setup;
+      env.apb.transfer(item);
+    endtask
+
+    task read_item(bit [15:0] addr, output gd_apb_item item);
+      read_at(addr, -1, item);
+    endtask
+
+    // image command with its DMA_CMD write completing in the cycle given
+    task image_at(int chain, longint done_cycle);
+      gd_apb_item item = new;
+      write(RegDmaAddr, ImageAddr);
+      write(RegDmaLen, 320);
+      item.write = 1;
+      item.addr = RegDmaCmd;
+      item.data = image_cmd(chain);
+      item.strb = 4'hf;
+      item.start_cycle = done_cycle - 1;
+      env.apb.transfer(item);
+      if (item.slverr || item.done_cycle != done_cycle)
+        report_error(
+            $sformatf(
+            "image DMA_CMD: %s, wanted to complete in cycle %0d", item.describe(), done_cycle));
+    endtask
+
+    // the model learns of the image between the init's write and the init's join, on the
+    // side of the write that the stated order gives
+    task tell_model(int chain, longint w, bit init_first);
+      longint tell = init_first ? w + 1 : w - 1;
+      fork
+        begin
+          while (vif.cycle < tell) @(negedge vif.clk);
+          model_image(chain, half);
+        end
+      join_none
+    endtask
+
+    task init_at(int chain, longint w);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr = chain_reg(chain, ChCmd);
+      item.data = CmdInit;
+      item.strb = 4'hf;
+      item.start_cycle = w - 1;
+      env.apb.transfer(item);
+      if (item.slverr || item.done_cycle != w)
+        report_error(
+            $sformatf(
+            "chain %0d: INIT %s, wanted to complete in cycle %0d", chain, item.describe(), w));
+    endtask
+
+    // names come from functions, because Verilator pads the shorter string of a conditional
+    static function string alone_name(bit at_boundary);
+      if (at_boundary) return "image alone at a boundary read";
+      return "image alone";
+    endfunction
+
+    static function string set_name(bit image);
+      if (image) return "image";
+      return "identity";
+    endfunction
+
+    function string after_beat(longint cycle, longint c);
+      if (cycle < 0) return "never";
+      return $sformatf("c + %0d", cycle - c);
+    endfunction
+
+    function longint last_beat(int beats_before);
+      if (r_cycles.size() < beats_before + ImageBeats) begin
+        report_error(
+            $sformatf(
+            "%0d image beats seen, %0d expected", r_cycles.size() - beats_before, ImageBeats));
+        return -1;
+      end
+      return r_cycles[beats_before+ImageBeats-1];
+    endfunction
+
+    // the last beat after a DMA_CMD write with the bus as set
+    task calibrate();
+      bit [31:0] status;
+      longint done_cycle, start;
+      int count, beats_before;
+      beats_before = r_cycles.size();
+      dma_count(count);
+      dma_command(ImageAddr, 320, image_cmd(0), done_cycle);
+      dma_wait(count + 1, status);
+      lead = int'(last_beat(beats_before) - done_cycle);
+      model_image(0, half);
+      start = vif.cycle;
+      do status_of(0, status); while (status[7:6] != 2'd2 && vif.cycle - start < 200000);
+      build_cycles = int'(vif.cycle - start);
+      wait_ready(0);
+      swap_all();
+      $display("last beat %0d cycles after DMA_CMD, build about %0d cycles", lead, build_cycles);
+    endtask
+
+    // One request alone and one read of the chain's CH_STATUS set up in cycle ref + offset,
+    // ref being w for an init and c for an image, and the image's boundary read in c + 8 when
+    // asked. Returns the SHADOW field.
+    task shadow_after(int chain, bit image, int offset, bit at_boundary, output bit [1:0] shadow);
+      gd_apb_item item;
+      bit [31:0] status;
+      longint d, ref_cycle;
+      int count, beats_before;
+      dma_count(count);
+      beats_before = r_cycles.size();
+      d = vif.cycle + 200;
+      ref_cycle = image ? d + lead : d;
+      if (at_boundary) env.radio.start(int'(ref_cycle + ImageStart - BoundaryRead - vif.cycle - 1));
+      if (image) image_at(chain, d);
+      else init_at(chain, d);
+      read_at(chain_reg(chain, ChStatus), ref_cycle + offset, item);
+      env.radio.hold();
+      shadow = item.rdata[7:6];
+      if (image && last_beat(beats_before) != ref_cycle)
+        report_error($sformatf(
+                     "chain %0d: last beat in cycle %0d, planned %0d",
+                     chain,
+                     last_beat(
+                         beats_before
+                     ),
+                     ref_cycle
+                     ));
+      if (at_boundary && env.radio.last_strobe != ref_cycle + ImageStart - BoundaryRead)
+        report_error($sformatf(
+                     "chain %0d: strobe in cycle %0d, planned %0d",
+                     chain,
+                     env.radio.last_strobe,
+                     ref_cycle + ImageStart - BoundaryRead
+                     ));
+      if (image) begin
+        dma_wait(count + 1, status);
+        model_image(chain, half);
+      end
+      wait_ready(chain);
+      swap_all();
+    endtask
+
+    // A status read shows a field some cycles after its setup, so the image's start is timed
+    // against the init's, whose banks take the start in w + 5 with the builder idle. The image
+    // start in c + 8, or c + 9 at a boundary read, shows in reads set up 3 or 4 cycles later
+    // relative to c than the init's does relative to w.
+    task image_start();
+      bit [1:0] shadow;
+      int init_shows = -1;
+      for (int x = 1; x <= 12 && init_shows < 0; x++) begin
+        shadow_after(1, 0, x, 0, shadow);
+        if (shadow == 2'd1) init_shows = x;
+      end
+      if (init_shows < 0) begin
+        report_error("init alone: SHADOW never seen building");
+        return;
+      end
+      $display("init alone: SHADOW building in reads set up from w + %0d", init_shows);
+      for (int at_boundary = 0; at_boundary < 2; at_boundary++) begin
+        int shows = init_shows + ImageStart - InitStart + at_boundary;
+        string where = alone_name(at_boundary);
+        shadow_after(2, 1, shows - 1, at_boundary, shadow);
+        if (shadow != 2'd0)
+          report_error(
+              $sformatf(
+              "%s: SHADOW %0d in a read set up in c + %0d, expected empty", where, shadow, shows - 1
+              ));
+        shadow_after(2, 1, shows, at_boundary, shadow);
+        if (shadow != 2'd1)
+          report_error(
+              $sformatf(
+              "%s: SHADOW %0d in a read set up in c + %0d, expected building", where, shadow, shows
+              ));
+      end
+    endtask
+
+    // Image for one chain and init for another, with a metrics export queued behind the
+    // image. The second job must not start while the first builds, and while the init
+    // builds ahead of the image the image command has not ended.
+    task order_two_chains(int image_chain, int init_chain, int offset);
+      gd_apb_item first_read, dma_read, irq_read, second_read;
+      bit [31:0] status;
+      longint d, c, w, start, export_done, first_building_until, second_building_from;
+      longint export_start;
+      bit init_first = offset <= LastInitFirst;
+      int first_chain = init_first ? init_chain : image_chain;
+      int second_chain = init_first ? image_chain : init_chain;
+      int count, beats_before, aw_before;
+      bit dma_seen_waiting;
+      string where = $sformatf("image %0d, init %0d at c + %0d", image_chain, init_chain, offset);
+      write(RegIrqStatus, 32'h2);
+      dma_count(count);
+      beats_before = r_cycles.size();
+      aw_before = aw_cycles.size();
+      d = vif.cycle + 60;
+      c = d + lead;
+      w = c + offset;
+      image_at(image_chain, d);
+      dma_command(MetricsAddr, 16 * Chains, 32'h3, export_done);
+      tell_model(image_chain, w, init_first);
+      init_at(init_chain, w);
+
+      first_building_until = -1;
+      second_building_from = -1;
+      start = vif.cycle;
+      do begin
+        read_item(chain_reg(first_chain, ChStatus), first_read);
+        if (first_read.rdata[7:6] == 2'd1) begin
+          first_building_until = first_read.setup_cycle;
+          if (init_first && dma_read != null) begin
+            if (dma_read.rdata[31:24] != 8'(count) || dma_read.rdata[2:0] != 3'd1
+                || !dma_read.rdata[8] || irq_read.rdata[IrqDmaDone])
+              report_error($sformatf(
+                           "%s: DMA_STATUS 0x%08h and IRQ_STATUS 0x%08h while the image waits behind the init, expected the image command running with the export behind it",
+                           where,
+                           dma_read.rdata,
+                           irq_read.rdata
+                           ));
+            dma_seen_waiting = 1;
+          end
+        end
+        if (init_first) begin
+          read_item(RegDmaStatus, dma_read);
+          read_item(RegIrqStatus, irq_read);
+        end
+        read_item(chain_reg(second_chain, ChStatus), second_read);
+        if (second_read.rdata[7:6] != 2'd0 && second_building_from < 0)
+          second_building_from = second_read.done_cycle;
+      end while (second_read.rdata[7:6] != 2'd2 && vif.cycle - start < 4 * build_cycles);
+
+      c = last_beat(beats_before);
+      export_start = aw_cycles.size() > aw_before ? aw_cycles[aw_before] : -1;
+      $display(
+          "%s: chain %0d built first, seen building up to %s, chain %0d from %s, export started in %s",
+          where, first_chain, after_beat(first_building_until, c), second_chain, after_beat(
+          second_building_from, c), after_beat(export_start, c));
+      if (first_building_until < 0)
+        report_error($sformatf("%s: chain %0d never seen building", where, first_chain));
+      if (second_read.rdata[7:6] != 2'd2)
+        report_error(
+            $sformatf(
+            "%s: chain %0d not built, CH_STATUS 0x%08h", where, second_chain, second_read.rdata));
+      if (second_building_from >= 0 && second_building_from <= first_building_until)
+        report_error($sformatf(
+                     "%s: chain %0d building by c + %0d while chain %0d still built in c + %0d",
+                     where,
+                     second_chain,
+                     second_building_from - c,
+                     first_chain,
+                     first_building_until - c
+                     ));
+      if (init_first && !dma_seen_waiting)
+        report_error($sformatf("%s: the image command was never seen waiting", where));
+      if (init_first && export_start >= 0 && export_start <= first_building_until)
+        report_error($sformatf(
+                     "%s: export behind the image started in c + %0d, while the init built ahead of the image",
+                     where,
+                     export_start - c
+                     ));
+
+      dma_wait(count + 2, status);
+      if (status[16]) report_error($sformatf("%s: DMA_STATUS 0x%08h, ERROR set", where, status));
+      read_expect(RegIrqStatus, 32'h2, 32'h2, $sformatf("%s: DMA_DONE", where));
+      wait_ready(image_chain);
+      wait_ready(init_chain);
+      swap_all();
+      check_status(image_chain, where);
+      check_status(init_chain, where);
+    endtask
+
+    // image and init for one chain: the later of the two in the order is built last and
+    // replaces the other's ready result
+    task order_one_chain(int chain, int offset);
+      bit [31:0] status;
+      longint d, c, w;
+      int count, beats_before;
+      bit init_first = offset <= LastInitFirst;
+      string where = $sformatf("image and init %0d at c + %0d", chain, offset);
+      read(chain_reg(chain, ChStatus), status);
+      if (status[22:20] == ResultSuperseded)
+        report_error($sformatf("%s: RESULT superseded before the trial", where));
+      dma_count(count);
+      beats_before = r_cycles.size();
+      d = vif.cycle + 60;
+      c = d + lead;
+      w = c + offset;
+      image_at(chain, d);
+      tell_model(chain, w, init_first);
+      init_at(chain, w);
+      env.wait_cycles(2 * build_cycles + 1000);
+      if (last_beat(beats_before) != c)
+        report_error($sformatf(
+                     "%s: last beat in cycle %0d, planned %0d", where, last_beat(beats_before), c));
+      dma_wait(count + 1, status);
+      wait_ready(chain);
+      read(chain_reg(chain, ChStatus), status);
+      if (status[22:20] != ResultSuperseded)
+        report_error(
+            $sformatf(
+            "%s: CH_STATUS 0x%08h, RESULT %0d, expected superseded", where, status, status[22:20]));
+      swap_all();
+      check_status(chain, where);
+
+      // on air: the input unchanged for the identity, halved for the image
+      begin
+        longint sent = vif.cycle + 20;
+        bit [31:0] seen;
+        env.source.inject(sent, chain, pack_iq(1800, -1400));
+        env.wait_cycles(Latency + 60);
+        seen = env.dac.history[sent+Latency][32*chain+:32];
+        if (seen != (init_first ? pack_iq(900, -700) : pack_iq(1800, -1400)))
+          report_error($sformatf(
+                       "%s: marker (1800, -1400) left as (%0d, %0d), expected the %s",
+                       where,
+                       sample_i(
+                           seen
+                       ),
+                       sample_q(
+                           seen
+                       ),
+                       set_name(
+                           init_first
+                       )
+                       ));
+      end
+    endtask
+
+    task run();
+      set_budget(400000);
+      bring_up();
+      start_watch();
+      env.source.kind = gd_tx_source::SrcZero;
+      dpd_on();
+      identity_all("identity swapped in");
+      half.identity();
+      half.coef_i[0] = 32'h0080_0000;
+      env.axi.write_image(ImageAddr, half.coef_i, half.coef_q);
+      for (int c = 0; c < Chains; c++) env.axi.mem[longint'(MetricsAddr>>4)+c] = '0;
+
+      // a bus without random waits, so that the last beat falls a fixed distance after DMA_CMD
+      env.axi.ready_percent = 100;
+      env.axi.min_latency   = 12;
+      env.axi.max_latency   = 12;
+      calibrate();
+
+      image_start();
+      order_two_chains(0, 1, LastInitFirst);
+      order_two_chains(0, 1, LastInitFirst + 1);
+      order_two_chains(1, 0, LastInitFirst);
+      order_two_chains(1, 0, LastInitFirst + 1);
+      order_one_chain(3, LastInitFirst);
+      order_one_chain(2, LastInitFirst + 1);
+      env.axi.ready_percent = 70;
+      env.axi.min_latency   = 1;
+      env.axi.max_latency   = 24;
+      check_latency("end");
+      finish_checks();
+    endtask
+  endclass
+
   function automatic gd_test gd_make_outcome_test(string name, gd_env env);
     case (name)
       "outcome_remute_rollback": begin
@@ -1516,6 +1908,10 @@ package gd_outcome_tests_pkg;
       end
       "outcome_strobe_at_swap": begin
         gd_outcome_strobe_at_swap test = new(env);
+        return test;
+      end
+      "outcome_image_init_order": begin
+        gd_outcome_image_init_order test = new(env);
         return test;
       end
       default: return null;
