@@ -1534,17 +1534,10 @@ package gd_outcome_tests_pkg;
     endtask
 
     task init_at(int chain, longint w);
-      gd_apb_item item = new;
-      item.write = 1;
-      item.addr = chain_reg(chain, ChCmd);
-      item.data = CmdInit;
-      item.strb = 4'hf;
-      item.start_cycle = w - 1;
-      env.apb.transfer(item);
-      if (item.slverr || item.done_cycle != w)
-        report_error(
-            $sformatf(
-            "chain %0d: INIT %s, wanted to complete in cycle %0d", chain, item.describe(), w));
+      longint done;
+      command_at(chain, CmdInit, w, done);
+      if (done != w)
+        report_error($sformatf("chain %0d: INIT done in %0d, wanted %0d", chain, done, w));
     endtask
 
     // names come from functions, because Verilator pads the shorter string of a conditional

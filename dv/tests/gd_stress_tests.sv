@@ -28,6 +28,19 @@ package gd_stress_tests_pkg;
       super.new(env, name);
     endfunction
 
+    // a CH_CMD write set up to complete in the cycle given
+    task command_at(int chain, bit [31:0] cmd, longint done_cycle, output longint done);
+      gd_apb_item item = new;
+      item.write = 1;
+      item.addr = chain_reg(chain, ChCmd);
+      item.data = cmd;
+      item.strb = 4'hf;
+      item.start_cycle = done_cycle - 1;
+      env.apb.transfer(item);
+      done = item.done_cycle;
+      if (item.slverr) report_error($sformatf("chain %0d: CH_CMD 0x%0h refused", chain, cmd));
+    endtask
+
     function void sample_ports();
       longint k = vif.cycle;
       for (int i = 0; i < Obs; i++) begin
@@ -1634,18 +1647,6 @@ package gd_stress_tests_pkg;
     function new(gd_env env);
       super.new(env, "meet_clear_rollback");
     endfunction
-
-    task command_at(int chain, bit [31:0] cmd, longint done_cycle, output longint done);
-      gd_apb_item item = new;
-      item.write = 1;
-      item.addr = chain_reg(chain, ChCmd);
-      item.data = cmd;
-      item.strb = 4'hf;
-      item.start_cycle = done_cycle - 1;
-      env.apb.transfer(item);
-      done = item.done_cycle;
-      if (item.slverr) report_error($sformatf("chain %0d: CH_CMD 0x%0h refused", chain, cmd));
-    endtask
 
     task expect_refused(int chain, bit refused, string where);
       bit [31:0] status;
