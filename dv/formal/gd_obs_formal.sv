@@ -101,7 +101,7 @@ module gd_obs_formal #(
   localparam logic [2:0] STATE_CAPTURE = 3'd3;
   localparam logic [2:0] STATE_TAIL = 3'd4;
 
-  wire  [      2:0] state = u_obs.state_reg;
+  wire [2:0] state = u_obs.state_reg;
 
   // held requests against the requests the ports show, with the pick, abort and overrange fault
   // that change them seen a cycle after the decision
@@ -110,10 +110,10 @@ module gd_obs_formal #(
   logic [COUNT-1:0] force_seen_reg;
   logic [COUNT-1:0] captured_seen_reg;
   logic [COUNT-1:0] faulted_last_reg;
-  logic             taken_flag_reg;
-  logic             taken_recheck_reg;
-  logic             taken_force_reg;
-  logic             class_recheck_reg;
+  logic taken_flag_reg;
+  logic taken_recheck_reg;
+  logic taken_force_reg;
+  logic class_recheck_reg;
   logic [COUNT-1:0] dropped;
   logic [COUNT-1:0] picked;
   logic [COUNT-1:0] flag_back;
@@ -125,15 +125,14 @@ module gd_obs_formal #(
   logic [COUNT-1:0] recheck_in;
   logic [COUNT-1:0] done_now;
 
-  wire              event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
-  wire  [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
-  wire  [COUNT-1:0] release_now = s_release[BASE+:COUNT];
-  wire  [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
-  wire              event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
+  wire event_local = int'(m_event_chain) >= BASE && int'(m_event_chain) < BASE + COUNT;
+  wire [COUNT-1:0] cancel_now = s_cancel[BASE+:COUNT];
+  wire [COUNT-1:0] release_now = s_release[BASE+:COUNT];
+  wire [COUNT-1:0] fault_rise = m_faulted[BASE+:COUNT] & ~faulted_last_reg;
+  wire event_cancel = event_local && cancel_now[int'(m_event_chain)-BASE];
 
   // a pick of class 1, the verdict recheck, as the ports and the request model show it
-  wire              pick_recheck = m_pick && event_local &&
-      recheck_seen_reg[int'(m_event_chain)-BASE];
+  wire pick_recheck = m_pick && event_local && recheck_seen_reg[int'(m_event_chain)-BASE];
 
   always_comb begin
     dropped = fault_rise;
@@ -877,8 +876,8 @@ module gd_obs_formal #(
       end
     end
 
-    wire verdict_watched = eligible[s_watch] && recheck_view[s_watch] && !lower_recheck;
-    wire verdict_other = m_pick && m_event_chain != 6'(BASE + int'(s_watch));
+    wire  verdict_watched = eligible[s_watch] && recheck_view[s_watch] && !lower_recheck;
+    wire  verdict_other = m_pick && m_event_chain != 6'(BASE + int'(s_watch));
 
     logic verdict_waiting_reg;
     logic verdict_early_reg;

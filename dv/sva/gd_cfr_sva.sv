@@ -44,7 +44,9 @@ module gd_cfr_sva #(
   assert property (@(posedge clk) disable iff (rst_n !== 1'b1) blackout |-> !overflow);
 
   a_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({claim, busy, overflow}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {claim, busy, overflow}
+  ));
 
   genvar alloc;
   generate

@@ -56,7 +56,9 @@ module gd_fifo_sva #(
   ));
 
   a_known :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown({s_ready, m_valid, level}));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {s_ready, m_valid, level}
+  ));
 
   c_full :
   cover property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(level) == DEPTH && pop);

@@ -158,9 +158,8 @@ module gd_tb_dut (
                  ));
 
   reset_quiet_a :
-  assert property (@(posedge tb_if.clk) !tb_if.rst_n |-> ##(ResetDelay + 1) ports_quiet)
-  else
-    report_error($sformatf("an output port is active %0d cycles into reset", ResetDelay + 1));
+  assert property (@(posedge tb_if.clk) !tb_if.rst_n |-> ##(ResetDelay+1) ports_quiet)
+  else report_error($sformatf("an output port is active %0d cycles into reset", ResetDelay + 1));
 
   aw_stable_a :
   assert property (held_until_ready(aw_waiting, tb_if.awvalid, aw_payload, aw_payload_q))

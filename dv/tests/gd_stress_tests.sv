@@ -908,7 +908,8 @@ package gd_stress_tests_pkg;
           if (!obs_enabled[i] || rise < start || vif.cycle - rise < Settle + 100) all_running = 0;
         end
       end while (!all_running && vif.cycle - start < 100000);
-      if (!all_running) report_error($sformatf("round %0d: no capture running on every input", round));
+      if (!all_running)
+        report_error($sformatf("round %0d: no capture running on every input", round));
     endtask
 
     task reset_mid_traffic(int round);
@@ -930,8 +931,9 @@ package gd_stress_tests_pkg;
       env.axi.min_latency = $urandom_range(20, 40);
       env.axi.max_latency = env.axi.min_latency + $urandom_range(0, 40);
       dma_command(addr, 320, {18'd0, 6'($urandom_range(0, Chains - 1)), 6'd0, 2'd1}, done_cycle);
-      while ((count_after(ar_cycles, done_cycle) == 0 || env.axi.read_queue.size() == 0) &&
-             vif.cycle - done_cycle < 2000)
+      while ((count_after(
+          ar_cycles, done_cycle
+      ) == 0 || env.axi.read_queue.size() == 0) && vif.cycle - done_cycle < 2000)
         env.wait_cycles(1);
 
       // The strobe that applies the commit falls from three cycles before the reset to two after
@@ -952,16 +954,23 @@ package gd_stress_tests_pkg;
       gd_model_obs_running(0);
 
       if (reset_cycles.size() != resets_before + 1) begin
-        report_error($sformatf("round %0d: %0d cycles of reset, expected one", round,
-                               reset_cycles.size() - resets_before));
+        report_error($sformatf(
+                     "round %0d: %0d cycles of reset, expected one",
+                     round,
+                     reset_cycles.size() - resets_before
+                     ));
         return;
       end
       reset_cycle = reset_cycles[resets_before];
       $display("round %0d: reset in cycle %0d, APB phase %0d, strobe at offset %0d", round,
                reset_cycle, apb_phase, strobe_offset);
       if (item.setup_cycle != reset_cycle + 1)
-        report_error($sformatf("round %0d: first access set up in cycle %0d, expected %0d", round,
-                               item.setup_cycle, reset_cycle + 1));
+        report_error($sformatf(
+                     "round %0d: first access set up in cycle %0d, expected %0d",
+                     round,
+                     item.setup_cycle,
+                     reset_cycle + 1
+                     ));
       if (item.slverr || item.rdata != 32'h4744_0001 ||
           item.done_cycle != item.setup_cycle + 1 + ResetDelay)
         report_error($sformatf("round %0d: first access after reset: %s", round, item.describe()));
@@ -970,11 +979,25 @@ package gd_stress_tests_pkg;
       // new switch
       for (int i = 0; i < Obs; i++)
         if (last_of(obs_fall[i]) != reset_cycle + ResetDelay + 1)
-          report_error($sformatf("round %0d: switch %0d fell in cycle %0d, expected %0d", round, i,
-                                 last_of(obs_fall[i]), reset_cycle + ResetDelay + 1));
+          report_error($sformatf(
+                       "round %0d: switch %0d fell in cycle %0d, expected %0d",
+                       round,
+                       i,
+                       last_of(
+                           obs_fall[i]
+                       ),
+                       reset_cycle + ResetDelay + 1
+                       ));
       env.wait_cycles(500);
-      if (count_after(ar_cycles, reset_cycle) + count_after(r_cycles, reset_cycle) +
-          count_after(aw_cycles, reset_cycle) + count_after(w_cycles, reset_cycle) != 0)
+      if (count_after(
+              ar_cycles, reset_cycle
+          ) + count_after(
+              r_cycles, reset_cycle
+          ) + count_after(
+              aw_cycles, reset_cycle
+          ) + count_after(
+              w_cycles, reset_cycle
+          ) != 0)
         report_error($sformatf("round %0d: bus traffic after the reset", round));
       for (int i = 0; i < Obs; i++)
         if (last_of(obs_rise[i]) > reset_cycle)
@@ -1221,7 +1244,8 @@ package gd_stress_tests_pkg;
         longint last_response, t0;
         int chain;
         int falls = obs_fall[second].size();
-        while (obs_fall[second].size() == falls && vif.cycle < vif.budget - 100000) env.wait_cycles(1);
+        while (obs_fall[second].size() == falls && vif.cycle < vif.budget - 100000)
+        env.wait_cycles(1);
         exporter.obs_fall  = obs_fall;
         exporter.obs_chain = obs_chain;
         exporter.b_cycles  = b_cycles;
@@ -1652,13 +1676,10 @@ package gd_stress_tests_pkg;
       bit [31:0] status;
       status_of(chain, status);
       if (status[18] != refused)
-        report_error($sformatf(
-                     "%s: chain %0d CH_STATUS 0x%08h, RB_REFUSED %0b expected",
-                     where,
-                     chain,
-                     status,
-                     refused
-                     ));
+        report_error(
+            $sformatf(
+            "%s: chain %0d CH_STATUS 0x%08h, RB_REFUSED %0b expected", where, chain, status, refused
+            ));
     endtask
 
     // Last-good is invalid, so every rollback is refused. The clear acts once the refusal of
@@ -1678,11 +1699,15 @@ package gd_stress_tests_pkg;
         command_at(chain, CmdRollback, base, second_done);
         command_at(chain, CmdRollback | CmdClearFault, base + offset, clear_done);
       end
-      where = $sformatf("%s %0d cycles %s the clear", offset == 0 ? "rollback" : "second rollback",
-                        offset, clear_first ? "after" : "before");
+      where = $sformatf(
+          "%s %0d cycles %s the clear",
+          offset == 0 ? "rollback" : "second rollback",
+          offset,
+          clear_first ? "after" : "before"
+      );
       if ((clear_first ? second_done - clear_done : clear_done - second_done) != offset)
-        report_error($sformatf("%s: writes completed in cycles %0d and %0d", where, clear_done,
-                               second_done));
+        report_error($sformatf(
+                     "%s: writes completed in cycles %0d and %0d", where, clear_done, second_done));
       env.wait_cycles(Gap);
       expect_refused(chain, clear_first && offset > 0, where);
       check_status(chain, where);
@@ -1698,12 +1723,12 @@ package gd_stress_tests_pkg;
       env.source.kind = gd_tx_source::SrcRandom;
       env.wait_cycles(200);
       for (int order = 0; order < 2; order++)
-      for (int offset = 0; offset <= MaxOffset; offset++) begin
-        // two writes of one port complete at least two cycles apart
-        if (offset == 1 || (offset == 0 && order == 1)) continue;
-        for (int c = 0; c < Chains; c++) trial(c, order == 1, offset);
-        trials++;
-      end
+        for (int offset = 0; offset <= MaxOffset; offset++) begin
+          // two writes of one port complete at least two cycles apart
+          if (offset == 1 || (offset == 0 && order == 1)) continue;
+          for (int c = 0; c < Chains; c++) trial(c, order == 1, offset);
+          trials++;
+        end
       $display("%0d orders and offsets on %0d chains", trials, Chains);
       finish_checks();
     endtask

@@ -1034,7 +1034,7 @@ module tb_gd_bank;
     expect_table(0, 2, 1, 3'b101, 0, EMPTY, 1, 18);
     nxt.build_start = 1'b1;
     nxt.build_check = 1'b1;
-    nxt.build_gen = 8'd18;
+    nxt.build_gen   = 8'd18;
     tick();
     tick();
     tick();
