@@ -1790,7 +1790,8 @@ cannot be taken for the chain's own.
        ``FAULT`` 0 and 1 in the two reads, no ``FAULT`` from a chain muted
        already, a clear up to ``t + 1`` followed by the mute of ``t + 4``
        with ``FAULT`` and a later one leaving the chain unmuted, every output
-       and read against the model
+       and read against the model, and a clip counted by the model in each
+       slot that a timed strobe over the clip limit closes
    * - ``guard_power_limit_edges``, ``guard_power_limit_edges_obs2``
      - ``guard_fault_edges`` with ``GUARD_PWR_LIMIT`` written in ``t`` to
        ``t + 3``, muting every chain

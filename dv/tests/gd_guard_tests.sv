@@ -403,13 +403,14 @@ package gd_guard_tests_pkg;
     endtask
   endclass
 
-  // Chain 0 clips in every slot in DPD bypass, so it is never on probation and the limits
-  // alone decide its mute. GUARD_CLIP_LIMIT written in t, t + 1 and t + 2 around a strobe in
+  // Chain 0 runs in DPD bypass, so it is never on probation and the limits alone decide its
+  // mute. GUARD_CLIP_LIMIT written in t, t + 1 and t + 2 around a strobe in
   // cycle t, IRQ_STATUS read set up in t + 5 and t + 6, a strobe over the limit of a chain muted
   // already after a W1C of FAULT, and CH_CMD.CLEAR_FAULT completing from t - 2 to t + 4 while
   // the chain is muted. +LIMIT=power runs the limit writes of GUARD_PWR_LIMIT alone, which
   // mute every chain, and +LIMIT=sat those of GUARD_SAT_LIMIT alone, with a gain of 2 on chain
-  // 0. The testbench compares every output and read with the model.
+  // 0. The testbench compares every output and read with the model, and the slot closed by
+  // each timed strobe over the clip limit must hold a clip in the model.
   class gd_guard_fault_edges extends gd_guard_test;
     localparam int MuteDelay = 4;
     localparam int FaultDelay = 6;
@@ -473,6 +474,17 @@ package gd_guard_tests_pkg;
 
     task wait_until(longint cycle);
       while (vif.cycle < cycle) @(negedge vif.clk);
+    endtask
+
+    task expect_clipped(string where);
+      if (gd_model_guard_count(0, SlotClip) == 0)
+        report_error({where, ": the clip count of chain 0 is zero in the slot"});
+    endtask
+
+    // The slot that a timed strobe closes must clip, and one of the peaky source as short as
+    // the wait after mute_now need not, so it is made as long as in fault_timing.
+    task long_slot();
+      env.wait_cycles(300);
     endtask
 
     // every mute cleared, FAULT cleared and the slot counts of the clear limits in place
@@ -552,6 +564,7 @@ package gd_guard_tests_pkg;
         fault_read_at(strobe + setup_offset, setup_offset >= FaultDelay, where);
       join
       wait_until(strobe + 30);
+      expect_clipped(where);
       expect_output(0, strobe + MuteDelay + 1, strobe + 30, where);
       restore();
     endtask
@@ -561,9 +574,11 @@ package gd_guard_tests_pkg;
       string  where = "strobe over the limit, muted already";
       longint strobe;
       mute_now(0);
+      long_slot();
       strobe = vif.cycle + 40;
       strobe_at(strobe);
       wait_until(strobe + 30);
+      expect_clipped(where);
       fault_read_at(vif.cycle + 2, 0, where);
       expect_output(0, strobe - 30, strobe + 30, where);
       check_fault_registers(where);
@@ -578,6 +593,7 @@ package gd_guard_tests_pkg;
       bit served = offset <= LastServed;
       longint strobe, written;
       mute_now(0);
+      long_slot();
       strobe  = vif.cycle + 40;
       written = strobe + offset;
       fork
@@ -585,6 +601,7 @@ package gd_guard_tests_pkg;
         write_at(chain_reg(0, ChCmd), CmdClearFault, written);
       join
       wait_until(strobe + 40);
+      expect_clipped(where);
       expect_output(0, strobe - 30, written + 2, {where, ", before the clear"});
       if (served) begin
         expect_output(1, written + 3, strobe + MuteDelay, {where, ", between the clear and the mute"
