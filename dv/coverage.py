@@ -16,7 +16,10 @@ from run_tests import read_names, read_seconds, read_tests, run_child, source_si
 
 COMPILE_PREFIXES = ("+define+", "+incdir+", "-G")
 TOP_FOLDER = "dv/tests/"
-SHORT_RUN = 30
+# CPU seconds per seed in the simulator. Above about 5 s an unoptimized run costs more than its
+# faster compile saves: obs_sched_n64 takes 26.8 s there, and in Verilator 967 s unoptimized
+# against 160 s at -O1.
+SHORT_RUN = 5
 FINISH_LINE = re.compile(r"^- .*: Verilog \$finish$")
 
 # the requirements' corner cases, each a bin that must be hit over the whole test list
@@ -121,8 +124,8 @@ def plan(tests, arguments, last):
 
 
 def short_runs(build, hint):
-    """Whether every run of a build took under SHORT_RUN seconds in the simulator, so that its
-    compile is most of its time. A test with no hint counts as long."""
+    """Whether every run of a build took under SHORT_RUN CPU seconds in the simulator, so that
+    its compile is most of its time. A test with no hint counts as long."""
     if build["filelist"].startswith(TOP_FOLDER):
         return False
     seconds = [hint.get((test["name"], test["seeds"][0])) for test in build["tests"]]
