@@ -1493,28 +1493,19 @@ package gd_outcome_tests_pkg;
     endtask
 
     task read_at(bit [15:0] addr, longint setup, output gd_apb_item item);
-      item = new;
-      item.write = 0;
-      item.addr = addr;
-      item.start_cycle = setup;
-      env.apb.transfer(item);
+      transfer_at(0, addr, 0, setup, item);
     endtask
 
     task read_item(bit [15:0] addr, output gd_apb_item item);
-      read_at(addr, -1, item);
+      transfer_at(0, addr, 0, -1, item);
     endtask
 
     // image command with its DMA_CMD write completing in the cycle given
     task image_at(int chain, longint done_cycle);
-      gd_apb_item item = new;
+      gd_apb_item item;
       write(RegDmaAddr, ImageAddr);
       write(RegDmaLen, 320);
-      item.write = 1;
-      item.addr = RegDmaCmd;
-      item.data = image_cmd(chain);
-      item.strb = 4'hf;
-      item.start_cycle = done_cycle - 1;
-      env.apb.transfer(item);
+      transfer_at(1, RegDmaCmd, image_cmd(chain), done_cycle - 1, item);
       if (item.slverr || item.done_cycle != done_cycle)
         report_error(
             $sformatf(

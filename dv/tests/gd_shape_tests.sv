@@ -17,25 +17,12 @@ package gd_shape_tests_pkg;
       return offset + 16'(CarStride * carrier);
     endfunction
 
-    // one transfer set up in the cycle given, or at once for a negative cycle
-    task transfer_at(bit write, bit [15:0] addr, bit [31:0] data, longint setup,
-                     output longint done, output bit slverr, output bit [31:0] rdata);
-      gd_apb_item item = new;
-      item.write = write;
-      item.addr = addr;
-      item.data = data;
-      item.strb = 4'hf;
-      item.start_cycle = setup;
-      env.apb.transfer(item);
-      done   = item.done_cycle;
-      slverr = item.slverr;
-      rdata  = item.rdata;
-    endtask
-
     task write_at(bit [15:0] addr, bit [31:0] data, longint setup, output longint done,
                   output bit slverr);
-      bit [31:0] rdata;
-      transfer_at(1, addr, data, setup, done, slverr, rdata);
+      gd_apb_item item;
+      transfer_at(1, addr, data, setup, item);
+      done   = item.done_cycle;
+      slverr = item.slverr;
     endtask
 
     task commit_at(longint setup, output longint done);
@@ -339,9 +326,12 @@ package gd_shape_tests_pkg;
       longint w, done;
       bit slverr;
       bit [31:0] status;
+      gd_apb_item item;
       write_at(car_reg($urandom_range(0, Carriers - 1), RegCarFreq), $urandom, -1, w, slverr);
       foreach (StaleReads[n]) begin
-        transfer_at(0, RegCommitStatus, 0, w + StaleReads[n] - 1, done, slverr, status);
+        transfer_at(0, RegCommitStatus, 0, w + StaleReads[n] - 1, item);
+        done   = item.done_cycle;
+        status = item.rdata;
         if (status[CommitStale] != (StaleReads[n] <= SynthCycles))
           report_error($sformatf(
                        "PULSE_STALE %0d in cycle w + %0d after a write in cycle w",

@@ -30,13 +30,8 @@ package gd_stress_tests_pkg;
 
     // a CH_CMD write set up to complete in the cycle given
     task command_at(int chain, bit [31:0] cmd, longint done_cycle, output longint done);
-      gd_apb_item item = new;
-      item.write = 1;
-      item.addr = chain_reg(chain, ChCmd);
-      item.data = cmd;
-      item.strb = 4'hf;
-      item.start_cycle = done_cycle - 1;
-      env.apb.transfer(item);
+      gd_apb_item item;
+      transfer_at(1, chain_reg(chain, ChCmd), cmd, done_cycle - 1, item);
       done = item.done_cycle;
       if (item.slverr) report_error($sformatf("chain %0d: CH_CMD 0x%0h refused", chain, cmd));
     endtask

@@ -159,6 +159,18 @@ package gd_top_tests_pkg;
       env.read(addr, data, slverr);
     endtask
 
+    // one transfer set up in the cycle given, or at once for a negative cycle
+    task transfer_at(bit write, bit [15:0] addr, bit [31:0] data, longint setup,
+                     output gd_apb_item item);
+      item = new;
+      item.write = write;
+      item.addr = addr;
+      item.data = data;
+      item.strb = 4'hf;
+      item.start_cycle = setup;
+      env.apb.transfer(item);
+    endtask
+
     task read_expect(bit [15:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
       bit [31:0] data;
       bit slverr;
