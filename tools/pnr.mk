@@ -1,7 +1,7 @@
 LAYPNR  ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 
-# layout of the 4-chain builds: the units as blocks, smallest first, then the top part
+# layout of the 4-chain builds: the units as blocks, listed smallest first, then the glue parts
 PNR_CHAINS   ?= 4
 PNR_VARIANTS ?= obs1 obs2
 PNR_UNITS    ?= gd_obs gd_cap gd_regs gd_cfr_shape gd_guard gd_bank gd_lutb gd_dma gd_act gd_cfr gd_temp \
@@ -57,16 +57,74 @@ pnr_shared = $(if $(PNR_UNITS_$(2)),$(filter-out $(PNR_UNITS_$(2)) $(PNR_GLUE_UN
 # the shell when the recipe runs
 pnr_report = $(PYTHON) syn/layout_report.py $(foreach v,$(PNR_VARIANTS),$(1)/$(v)/*/flow)
 
-# $(call pnr_all,WORK): every unit of every variant, then the figures; fails if any step
-# or any figure failed
-pnr_all = failed=; \
-	$(foreach variant,$(PNR_VARIANTS), \
-	  for unit in $(or $(PNR_UNITS_$(variant)),$(PNR_UNITS)) $(PNR_GLUE_UNITS); do \
-	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-unit PNR_WORK=$(1) \
-	      PNR_UNIT=$$unit PNR_VARIANT=$(variant) || failed="$$failed $(variant)/$$unit"; \
-	  done;) \
-	$(call pnr_report,$(1)) || failed="$$failed figures"; \
+# $(call pnr_units,VARIANT): every unit that make pnr lays out in one build
+pnr_units = $(or $(PNR_UNITS_$(1)),$(PNR_UNITS)) $(PNR_GLUE_UNITS)
+
+# $(call pnr_expected,WORK): figures of every unit that make pnr lays out, so that a unit
+# with no folder is reported as unreadable
+pnr_expected = $(PYTHON) syn/layout_report.py \
+	$(foreach v,$(PNR_VARIANTS),$(patsubst %,$(1)/$(v)/%/flow,$(call pnr_units,$(v))))
+
+# units at once, each with PNR_CORES threads
+PNR_JOBS ?= $(shell jobs=$$(($$(nproc) / $(PNR_CORES))); echo $$((jobs > 1 ? jobs : 1)))
+
+# blocks that take longest, started first
+PNR_LONGEST ?= gd_align gd_solve_chol gd_cfr
+
+# $(call pnr_all,WORK): every unit of every variant, independent units side by side, then
+# the figures; fails if any step or any figure failed. The leading + makes make -n print the
+# commands of the graph instead of this line alone.
+pnr_all = +$(MAKE) --no-print-directory -j$(PNR_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	pnr-all PNR_WORK=$(1)
+
+# graph of make pnr
+ifneq ($(filter pnr-all,$(MAKECMDGOALS)),)
+
+PNR_STATUS = $(PNR_WORK)/status
+
+pnr_reverse = $(if $(1),$(call pnr_reverse,$(wordlist 2,$(words $(1)),$(1))) $(firstword $(1)))
+
+# $(call pnr_longest_first,UNITS): PNR_LONGEST, then the rest largest first
+pnr_longest_first = $(foreach unit,$(PNR_LONGEST) \
+	$(call pnr_reverse,$(filter-out $(PNR_LONGEST),$(1))),$(filter $(unit),$(1)))
+
+# Make starts the units in this order as job slots free up. A glue part is taken up once
+# its blocks are done, on the next pass over the list.
+pnr_order = $(foreach v,$(PNR_VARIANTS), \
+	  $(addprefix $(v)/,$(call pnr_longest_first,$(or $(PNR_UNITS_$(v)),$(PNR_UNITS))))) \
+	$(foreach unit,$(PNR_GLUE_UNITS),$(foreach v,$(PNR_VARIANTS),$(v)/$(unit)))
+
+# $(call pnr_after,UNIT,VARIANT): the units laid out in this run whose abstracts UNIT places;
+# shared blocks of the base build count only when that build is laid out too
+pnr_after = $(addprefix $(2)/,$(filter $(call pnr_units,$(2)), \
+	  $(filter-out $(call pnr_shared,$(1),$(2)),$(call pnr_blocks,$(1),$(2))))) \
+	$(if $(filter $(PNR_BASE_VARIANT),$(PNR_VARIANTS)),$(addprefix $(PNR_BASE_VARIANT)/, \
+	  $(filter $(call pnr_units,$(PNR_BASE_VARIANT)),$(call pnr_shared,$(1),$(2)))))
+
+# A unit that fails still writes its status file, so that the parts above it are attempted
+# and fail on their own. MAKEFLAGS is cleared to keep the flow's own make out of the job
+# slots of this one.
+define pnr_unit_rule
+$(PNR_STATUS)/$(1)/$(2): $(addprefix $(PNR_STATUS)/,$(call pnr_after,$(2),$(1)))
+	@mkdir -p $$(@D)
+	@if MAKEFLAGS= $$(call pnr_unit,$(PNR_WORK),$(2),$(1)); \
+	then echo ok > $$@; else echo failed > $$@; fi
+endef
+
+$(foreach v,$(PNR_VARIANTS),$(foreach unit,$(call pnr_units,$(v)), \
+	$(eval $(call pnr_unit_rule,$(v),$(unit)))))
+
+.PHONY: pnr-all $(pnr_order:%=$(PNR_STATUS)/%)
+
+pnr-all: $(pnr_order:%=$(PNR_STATUS)/%)
+	@failed=; \
+	for unit in $(pnr_order); do \
+	  [ "$$(cat $(PNR_STATUS)/$$unit 2>/dev/null)" = ok ] || failed="$$failed $$unit"; \
+	done; \
+	$(call pnr_expected,$(PNR_WORK)) || failed="$$failed figures"; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+endif
 
 # gate-level runs of a netlist of gd_top (make synth NUM_CHAINS=4 writes the default one)
 GATE_NETLIST ?= $(BUILD)/synth/gd_top_obs1.v
