@@ -31,7 +31,7 @@ help:
 	@echo "make pnr       layout at 4 chains: each unit as a block (the two-input build only those that"
 	@echo "               differ), then the glue parts of each build over their abstracts, equivalence"
 	@echo "               of each routed netlist with its RTL, then the figures; outside CI, work in"
-	@echo "               $(PNR_WORK)"
+	@echo "               $(PNR_WORK), PNR_JOBS=$(PNR_JOBS) units at once of PNR_CORES=$(PNR_CORES) cores each"
 	@echo "make pnr-unit  one unit: PNR_UNIT=gd_regs PNR_VARIANT=obs1 [PNR_STEPS=synth layout equiv]"
 	@echo "make pnr-report  figures of the units laid out so far"
 	@echo "make gate-sim  reset check from X and one top-level test on the 4-chain netlist of make synth"
