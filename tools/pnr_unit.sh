@@ -157,14 +157,21 @@ run_equiv() {
   return "$status"
 }
 
+# Each step runs in a subshell that stops at its first failing command. Called on the left of
+# || it would run with errexit off and pass whenever its last command does.
 for step in "$@"; do
   start=$(date +%s)
   status=0
   case $step in
-    synth) run_synth || status=$? ;;
-    layout) run_layout || status=$? ;;
-    abstract) run_abstract || status=$? ;;
-    equiv) run_equiv || status=$? ;;
+    synth | layout | abstract | equiv)
+      set +e
+      (
+        set -e
+        "run_$step"
+      )
+      status=$?
+      set -e
+      ;;
     *)
       echo "$0: unknown step $step" >&2
       exit 2
