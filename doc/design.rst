@@ -1100,17 +1100,84 @@ comparing. The 45-bit sum of the coefficient and the step is split at bit
 Layout
 ------
 
-The 4-chain build is laid out in three levels from one configuration and one
-set of constraints (``syn/config.mk``, ``syn/gd_layout.sdc``). Every unit of
-``gd_top`` is laid out whole as a block, and its layout also writes the unit's
-abstract (LEF and timing models at WC and BC). ``gd_solve`` is laid out as a
-part over the abstracts of the solver blocks, and ``gd_top`` as a part over
-the abstracts of the other units and of ``gd_solve``. The glue modules of each
-part are flattened into it (``tools/README.rst`` lists them). ``gd_cfr``, ``gd_act`` and ``gd_bank`` are placed
-four times each in ``gd_top``. The solver lanes take their two operands from
-``gd_solve_lanes``, which picks them for each lane from the column broadcast
-of its group, so all 128 lanes are one module without parameters of their own
-and one layout of ``gd_solve_lane`` is placed 128 times.
+The 4-chain build is laid out in blocks and parts from one configuration and
+one set of constraints (``syn/config.mk``, ``syn/gd_layout.sdc``). A block is
+one unit, synthesized alone and laid out whole, and its layout also writes the
+unit's abstract (LEF and timing models at WC and BC). A part is synthesized
+with its blocks as black boxes and laid out over their abstracts.
+``gd_solve`` is a part over the solver blocks, and ``gd_top`` a part over the
+other blocks and the abstract of ``gd_solve``. Every module inside a part
+that is not one of its blocks is flattened into the glue of the part, the
+reset stages and delay lines of the library included.
+
+The two-input build lays out again only ``gd_regs``, ``gd_guard``,
+``gd_dma``, ``gd_temp`` and ``gd_solve_arb``, whose RTL depends on the number
+of observation inputs, and its two parts. Its parts place the one-input
+layouts of every other block. ``gd_obs`` is not a block of the two-input
+build. Its two instances differ in ``BASE`` and ``COUNT``, and a part places a
+block without parameters, so one layout cannot serve both and they are
+flattened into ``gd_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - One-input build
+     - Two-input build
+   * - ``gd_cfr``, ``gd_act``, ``gd_bank``
+     - block, four times in ``gd_top``
+     - one-input block, four times in ``gd_top``
+   * - ``gd_cap``, ``gd_align``
+     - block in ``gd_top``
+     - one-input block, twice in ``gd_top``
+   * - ``gd_lutb``
+     - block in ``gd_top``
+     - one-input block in ``gd_top``
+   * - ``gd_obs``
+     - block in ``gd_top``
+     - flattened into ``gd_top``, twice
+   * - ``gd_regs``, ``gd_guard``, ``gd_dma``, ``gd_temp``
+     - block in ``gd_top``
+     - block of its own in ``gd_top``
+   * - ``gd_cfr_shape``
+     - block laid out alone, flattened into ``gd_top``
+     - flattened into ``gd_top``
+   * - ``gd_solve_arb``
+     - block in ``gd_solve``
+     - block of its own in ``gd_solve``
+   * - ``gd_solve_basis``, ``gd_solve_store``, ``gd_solve_prep``,
+       ``gd_solve_chol``, ``gd_solve_update``, ``gd_solve_coef``
+     - block in ``gd_solve``
+     - one-input block in ``gd_solve``
+   * - ``gd_solve_lane``
+     - block, 128 times in ``gd_solve``
+     - one-input block, 128 times in ``gd_solve``
+   * - ``gd_solve_lanes``
+     - flattened into ``gd_solve``
+     - flattened into ``gd_solve``
+   * - ``gd_solve``
+     - part, in ``gd_top``
+     - part of its own, in ``gd_top``
+   * - ``gd_top_array``, ``gd_top_loop``, ``gd_top_update``,
+       ``gd_top_control``, ``gd_top_cancel``, ``gd_top_capmux``,
+       ``gd_cfr_pulse``
+     - flattened into ``gd_top``
+     - flattened into ``gd_top``
+   * - ``gd_top``
+     - part
+     - part of its own
+
+``gd_cfr_shape`` is laid out as a block of the one-input build, but no part
+places it, because it is not one of the blocks of ``gd_top``. Its logic is
+synthesized and laid out with the glue of ``gd_top`` in both builds. Its own
+layout also routes up to M7, the platform's top layer, where the blocks of a
+part stop at M6 (Routing of the parts), so its abstract could not be placed
+in ``gd_top`` as it is.
+
+The solver lanes take their two operands from ``gd_solve_lanes``, which picks
+them for each lane from the column broadcast of its group, so all 128 lanes
+are one module without parameters of their own and one layout of
+``gd_solve_lane`` is placed 128 times.
 
 Port timing
 ~~~~~~~~~~~
@@ -1138,9 +1205,14 @@ their own, so most registers of its glue are clocked about that late.
 Routing of the parts
 ~~~~~~~~~~~~~~~~~~~~
 
+The blocks route no higher than M6 (``GD_BLOCK_UNITS`` in
+``syn/config.mk``), because the grid of a part drops M7 stripes onto the M6
+supply pins of each block (``syn/gd_blocks_pdn.tcl``). With M7 in use inside
+a block, its abstract covers M7 and the grid of the part cannot be built.
+
 Both parts route up to M8 (``MAX_ROUTING_LAYER``). ``gd_solve`` needs M7 and
 M8 for the operand and broadcast nets over the lanes, and its M8 stripes are
-the supply pins of its abstract. In ``gd_top`` the nets between ``gd_cfr`` and
+the supply pins of its abstract, which ``gd_top`` reaches from M9. In ``gd_top`` the nets between ``gd_cfr`` and
 ``gd_act`` cross the 40 um channels east to west over blocks that cover M6,
 and M8 adds a horizontal layer over the blocks below the M9 stripes.
 
@@ -1224,8 +1296,7 @@ between them. ``gd_obs`` sits on the edge of ``gd_cap`` that carries its pins,
 because the free flag of ``gd_cap`` passes through ``gd_obs`` into the start
 input of ``gd_cap`` with no register.
 
-In the two-input build ``gd_obs`` is flattened into ``gd_top``
-(``tools/README.rst``), ``gd_cap`` and ``gd_align`` are placed twice, and the
+In the two-input build ``gd_obs`` is flattened into ``gd_top``, ``gd_cap`` and ``gd_align`` are placed twice, and the
 die is 379 um wider than that of the one-input build.
 
 The pins are placed by the flow within the regions of ``syn/gd_top_pins.tcl``
