@@ -1145,10 +1145,18 @@ the supply pins of its abstract. In ``gd_top`` the nets between ``gd_cfr`` and
 and M8 adds a horizontal layer over the blocks below the M9 stripes.
 
 Detailed routing can leave minimum-step violations where an M8 wire jogs
-across the tracks into a via. In both parts the nets that detailed routing
-reports with violations are therefore torn up and routed again once
-(``syn/gd_route_repair.tcl``), if there are at most 20 of them. Global routing
-of ``gd_solve`` also keeps half of M8 free (``syn/gd_solve_fastroute.tcl``).
+across the tracks into a via, and corner and end-of-line spacing violations
+on M7 beside them. In both parts a route repair follows detailed routing
+(``syn/gd_route_repair.tcl``). In each round it reads the violations of the
+router report, tears up every net that the report names and every net with
+wire within 1 um of a violation on the same or a neighbouring layer, updates
+global routing of these nets incrementally and runs detailed routing again
+with the options of the flow, which writes the report anew. Nets torn up
+alone came back onto the same spot, because the wires that crowd them stay.
+The repair stops when the report is clean, after 4 rounds, or when more than
+500 nets are named. It logs the counts of each round, and the router figure
+of the layout is taken from the report it leaves. Global routing of
+``gd_solve`` also keeps half of M8 free (``syn/gd_solve_fastroute.tcl``).
 
 ``gd_solve`` repairs hold with a margin of 60 ps (``HOLD_SLACK_MARGIN``). The
 lanes of a chain pass their sums from one block to the next with no cell

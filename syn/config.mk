@@ -143,9 +143,10 @@ export PWR_NETS_VOLTAGES =
 export GND_NETS_VOLTAGES =
 endif
 
-# Detailed routing of gd_solve left two minimum-step violations on one M8 net over the lanes in
-# each of two runs, at an M8 jog across the tracks into a via. The nets named in its report are
-# torn up and routed again once (syn/gd_route_repair.tcl).
+# Detailed routing leaves minimum-step violations at M8 jogs across the tracks into a via (two
+# on one net over the lanes of gd_solve, 194 of 209 in gd_top). syn/gd_route_repair.tcl tears up
+# the nets named in the report together with every net within 1 um of a violation on the same or
+# a neighbouring layer, and routes them again, up to 4 rounds while at most 500 nets are named.
 ifneq ($(filter $(GD_UNIT),gd_solve gd_top),)
 export POST_DETAIL_ROUTE_TCL = $(GD_HOME)/syn/gd_route_repair.tcl
 endif
