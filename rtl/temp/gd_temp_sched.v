@@ -209,6 +209,51 @@ module gd_temp_sched #(
     end
   end
 
+  // value a reading replaces
+  reg              reading_hit;
+  reg [TEMP_W-1:0] reading_old;
+
+  always @(*) begin
+    reading_hit = 1'b0;
+    reading_old = TEMP_NONE;
+    for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
+      if (s_temp_chain == chain_index[CHAIN_W-1:0]) begin
+        reading_hit = s_temp_valid && s_temp_value != TEMP_NONE;
+        reading_old = temp_reg[chain_index*TEMP_W+:TEMP_W];
+      end
+    end
+  end
+
+  // the capture start arrives one cycle after the capture started, so a reading of that chain
+  // in the start cycle has already replaced T and the value it replaced is recorded instead
+  reg               replaced_valid_reg;
+  reg [CHAIN_W-1:0] replaced_chain_reg;
+  reg [ TEMP_W-1:0] replaced_temp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replaced_valid_reg <= 1'b0;
+      replaced_chain_reg <= {CHAIN_W{1'b0}};
+      replaced_temp_reg  <= TEMP_NONE;
+    end else begin
+      replaced_valid_reg <= reading_hit;
+      if (reading_hit) begin
+        replaced_chain_reg <= s_temp_chain;
+        replaced_temp_reg  <= reading_old;
+      end
+    end
+  end
+
+  reg [TEMP_W*NUM_CHAINS-1:0] start_temp;
+
+  always @(*) begin
+    for (chain_index = 0; chain_index < NUM_CHAINS; chain_index = chain_index + 1) begin
+      start_temp[chain_index*TEMP_W+:TEMP_W] =
+          (replaced_valid_reg && replaced_chain_reg == chain_index[CHAIN_W-1:0]) ?
+          replaced_temp_reg : temp_reg[chain_index*TEMP_W+:TEMP_W];
+    end
+  end
+
   // per-chain records
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +280,7 @@ module gd_temp_sched #(
         for (obs_index = 0; obs_index < NUM_OBS; obs_index = obs_index + 1) begin
           if (s_cap_start[obs_index] &&
               s_cap_chain[obs_index*CHAIN_W+:CHAIN_W] == chain_index[CHAIN_W-1:0]) begin
-            cap_temp_reg[chain_index*TEMP_W+:TEMP_W] <= temp_reg[chain_index*TEMP_W+:TEMP_W];
+            cap_temp_reg[chain_index*TEMP_W+:TEMP_W] <= start_temp[chain_index*TEMP_W+:TEMP_W];
           end
         end
         tset_reg[chain_index*TEMP_W+:TEMP_W] <= s_ch_active_valid[chain_index] ?

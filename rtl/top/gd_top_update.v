@@ -363,6 +363,20 @@ module gd_top_update #(
       stale_chain;
   assign m_res_code = solve_res_valid ? solve_res_code : `GD_RES_STALE;
 
+  // the capture start crosses from the capture side and is registered before gd_temp only
+  reg [            NUM_OBS-1:0] cap_start_reg;
+  reg [`GD_CHAIN_W*NUM_OBS-1:0] cap_chain_reg;
+
+  always @(posedge clk) begin
+    if (!temp_reset_n) begin
+      cap_start_reg <= {NUM_OBS{1'b0}};
+      cap_chain_reg <= {(`GD_CHAIN_W * NUM_OBS) {1'b0}};
+    end else begin
+      cap_start_reg <= s_cap_start;
+      cap_chain_reg <= s_cap_chain;
+    end
+  end
+
   gd_temp #(
       .NUM_CHAINS(NUM_CHAINS),
       .NUM_OBS   (NUM_OBS)
@@ -384,8 +398,8 @@ module gd_top_update #(
       .s_ch_rb_pending  (s_ch_rb_pending),
       .s_ch_blocked     (s_ch_blocked),
       .s_ch_rollback    (s_ch_rollback),
-      .s_cap_start      (s_cap_start),
-      .s_cap_chain      (s_cap_chain),
+      .s_cap_start      (cap_start_reg),
+      .s_cap_chain      (cap_chain_reg),
       .s_save_valid     (s_save_valid),
       .s_save_chain     (s_save_chain),
       .s_save_point     (s_save_point),

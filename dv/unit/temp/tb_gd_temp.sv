@@ -714,6 +714,53 @@ module tb_gd_temp;
     end
   endtask
 
+  // one capture start of chain in cycle 0 on input obs, with a reading of read_chain in cycle
+  // offset; the top registers the start, so gd_temp takes it in cycle 1
+  task automatic capture_case(int chain, int obs, int read_chain, int offset, int value);
+    logic [11:0] previous = m_temp[12*chain+:12];
+    logic [11:0] expected;
+    logic [11:0] after;
+    expected = (read_chain == chain && offset < 0 && temp_word(value) != TEMP_NONE) ?
+        temp_word(value) : previous;
+    for (int k = -3; k <= 2; k++) begin
+      @(negedge clk);
+      s_temp_valid = k == offset;
+      s_temp_chain = 6'(read_chain);
+      s_temp_value = temp_word(value);
+      s_cap_start = '0;
+      s_cap_start[obs] = k == 1;
+      s_cap_chain = {NUM_OBS{6'(chain)}};
+    end
+    @(negedge clk);
+    s_temp_valid = 1'b0;
+    s_cap_start  = '0;
+    if (temp_word(value) != TEMP_NONE) temp_model[read_chain] = value;
+    after = m_cap_temp[12*chain+:12];
+    if (after !== expected) begin
+      $error("capture of chain %0d with a reading of chain %0d in cycle %0d: T %h, expected %h",
+             chain, read_chain, offset, after, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic test_capture_around();
+    int value = 12'h200;
+
+    // chain 0 has no temperature yet, so its first reading in the start cycle leaves none
+    capture_case(0, 0, 0, 0, 12'h0a0);
+    capture_case(0, 1, 0, -1, 12'h0b0);
+
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int obs = 0; obs < NUM_OBS; obs++) begin
+        capture_case(2, obs, 2, offset, value);
+        value += 12'h010;
+        capture_case(2, obs, 3, offset, value);
+        value += 12'h010;
+        capture_case(2, obs, 2, offset, -100000);
+      end
+    end
+  endtask
+
   // the edges of the grid and of the arithmetic
   task automatic test_arithmetic();
     bit points[POINTS];
@@ -1169,6 +1216,8 @@ module tb_gd_temp;
     test_reset_values();
     $display("%0d: readings", cycle);
     test_readings();
+    $display("%0d: readings around a capture start", cycle);
+    test_capture_around();
     $display("%0d: arithmetic at the edges", cycle);
     test_arithmetic();
     $display("%0d: random steps", cycle);
