@@ -595,7 +595,8 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
    * - ``s_cap_start``, ``s_cap_chain``
      - NUM_OBS, 6*NUM_OBS
      - one-cycle pulse when a capture starts, with its chain, so an update
-       carries the temperature of its capture start
+       carries the temperature of its capture start (registered once before
+       ``gd_temp``)
    * - ``s_save_valid``, ``s_save_chain``, ``s_save_point``, ``m_save_busy``
      - 1, 6, 3, 1
      - an accepted ``CH_CMD.SAVE``; ``gd_regs`` refuses a ``SAVE`` while
@@ -634,8 +635,13 @@ cross the border of ``gd_top_update``. ``N`` is ``NUM_CHAINS``.
 The temperature settings, ``TEMP_EN`` and ``ADAPT_EN`` are registered once in
 ``gd_top`` on their way to ``gd_top_update``, so they change one cycle after
 the active copies in ``gd_regs``. The bank state, the rollback pulse, the
-invalidation pulse, the capture start and the commands arrive unregistered,
-with the timing of ``s_ch_gen`` that the solver takes.
+invalidation pulse and the commands arrive unregistered, with the timing of
+``s_ch_gen`` that the solver takes. The capture start and its chain cross the
+long wire from the capture side, so ``gd_top_update`` registers them for
+``gd_temp`` alone and ``gd_temp`` sees a start one cycle after the capture
+started. To record ``T`` of the start cycle all the same, ``gd_temp_sched``
+keeps the chain of the last reading and the ``T`` it replaced for one cycle,
+and records that value when the late start names the same chain.
 
 ``gd_temp`` has four parts. ``gd_temp_sched`` holds the readings, the
 temperature at each capture start, the eligibility, hold and step state of
