@@ -1759,6 +1759,19 @@ cannot be taken for the chain's own.
        a pick
      - ``T_SET`` of each update equal to the reading at its capture start,
        every ``CH_TEMP`` and ``CH_TSTAT`` read compared by the scoreboard
+   * - ``temp_capture_start``, ``temp_capture_start_obs2``
+     - chain 0 adapting with ``TEMP_EN`` set and ten captures with the gate
+       high and the buffer free. Readings of chain 0 are placed from 3
+       cycles before to 2 cycles after the capture start, alone, back to
+       back, or followed by a reading of no temperature (``0x800``) or of
+       chain 4, with readings of chain 2 in the other cycles around the
+       start. With two inputs the cases are repeated with chain 2 adapting
+       on input 1.
+     - ``T_SET`` of each update equal to the last reading of the chain that
+       arrived 2 or more cycles before the start, ``T`` of both chains equal
+       to their last reading. The start is ``OBS_SETTLE`` cycles after the
+       switch enable rises, and the exported observation samples must agree
+       with the output history from that cycle
    * - ``temp_revisit``, ``temp_revisit_obs2``
      - every chain adapting with ``TEMP_EN`` set and points loaded, random
        readings every 2,000 cycles for 240,000 cycles with the scheduler

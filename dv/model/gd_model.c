@@ -1946,6 +1946,13 @@ int gd_model_update_ready(int chain) {
   return bank->set_temp[phys] == TEMP_UNKNOWN ? 1 : 0;
 }
 
+/* the temperature in force a number of cycles after the rise of the chain's last switch window,
+   TEMP_UNKNOWN when the reading history no longer reaches back that far */
+int gd_model_window_temp(int chain, int offset) {
+  int64_t cycle = chains[chain].window_rise + offset;
+  return temp_over(chain, cycle, cycle);
+}
+
 int gd_model_ch_status(int chain, int *mask) {
   const bank_t *bank = &chains[chain].bank;
   uint32_t value = 0, known = 0;

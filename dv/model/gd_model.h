@@ -53,6 +53,7 @@ void gd_model_faulted(int chain);
 void gd_model_obs_running(int running);
 void gd_model_obs_switch(int select, int enable);
 int gd_model_update_ready(int chain);
+int gd_model_window_temp(int chain, int offset);
 void gd_model_temp_checks(int on);
 void gd_model_boundary_now(int chain);
 void gd_model_settle_active(int chain);

@@ -62,6 +62,10 @@ package gd_tb_pkg;
     input int enable
   );
   import "DPI-C" function int gd_model_update_ready(input int chain);
+  import "DPI-C" function int gd_model_window_temp(
+    input int chain,
+    input int offset
+  );
   import "DPI-C" function void gd_model_temp_checks(input int on);
   import "DPI-C" function void gd_model_boundary_now(input int chain);
   import "DPI-C" function int gd_model_guard_rollback(input int chain);

@@ -1355,8 +1355,279 @@ package gd_temp_tests_pkg;
     endtask
   endclass
 
+  // Readings of an adapting chain placed from three cycles before to two cycles after the start
+  // of its capture, with readings of another chain around the start. The start is the first cycle
+  // after OBS_SETTLE cycles of the switch enable, because the gate stays high and the buffer is
+  // free, and the exported observation samples confirm it against the output history. With two
+  // inputs the cases run again on a chain of input 1.
+  class gd_temp_capture_start extends gd_temp_test;
+    localparam int Settle = 64;
+    localparam int Delay = 4;
+    localparam int CaptureBeats = CaptureLength + 8;
+    localparam bit [31:0] CaptureBase = 32'h0100_0000;
+    localparam int ShadowRole = 1;
+    int subject = 0;
+    int other = Chains / 2;
+    int cases;
+    int no_readings[$];
+
+    function new(gd_env env);
+      super.new(env, "temp_capture_start");
+    endfunction
+
+    function int input_of(int chain);
+      return Obs > 1 && chain >= Chains / 2 ? 1 : 0;
+    endfunction
+
+    // capture start measured from the exported observation samples
+    task measured_start(longint start, output longint measured);
+      bit [31:0] status;
+      int count;
+      int found = 0;
+      longint done;
+      longint base = longint'(CaptureBase >> 4) + CaptureLength;
+      measured = -1;
+      for (int k = 0; k < CaptureBeats; k++) env.axi.mem.delete(longint'(CaptureBase >> 4) + k);
+      dma_count(count);
+      dma_command(CaptureBase, 16 * CaptureBeats, {23'd0, 1'(input_of(subject)), 6'd0, 2'd2}, done);
+      dma_wait((count + 1) % 256, status);
+      if (status[16]) report_error($sformatf("capture export: DMA_STATUS 0x%08h", status));
+      for (longint m = start - 40; m <= start + 40; m++) begin
+        bit match = 1;
+        for (int s = 0; s < 32 && match; s++) begin
+          bit [127:0] beat = env.axi.mem.exists(base + s / 4) ? env.axi.mem[base+s/4] : 'x;
+          if (!env.dac.history.exists(
+                  m + s
+              ) || beat[32*(s%4)+:32] !== env.obs.scaled(
+                  env.dac.history[m+s][32*subject+:32]
+              ))
+            match = 0;
+        end
+        if (match) begin
+          measured = m + env.obs.delay - Delay;
+          found++;
+        end
+      end
+      if (found != 1) begin
+        report_error($sformatf(
+                     "capture export: observation found at %0d places of the output history", found
+                     ));
+        measured = -1;
+      end
+    endtask
+
+    task update_ready(int expected, string where);
+      bit [31:0] status;
+      int modeled;
+      longint start = vif.cycle;
+      do begin
+        env.wait_cycles(100);
+        status_of(subject, status);
+      end while (status[7:6] != 2'd2 && status[4] && vif.cycle - start < 300000);
+      if (status[11]) gd_model_set_judged(subject);
+      if (status[7:6] != 2'd2 || status[22:20] != 3'd1) begin
+        report_error($sformatf("%s: no update ready in the shadow, CH_STATUS 0x%08h", where, status
+                     ));
+        return;
+      end
+
+      // The model knows the start only to within the span from the end of settle to a full
+      // capture before the switch opens, so it names the update's temperature only when no
+      // reading of the chain lands in that span.
+      if (gd_model_update_ready(subject) != 0) return;
+      modeled = gd_model_set_temp(subject, ShadowRole);
+      if (modeled != expected)
+        report_error(
+            $sformatf(
+            "%s: the model gives the update %0d, the rule gives %0d", where, modeled, expected));
+    endtask
+
+    // One capture of the subject chain with readings placed at offsets from its start: its own
+    // readings, its readings of no temperature, readings of the chain number Chains above it and
+    // readings of the other chain. The last two kinds are ignored by the subject, and the offsets
+    // of one case must differ because one reading is offered per cycle.
+    task start_case(int own_offsets[$], int none_offsets[$], int alias_offsets[$],
+                    int other_offsets[$]);
+      bit [31:0] value;
+      longint rise, fall, start, measured;
+      int port = input_of(subject);
+      int rises = obs_rise[port].size();
+      int falls = obs_fall[port].size();
+      longint picked;
+      int earlier = 100 + 40 * cases;
+      int last = earlier;
+      int other_last = -1;
+      int expected, modeled;
+      string where = $sformatf("chain %0d", subject);
+      if (own_offsets.size() == 0) where = {where, " reading well before"};
+      foreach (own_offsets[k])
+        where = {where, k > 0 ? "," : "", $sformatf(" reading at %0d", own_offsets[k])};
+      foreach (none_offsets[k]) where = {where, $sformatf(", 0x800 at %0d", none_offsets[k])};
+      foreach (alias_offsets[k])
+        where = {where, $sformatf(", chain %0d at %0d", subject + Chains, alias_offsets[k])};
+      foreach (other_offsets[k])
+        where = {where, $sformatf(", chain %0d at %0d", other, other_offsets[k])};
+      cases++;
+      reading(subject, earlier);
+
+      // pick, then the readings placed against the start
+      gd_model_obs_running(1);
+      picked = vif.cycle;
+      write(RegObsCtrl, 32'h0004_1001);
+      while (obs_rise[port].size() == rises && vif.cycle - picked < 100000) @(negedge vif.clk);
+      if (obs_rise[port].size() == rises) begin
+        report_error($sformatf("%s: chain %0d not picked", where, subject));
+        return;
+      end
+      rise  = obs_rise[port][rises];
+      start = rise + Settle;
+      if (obs_chain[port][rises] != subject)
+        report_error($sformatf(
+                     "%s: capture of chain %0d on input %0d, expected chain %0d",
+                     where,
+                     obs_chain[port][rises],
+                     port,
+                     subject
+                     ));
+      if (vif.cycle + 2 >= start - 2)
+        report_error($sformatf(
+                     "%s: switch seen in cycle %0d, too late for the readings", where, vif.cycle));
+
+      // a reading is used from two cycles after it arrives
+      expected = earlier;
+      foreach (own_offsets[k]) begin
+        last = earlier + 8 * (k + 1);
+        env.temp.offer_at(start + own_offsets[k], subject, 12'(last));
+        if (own_offsets[k] <= -2) expected = last;
+      end
+      foreach (none_offsets[k]) env.temp.offer_at(start + none_offsets[k], subject, 12'h800);
+      foreach (alias_offsets[k])
+        env.temp.offer_at(start + alias_offsets[k], subject + Chains, 12'(earlier + 4 + k));
+      foreach (other_offsets[k]) begin
+        other_last = 600 + 40 * cases + k;
+        env.temp.offer_at(start + other_offsets[k], other, 12'(other_last));
+      end
+
+      while (obs_fall[port].size() == falls && vif.cycle - picked < 200000) @(negedge vif.clk);
+      write(RegObsCtrl, 32'h0004_1000);
+      if (obs_fall[port].size() == falls) begin
+        report_error($sformatf("%s: the switch never opened", where));
+        return;
+      end
+      fall = obs_fall[port][falls];
+      $display("%s: switch of input %0d from cycle %0d to %0d, start %0d", where, port, rise, fall,
+               start);
+      if (env.temp.busy()) report_error($sformatf("%s: readings left unsent", where));
+      if (fall - rise > Settle + Delay + CaptureLength + 200)
+        report_error($sformatf(
+                     "%s: capture took %0d cycles from the switch, the start is not known",
+                     where,
+                     fall - rise
+                     ));
+
+      measured_start(start, measured);
+      if (measured >= 0 && measured != start)
+        report_error(
+            $sformatf(
+            "%s: capture started in cycle %0d, first settled cycle %0d", where, measured, start));
+
+      modeled = gd_model_window_temp(subject, Settle);
+      if (modeled != expected)
+        report_error(
+            $sformatf(
+            "%s: the model holds %0d at the start, the rule gives %0d", where, modeled, expected));
+
+      update_ready(expected, where);
+      env.scoreboard.check_outputs = 0;
+      boundary(where);
+      gd_model_obs_running(0);
+      gd_model_settle_set_temp(subject, expected);
+      check_temp(subject, where);
+      check_temp(other, where);
+      read(chain_reg(subject, ChTemp), value);
+      if (value[23:12] != 12'(expected) || value[11:0] != 12'(last))
+        report_error($sformatf(
+                     "%s: chain %0d CH_TEMP 0x%08h, expected T_SET 0x%03h and T 0x%03h",
+                     where,
+                     subject,
+                     value,
+                     12'(expected),
+                     12'(last)
+                     ));
+      if (other_last >= 0) begin
+        read(chain_reg(other, ChTemp), value);
+        if (value[11:0] != 12'(other_last))
+          report_error($sformatf(
+                       "%s: chain %0d CH_TEMP 0x%08h, expected T 0x%03h",
+                       where,
+                       other,
+                       value,
+                       12'(other_last)
+                       ));
+      end
+    endtask
+
+    task all_cases();
+      start_case('{-2}, no_readings, no_readings, '{-1});
+      start_case('{-1}, no_readings, no_readings, '{0});
+      start_case('{0}, no_readings, no_readings, '{-1});
+      start_case('{1}, no_readings, no_readings, '{-1, 0});
+      start_case('{2}, no_readings, no_readings, '{-1, 0, 1});
+      start_case(no_readings, no_readings, no_readings, '{-2, -1, 0, 1, 2});
+
+      // back-to-back readings, and ignored ones after a reading that is already in use
+      start_case('{-2, -1}, no_readings, no_readings, '{0});
+      start_case('{-3}, '{-1}, no_readings, '{0});
+      start_case('{-3}, '{0}, '{-1}, '{-2});
+      start_case(no_readings, '{-2}, '{-1}, '{0});
+    endtask
+
+    task run();
+      set_budget(Obs > 1 ? 3000000 : 1500000);
+      bring_up();
+      gd_model_temp_checks(1);
+      start_watch();
+      env.obs.mode = 1;
+      env.dac.keep = 60000;
+      env.source.make_ofdm(24, 5000.0);
+      env.source.kind = gd_tx_source::SrcPeaky;
+      set_grid(-320, 7, 16);
+      set_ctrl(subject, CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlTempEn);
+      for (int c = 0; c < Chains; c++)
+        if (c != subject) set_ctrl(c, CtrlEnable | CtrlDpdEn | CtrlTempEn);
+      commit_held();
+      identity_all("identity swapped in");
+      write(RegObsSettle, Settle);
+      write(RegObsCdelay, Delay);
+
+      // every verdict passes and no update fails the bound
+      write(RegGuardMargin, 32'h0000_0cff);
+      write(RegSolveCoefBound, 32'h7fff_ffff);
+      reading(other, 500);
+      all_cases();
+
+      // input 1, with the roles of the two chains swapped
+      if (Obs > 1) begin
+        subject = Chains / 2;
+        other   = 0;
+        set_ctrl(other, CtrlEnable | CtrlDpdEn | CtrlTempEn);
+        set_ctrl(subject, CtrlEnable | CtrlDpdEn | CtrlAdaptEn | CtrlTempEn);
+        commit_held();
+        all_cases();
+      end
+
+      quiet();
+      check_temp_all("end");
+      check_status_all("end");
+    endtask
+  endclass
+
   function automatic gd_test gd_make_temp_test(string name, gd_env env);
     case (name)
+      "temp_capture_start": begin
+        gd_temp_capture_start test = new(env);
+        return test;
+      end
       "temp_update": begin
         gd_temp_update test = new(env);
         return test;
