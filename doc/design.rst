@@ -1304,8 +1304,11 @@ between them. ``gd_obs`` sits on the edge of ``gd_cap`` that carries its pins,
 because the free flag of ``gd_cap`` passes through ``gd_obs`` into the start
 input of ``gd_cap`` with no register.
 
-In the two-input build ``gd_obs`` is flattened into ``gd_top``, ``gd_cap`` and ``gd_align`` are placed twice, and the
-die is 379 um wider than that of the one-input build.
+In the two-input build ``gd_obs`` is flattened into ``gd_top``, and
+``gd_cap`` and ``gd_align`` are placed twice. The second stack stands beside
+the first, so the column and the die are 397 um wider than in the one-input
+build (one stack of 377 um and its 20 um channel). ``gd_solve`` ends 4 to 5 um
+inside the right edge of the core in both builds, just outside its halo.
 
 The pins are placed by the flow within the regions of ``syn/gd_top_pins.tcl``
 (``PRE_IO_PLACEMENT_TCL``).

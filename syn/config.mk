@@ -85,13 +85,13 @@ endif
 # gd_top: the blocks are placed along the data flow by syn/gd_top_macros.tcl, with channels of
 # 20 to 80 um between neighbours, and the die is the size that this plan needs over the
 # abstracts, its height that of gd_solve. The two-input build has a second gd_cap and gd_align
-# beside the first. The blocks keep a 4 um halo, so that the glue that joins two neighbours is
-# placed between them.
+# stack beside the first, so its die is wider by that stack and its channel, 397 um. The blocks
+# keep a 4 um halo, so that the glue that joins two neighbours is placed between them.
 ifneq ($(filter $(GD_UNIT),gd_top),)
 export CORE_UTILIZATION =
 ifeq ($(GD_VARIANT),obs2)
-export DIE_AREA  ?= 0 0 2589 1359
-export CORE_AREA ?= 5 5 2584 1354
+export DIE_AREA  ?= 0 0 2607 1359
+export CORE_AREA ?= 5 5 2602 1354
 else
 export DIE_AREA  ?= 0 0 2210 1359
 export CORE_AREA ?= 5 5 2205 1354
