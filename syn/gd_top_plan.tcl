@@ -177,6 +177,26 @@ proc ::gd_top_plan {} {
   set column_right [expr {max($column_right, $x - $gd_gap)}]
   dict set plan column [list $column $column_right]
 
+  # With two capture stacks the column is wider than the bottom row, so gd_temp and gd_lutb move
+  # to its solver side, because the coefficient reads from gd_lutb into the solver missed setup
+  # over the extra width.
+  if {[llength [dict get $blocks gd_cap]] > 1} {
+    set row_right $column
+    foreach name [lindex $rows_of_column 0] {
+      foreach inst [dict get $blocks $name] {
+        lassign [dict get $plan places [$inst getName]] x y
+        set row_right [expr {max($row_right, $x + [lindex [gd_size $inst] 0])}]
+      }
+    }
+    set shift [expr {$column_right - $row_right}]
+    foreach name [lindex $rows_of_column 0] {
+      foreach inst [dict get $blocks $name] {
+        lassign [dict get $plan places [$inst getName]] x y
+        dict set plan places [$inst getName] [list [expr {$x + $shift}] $y]
+      }
+    }
+  }
+
   # solver part, or its blocks in rows where it is not one block yet
   set solver_left [expr {$column_right + $gd_gap}]
   set solver [gd_first $blocks gd_solve]
