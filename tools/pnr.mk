@@ -13,6 +13,8 @@ PNR_WORK     ?= $(BUILD)/pnr
 PNR_UNIT     ?= gd_cap
 PNR_VARIANT  ?= obs1
 EQUIV_SECONDS ?= 1800
+# 1 keeps the stage checkpoints of every unit that passed, for debugging
+PNR_KEEP_CHECKPOINTS ?= 0
 
 # gd_obs serves its share of the chains in the 2-receiver build
 PNR_PARAMS_obs2_gd_obs = COUNT=$(shell echo $$(($(PNR_CHAINS) / 2)))
@@ -40,6 +42,7 @@ PNR_BLOCKS_gd_top = gd_cfr gd_act gd_bank gd_obs gd_cap gd_align gd_regs gd_guar
 # $(call pnr_unit,WORK,UNIT,VARIANT): the steps of one unit, one status line each
 pnr_unit = NUM_CHAINS=$(PNR_CHAINS) CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) \
 	GATESYN=$(GATESYN) LAYPNR=$(LAYPNR) EQCHECK=$(EQCHECK) EQUIV_SECONDS=$(EQUIV_SECONDS) \
+	KEEP_CHECKPOINTS=$(PNR_KEEP_CHECKPOINTS) \
 	SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_DONT_USE='$(SYNTH_DONT_USE)' \
 	PARAMS='$(PNR_PARAMS_$(3)_$(2))' BLOCKS='$(call pnr_blocks,$(2),$(3))' \
 	SUPPLY_PIN_LAYER='$(PNR_SUPPLY_PIN_LAYER_$(2))' \

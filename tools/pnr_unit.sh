@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # usage: tools/pnr_unit.sh WORK UNIT FILELIST STEP..
 # Steps: synth (gatesyn, with stages for the checker), layout (the stock flow on laypnr from
-# that netlist), abstract (the flow's LEF and timing models of the routed unit), equiv
-# (eqcheck of the routed netlist against the RTL). Run from the top of the sources;
-# NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE, PARAMS, BLOCKS, SHARED_BLOCKS and BASE_VARIANT
-# come from tools/pnr.mk. The units of BLOCKS stay black boxes and are placed from their
-# abstracts under WORK, those of SHARED_BLOCKS from the abstracts of the build BASE_VARIANT
-# beside it.
+# that netlist), report (the flow's final report stage again, on a routed unit), abstract (the
+# flow's LEF and timing models of the routed unit), equiv (eqcheck of the routed netlist
+# against the RTL). Run from the top of the sources;
+# NUM_CHAINS, CORES, SYNTH_LIBS, SYNTH_DONT_USE, PARAMS, BLOCKS, SHARED_BLOCKS, BASE_VARIANT
+# and KEEP_CHECKPOINTS come from tools/pnr.mk. The units of BLOCKS stay black boxes and are
+# placed from their abstracts under WORK, those of SHARED_BLOCKS from the abstracts of the build
+# BASE_VARIANT beside it.
 set -euo pipefail
 
 if [ $# -lt 4 ]; then
@@ -88,32 +89,44 @@ run_synth() {
   done
 }
 
-# The flow starts from the netlist: 1_2_yosys.v and its SDC are put in place by hand and
-# named to make with -o, so that no stage before floorplan runs again.
-run_layout() {
-  local dir=$unit_dir/flow
-  rm -rf "$dir"
-  mkdir -p "$results"
-  cp "$netlist" "$results/1_2_yosys.v"
-  cp syn/gd_layout.sdc "$results/1_2_yosys.sdc"
-  make -C "$dir" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
-    FLOW_HOME="$flow_home" WORK_HOME="$dir" GD_UNIT="$unit" GD_VARIANT="$variant" \
-    GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$(dirname "$work")" \
-    GD_SHARED_BLOCKS="${shared[*]}" GD_BASE_VARIANT="$base_variant" \
-    OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
-    POST_FINAL_REPORT_TCL="$sources/tools/pnr_figures.tcl" \
-    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish > "$unit_dir/flow.log" 2>&1
-}
-
-run_abstract() {
+# the stock flow on the unit's folder, the settings of syn/config.mk
+flow_make() {
+  local log=$1
+  shift
   make -C "$unit_dir/flow" -f "$flow_home/Makefile" DESIGN_CONFIG="$sources/syn/config.mk" \
     FLOW_HOME="$flow_home" WORK_HOME="$unit_dir/flow" GD_UNIT="$unit" GD_VARIANT="$variant" \
     GD_NETLIST="$netlist" GD_BLOCKS="${blocks[*]}" GD_BLOCK_WORK="$(dirname "$work")" \
     GD_SHARED_BLOCKS="${shared[*]}" GD_BASE_VARIANT="$base_variant" \
     OPENROAD_EXE="$laypnr" NUM_CORES="$cores" \
+    POST_FINAL_REPORT_TCL="$sources/tools/pnr_figures.tcl" "$@" > "$log" 2>&1
+}
+
+# The flow starts from the netlist: 1_2_yosys.v and its SDC are put in place by hand and
+# named to make with -o, so that no stage before floorplan runs again.
+run_layout() {
+  rm -rf "$unit_dir/flow"
+  mkdir -p "$results"
+  cp "$netlist" "$results/1_2_yosys.v"
+  cp syn/gd_layout.sdc "$results/1_2_yosys.sdc"
+  flow_make "$unit_dir/flow.log" -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
+}
+
+# The final report stage alone, so that the figures follow a change of pnr_figures.tcl. The
+# stage reads the fill checkpoint, which is rebuilt from 6_final where it was deleted (the
+# stage only adds global connections and writes 6_final again).
+run_report() {
+  if [ ! -f "$results/6_1_fill.odb" ]; then
+    cp "$results/6_final.odb" "$results/6_1_fill.odb"
+    cp "$results/6_final.sdc" "$results/6_1_fill.sdc"
+  fi
+  flow_make "$unit_dir/report.log" do-6_report
+}
+
+run_abstract() {
+  flow_make "$unit_dir/abstract.log" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" -o "$results/6_final.gds" \
     -o "$results/6_final.def" -o "$results/6_final.v" -o "$results/6_final.sdc" \
-    generate_abstract > "$unit_dir/abstract.log" 2>&1
+    generate_abstract
 
   # The supply pins of a part's abstract carry its whole grid, vias included. The power grid
   # step of the part above stopped on them with an internal error where it walked their
@@ -163,7 +176,7 @@ for step in "$@"; do
   start=$(date +%s)
   status=0
   case $step in
-    synth | layout | abstract | equiv)
+    synth | layout | report | abstract | equiv)
       set +e
       (
         set -e
@@ -181,3 +194,11 @@ for step in "$@"; do
     "$([ $status -eq 0 ] && echo ok || echo "FAILED ($status)")"
   [ $status -eq 0 ] || exit 1
 done
+
+# Checkpoints that no later step reads take most of the disk of a layout. They go once every
+# step and the figures of the unit pass, and stay for diagnosis otherwise.
+if [ "${KEEP_CHECKPOINTS:-0}" != 1 ] && [ -d "$results" ] &&
+  "${PYTHON:-python3}" syn/layout_report.py "$unit_dir/flow" > "$unit_dir/figures.log" 2>&1; then
+  rm -f "$results"/[1-5]_*.odb "$results"/6_1_fill.odb "$results"/6_1_merged.gds \
+    "$results"/route.guide
+fi
