@@ -1112,6 +1112,48 @@ four times each in ``gd_top``. The solver lanes take their two operands from
 of its group, so all 128 lanes are one module without parameters of their own
 and one layout of ``gd_solve_lane`` is placed 128 times.
 
+Sign-off figures
+~~~~~~~~~~~~~~~~
+
+``make pnr`` fails unless every unit of both builds meets the requirements
+below, and ``make pnr-report`` prints them for each unit with a result column
+(``pass``, the misses, or ``unreadable``). A figure or report that is missing
+or cannot be parsed makes the unit unreadable, which fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Read from
+   * - no negative setup or hold slack at WC and BC, each corner of
+       ``CORNERS`` timed
+     - slack of the final report stage, with parasitics extracted in it
+   * - clock period 2713 ps, constraints identical to ``syn/gd_layout.sdc``,
+       a minimum and a maximum delay on every data port
+     - the layout's constraints and final SDC
+   * - no unconstrained endpoint, unclocked register, loop or port without
+       delay
+     - the timer's setup check
+   * - every net routed, no router DRC violation, no antenna violation
+     - the router report after route repair, and a design rule check of the
+       final layout
+   * - the routed netlist proved equal to the RTL
+     - the proof's exit status and report, for the netlist that the layout
+       wrote from this unit's synthesis netlist
+
+``gd_solve`` misses in both builds with 4 unconstrained endpoints, the inputs
+``s_col_diag_r[32]``, ``s_col_diag_r[33]``, ``s_col_diag_u[32]`` and
+``s_col_diag_u[33]`` of ``u_chol``. They are driven through buffers from
+outputs that ``gd_solve_prep`` ties to 0, and its timing model has no arc to
+them. They are not waived, and the report does not tell such ties apart from
+a real gap, so ``make pnr`` fails on them.
+
+These checks were run on the finished units of a layout of the current
+sources, with the final report stage run again on every block and on
+``gd_solve``, but not on ``gd_top``, whose layout of the one-input build
+misses setup at WC by 45 ps and keeps 209 router DRC violations, and whose
+layout of the two-input build stopped at the floorplan.
+
 Port timing
 ~~~~~~~~~~~
 
