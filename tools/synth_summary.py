@@ -163,6 +163,9 @@ def main():
     if log["borders"]:
         print(f"{name}: paths across the borders of kept modules are not timed")
     print(f"{name}: {run_text}")
+    if worst < 0:
+        print(f"synth summary: {name} misses the clock by {-worst:.0f} ps", file=sys.stderr)
+        return 1
     return 0
 
 
