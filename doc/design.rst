@@ -1357,6 +1357,10 @@ In the two-input build ``gd_obs`` is flattened into ``gd_top``, and
 the first, so the column and the die are 397 um wider than in the one-input
 build (one stack of 377 um and its 20 um channel). ``gd_solve`` ends 4 to 5 um
 inside the right edge of the core in both builds, just outside its halo.
+The bottom row of the column (``gd_temp`` and ``gd_lutb``) ends at the solver
+edge of the wider column, so the coefficient reads from ``gd_lutb`` cross no
+more than the channel to ``gd_solve``. The writes of ``gd_lutb`` into the banks
+cross the column instead.
 
 The pins are placed by the flow within the regions of ``syn/gd_top_pins.tcl``
 (``PRE_IO_PLACEMENT_TCL``).
