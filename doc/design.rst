@@ -1221,11 +1221,11 @@ outputs that ``gd_solve_prep`` ties to 0, and its timing model has no arc to
 them. They are not waived, and the report does not tell such ties apart from
 a real gap, so ``make pnr`` fails on them.
 
-These checks were run on the finished units of a layout of the current
-sources, with the final report stage run again on every block and on
-``gd_solve``, but not on ``gd_top``, whose layout of the one-input build
-misses setup at WC by 45 ps and keeps 209 router DRC violations, and whose
-layout of the two-input build stopped at the floorplan.
+The same holds for the block outputs that the timing models of ``gd_top``
+give no arc (138 endpoints in the one-input build, 126 in the two-input
+build). These checks were run, with the final report stage alone
+(``make pnr-unit PNR_STEPS=report``), on every block and part of both
+builds, and the README gives the figures and the misses.
 
 Port timing
 ~~~~~~~~~~~
